@@ -1,0 +1,606 @@
+Larkspur-D2D interface specification
+====================================
+
+Larkspur-D2D connects two protocol stacks to one x64 PHY module. Each direction moves one
+256-byte beat per clock. The adapter formats flits, protects them with CRC, replays them on error
+with a go-back-N scheme over a 64-entry replay buffer, multiplexes the two stacks per flit, manages
+the layered link states, negotiates its configuration with the link partner over the sideband and
+can insert parity bytes for runtime link testing. This document states what you see at the ports
+and registers. It is complete enough to build a reference model from.
+
+The adapter claims conformance to no standard. It follows the adapter architecture described in
+*What is the adapter in UCIe* (sections on stack multiplexing, link initialization, the state
+machine hierarchy, retry rules and parity) and *UCIe link initialization and parameters explained*
+(section 2, parameter exchange). Sideband opcodes, byte layouts and CRC definitions are this
+block's own.
+
+Clocking and reset
+------------------
+
+The adapter runs on one clock, ``clk`` (533 MHz in the reference flow), with one synchronous,
+active-high reset, ``rst``. The APB slave runs on the same clock. The only other timing input is
+``tick_toggle``, which toggles once per microsecond in an always-on domain. Every edge of it is one
+tick. It passes through a two-flop synchronizer, so a tick is seen two to three cycles after the
+edge. Every timeout in this document is a number of ticks. A testbench can toggle the input faster
+than once per microsecond to shorten runs.
+
+While ``rst`` is high and in the first cycle after it falls, ``s_flit0_ready``,
+``s_flit1_ready``, ``m_raw_valid``, ``m_flit0_valid``, ``m_flit1_valid`` and ``m_sb_valid`` are
+low and ``raw_state_req`` is NOP. No port accepts a transfer while the logic behind it is in
+reset. Received raw beats and sideband messages are ignored during reset. ``s_apb_pready`` is high
+in every APB access phase, and an APB access in the first cycle after reset ends completes
+normally. Reset clears every register to its reset value, the negotiated configuration, the retry
+state and the replay buffer's bookkeeping (the RAM contents are not cleared and are never read
+before being written). There is one clock domain, so a reset of the adapter is a reset of all of
+it. The link partner sees the effect through the PHY, which must take the raw interface through
+RESET before the adapter can use it again.
+
+Ports
+-----
+
+Flit port transmit (one per stack, N is 0 or 1)
+   A beat is taken when valid and ready are both high.
+
+   ============================ ===== ====== ==================================================
+   Port                         Dir   Width  Description
+   ============================ ===== ====== ==================================================
+   ``s_flitN_valid``            in    1      Beat offered
+   ``s_flitN_ready``            out   1      Registered. Low in reset, while the stack is not
+                                             ACTIVE and while the lane queue cannot take a beat
+   ``s_flitN_data``             in    2048   Byte i is bits 8i+7 to 8i
+   ``s_flitN_lane_valid``       in    4      Lane i is bytes 64i to 64i+63. Must be 1111 in
+                                             the 256B formats and in raw format. In 68B format
+                                             it is 0001, 0011, 0111 or 1111 (packed from lane
+                                             0), one 64-byte flit payload per lane
+   ============================ ===== ====== ==================================================
+
+   In the 256B formats a beat is a 256-byte flit image. The protocol layer drives zero on the
+   bytes that the adapter owns (header, CRC and reserved bytes, see `Flit formats`_), and the
+   adapter ignores them.
+
+Flit port receive (one per stack)
+   Valid-only. The protocol layer must accept every beat.
+
+   ============================ ===== ====== ==================================================
+   Port                         Dir   Width  Description
+   ============================ ===== ====== ==================================================
+   ``m_flitN_valid``            out   1      Beat delivered
+   ``m_flitN_data``             out   2048   Flit image or lanes
+   ``m_flitN_lane_valid``       out   4      Lanes that carry data
+   ============================ ===== ====== ==================================================
+
+   In standard 256B format a flit arrives whole with lane valids 1111. In the latency-optimized
+   formats a first half (bytes 0 to 127) can arrive alone on lanes 0 and 1 (0011), and its second
+   half later on lanes 2 and 3 (1100). When a first half is open, the next beat with lanes 2 and 3
+   valid completes it, and lanes 0 and 1 of the same beat begin the next flit. A beat with 1111
+   can therefore carry the second half of one flit and the first half of the next. Nothing else
+   for the same stack comes between the halves of a flit. In 68B format lane i carries the
+   payload of flit i of a received group, so lanes are not packed on receive. All the flits of one
+   group for one stack arrive in the same beat. In raw format every raw beat arrives whole.
+
+Flit port state (one per stack)
+   ============================ ===== ====== ==================================================
+   Port                         Dir   Width  Description
+   ============================ ===== ====== ==================================================
+   ``flitN_state_req``          in    4      Request from the protocol layer: NOP, ACTIVE, L1,
+                                             L2, LINKRESET or DISABLED
+   ``flitN_state_sts``          out   4      Stack status
+   ``flitN_rx_active_req``      out   1      The adapter asks the protocol layer to open its
+                                             receiver
+   ``flitN_rx_active_ack``      in    1      The protocol layer's receiver is open
+   ``flitN_pm_nak``             out   1      One-cycle pulse: the partner refused this stack's
+                                             L1 or L2 request
+   ``flitN_fmt``                out   3      Negotiated format, valid once the exchange is done
+   ``flitN_mux``                out   2      Negotiated multiplexing mode
+   ============================ ===== ====== ==================================================
+
+Raw interface
+   ============================ ===== ====== ==================================================
+   Port                         Dir   Width  Description
+   ============================ ===== ====== ==================================================
+   ``m_raw_valid``              out   1      Registered; never depends on ``m_raw_ready`` in
+                                             the same cycle
+   ``m_raw_ready``              in    1      The PHY takes the beat
+   ``m_raw_data``               out   2048   Held while valid and not ready
+   ``s_raw_valid``              in    1      Received beat, no backpressure
+   ``s_raw_data``               in    2048   Received data
+   ``raw_state_req``            out   4      NOP, ACTIVE, RETRAIN, L1, L2, LINKRESET, DISABLED
+   ``raw_linkerror_req``        out   1      Level. The adapter asks the PHY for LINKERROR
+   ``raw_state_sts``            in    4      PHY status: RESET, ACTIVE, RETRAIN, L1, L2,
+                                             LINKRESET, DISABLED or LINKERROR
+   ``raw_phy_retrain_req``      in    1      Level. The PHY asks for a retrain
+   ``raw_phy_ce``               in    1      Pulse. PHY correctable error, logged
+   ``raw_phy_ue``               in    1      Pulse. PHY uncorrectable error, logged, and the
+                                             adapter requests LINKERROR
+   ``raw_train_retry_ok``       in    1      Training result: retry is supported at the trained
+                                             speed and width. Sampled when the exchange starts
+   ============================ ===== ====== ==================================================
+
+Sideband
+   ============================ ===== ====== ==================================================
+   Port                         Dir   Width  Description
+   ============================ ===== ====== ==================================================
+   ``m_sb_valid``               out   1      Registered; message held until ready
+   ``m_sb_ready``               in    1      Serializer takes the message
+   ``m_sb_data``                out   64     Message
+   ``s_sb_valid``               in    1      Received message, no backpressure
+   ``s_sb_data``                in    64     Message
+   ============================ ===== ====== ==================================================
+
+APB and interrupt
+   ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_paddr`` (12 bits),
+   ``s_apb_pwdata`` (32), ``s_apb_pstrb`` (4), ``s_apb_pprot`` (3, ignored), ``s_apb_prdata``
+   (32, out), ``s_apb_pready`` (out) and ``s_apb_pslverr`` (out) form an AMBA APB4 slave with a
+   4 KB window. ``irq`` is a registered level output.
+
+State codes
+   The raw and stack state buses share one encoding. A request of 0 means no request.
+
+   ======== ================ ==============================================
+   Code     State            Used on
+   ======== ================ ==============================================
+   0000     RESET (NOP)      status; as a request, no request
+   0001     ACTIVE           request and status
+   0011     ACTIVE.PMNAK     not used by this block
+   0100     L1               request and status
+   1000     L2               request and status
+   1001     LINKRESET        request and status
+   1010     LINKERROR        raw status, stack status
+   1011     RETRAIN          raw request and status, stack status
+   1100     DISABLED         request and status
+   ======== ================ ==============================================
+
+Format and mode codes
+   ``flitN_fmt``: 0 raw, 1 standard 256B, 2 latency-optimized, 3 latency-optimized with spare
+   bytes, 4 68B. ``flitN_mux``: 0 single stack, 1 static two-stack, 2 dynamic two-stack.
+
+Flit formats
+------------
+
+Header
+   Every format except raw starts each flit with a 16-bit header, sent little-endian (byte 0 is
+   bits 7 to 0).
+
+   ======= ========== ========================================================================
+   Bits    Field      Meaning
+   ======= ========== ========================================================================
+   1:0     type       0 NOP, 1 payload, 2 and 3 reserved (a flit with a reserved type is
+                      treated as a CRC failure)
+   2       stack      Destination stack
+   3       numkind    0: the number is the flit's explicit sequence number. 1: the number is
+                      an ack or NAK
+   11:4    number     Sequence number, or the acknowledged sequence number
+   12      nak        With numkind 1: the number is a NAK
+   15:13   credit     Cumulative retimer credit count modulo 8. An adapter sends 0
+   ======= ========== ========================================================================
+
+Layouts
+   ================== =========================================================================
+   Format             Bytes of one flit
+   ================== =========================================================================
+   raw                0 to 255 protocol data. No header, CRC or retry. Single stack only
+   standard 256B      0 and 1 header, 2 to 251 payload, 252 to 255 CRC-32 over bytes 0 to 251
+   latency-optimized  0 and 1 header, 2 to 123 payload, 124 to 127 CRC-32 over bytes 0 to 123,
+                      128 to 249 payload, 250 and 251 reserved (zero), 252 to 255 CRC-32 over
+                      bytes 128 to 251
+   latency-optimized  As latency-optimized, with bytes 250 and 251 carrying payload
+   with spare bytes
+   68B                Per 68B flit: 0 and 1 header, 2 to 65 payload, 66 and 67 CRC-16 over bytes
+                      0 to 65. Four flits back to back form a 272-byte group
+   ================== =========================================================================
+
+   On the flit port, the image of a 256B-format flit holds the payload at the same byte
+   positions as on the wire. In 68B format, lane i of the port carries bytes 2 to 65 of flit i.
+
+CRC-32
+   The CRC-32 equals zlib's ``crc32`` over the covered bytes in stream order (reflected
+   polynomial 0xEDB88320, initial value and final XOR 0xFFFFFFFF). It is stored little-endian,
+   so the first CRC byte holds bits 7 to 0.
+
+CRC-16
+   The CRC-16 uses polynomial 0x1021, initial value 0xFFFF, no reflection (bit 7 of each byte
+   first) and no final XOR. Its check value over the ASCII string ``123456789`` is 0x29B1. It is
+   stored big-endian, so byte 66 holds bits 15 to 8.
+
+NOP flits
+   A NOP has type NOP, stack 0, numkind 1, the current ack number and NAK bit, and an all-zero
+   body. A retimer partner puts its full 16-bit cumulative credit count in NOP body bytes 2 and
+   3 (little-endian), in addition to the 3-bit count in every header. In 68B format a NOP lane is
+   a 68B flit of type NOP with zero payload. NOPs never reach a flit port.
+
+68B groups
+   A group is the unit of retry in 68B format. Its four payload lanes fill one replay entry, and
+   it carries one sequence number. Flits 0 and 2 of a group carry numkind 0 and the group's
+   sequence number. Flits 1 and 3 carry numkind 1 with the ack or NAK. This holds whatever the
+   kinds of the flits. A group that is not full is completed with NOP flits. A group without any
+   payload flit takes no sequence number; its flits 0 and 2 carry the next unused number, which
+   the receiver ignores. A CRC failure in any flit fails the whole group, and the receiver
+   delivers a group only when all four CRCs pass.
+
+Stream, phase and idle
+----------------------
+
+The stream is the sequence of flits, 68B groups and parity blocks that the transmitter sends.
+Only valid raw beats carry stream bytes, 256 per beat, so byte counts advance only on valid
+beats. Both sides count stream bytes from zero each time the raw interface enters ACTIVE, and
+both cut the stream at the same fixed positions: 256 bytes per flit, 272 per group, and parity
+blocks where `Parity`_ places them. The phase is the stream offset modulo 256. It is always a
+multiple of 16. Sixteen 68B groups fill seventeen beats.
+
+The transmitter may leave any raw cycle empty, at any phase, with one exception. A payload unit
+or a NOP sent to carry an ack or NAK must be completed before the transmitter idles. When
+nothing else is ready, the transmitter sends a fill NOP whose first bytes complete the beat. The
+tail of a fill NOP may wait in the transmitter for any time.
+
+In raw format there is no stream framing. Each flit port beat becomes one raw beat.
+
+Multiplexing and slot rules
+---------------------------
+
+A slot is one 256-byte flit, or one 68B flit inside a group. Empty raw cycles are not slots.
+
+============== ==================================================================================
+Mode           Rule
+============== ==================================================================================
+single stack   Every slot may carry the negotiated stack
+static         No two adjacent slots carry the same stack. NOP slots fill the gaps
+dynamic        A stack whose partner receiver advertised a 50% limit never gets two adjacent
+               slots. When both stacks are at 100% and both have data, slots alternate
+============== ==================================================================================
+
+NOP slots belong to no stack and separate any two stack slots. In 68B format adjacency runs
+across the flits of a group and across groups. The receiver checks the partner against the
+limits that it advertised itself (static alternation, and in dynamic mode its own 50% limits).
+A violation is logged as an uncorrectable error and the flit is still delivered.
+
+The transmitter sends a NOP that carries the ack or NAK whenever it has no payload to send and
+an ack is owed (see `Acks and NAKs`_).
+
+Retimer credits
+   When the partner advertised itself as a retimer, the transmitter paces the stream by the
+   partner's credit count (9 bits, one credit per 256 stream bytes, advertised in the capability
+   word). Every flit or group sent costs its size in credits (a group costs 17/16 of a credit),
+   including replays, NOPs and fill NOPs. Parity bytes cost nothing. Credits return through the
+   3-bit header field and the 16-bit count in NOP bodies. Beats that were flushed when the raw
+   interface left ACTIVE are refunded. Without credit the transmitter leaves raw cycles empty.
+   A retimer partner must send a NOP with its full count at least once for every four credits
+   it frees, and after every retrain, because the 3-bit field cannot tell a change of 8.
+
+Retry
+-----
+
+Retry is on when both sides support it and the format is not raw. It stays on until the next
+raw-interface reset.
+
+Sequence numbers
+   Sequence numbers are 8 bits. The first unit after the raw interface leaves RESET is number 0.
+   Every payload flit in a 256B format, and every 68B group with at least one payload flit,
+   takes the next number and one replay entry. At most 64 units are unacknowledged, and the
+   replay entry of an unacknowledged unit is never written.
+
+Explicit numbers and acks
+   In the 256B formats, payload flits alternate between carrying their own number (numkind 0)
+   and carrying an ack or NAK (numkind 1). The first payload flit after the raw interface
+   enters ACTIVE, and the first after a replay starts, carries its own number. A flit that
+   carries an ack has the number of the previous payload flit plus one. A NOP always carries
+   the ack or NAK. The ack number names the last unit received in order. After reset it is 255.
+
+Acks and NAKs
+   A header with numkind 1 that passes its CRC acknowledges every unit up to its number. An ack
+   number outside the range from the oldest unacknowledged unit minus one to the newest unit sent
+   is a protocol error: the adapter requests LINKERROR and logs an uncorrectable error. A NAK
+   acknowledges up to its number and asks for a replay from the next unit.
+
+   The receiver owes an ack when its ack number has changed since the last header that carried
+   an ack and left the transmitter whole, when a NAK is waiting, or when it has received a
+   duplicate since the last such header. A header counts as sent once the last byte of its flit
+   or group has entered the raw transmit buffer.
+
+Receiving units
+   The receiver keeps the expected number, which is 0 after reset. For a unit with a good CRC
+   and number n, let d be (n minus expected) modulo 256.
+
+   ============ ===========================================================================
+   d            Action
+   ============ ===========================================================================
+   0            Accept: deliver and advance the expected number
+   128 to 255   Duplicate: drop without a log, and owe an ack
+   1 to 127     Gap: start an error episode
+   ============ ===========================================================================
+
+   A CRC failure also starts an error episode and is logged as correctable. A gap is logged as
+   correctable. An episode sends exactly one NAK and discards everything until a unit arrives
+   with numkind 0, a number equal to the expected one and a good CRC. That unit ends the episode
+   and is accepted. Implicit numbers (numkind 1 on a payload flit) follow from the last good
+   payload flit, accepted or duplicate. Inside an episode, flits with implicit numbers are
+   discarded. There is no NAK withdrawal and no selective NAK.
+
+Replay
+   A replay resends every unacknowledged unit from the NAKed point plus one (after a NAK) or from
+   the oldest unacknowledged unit (after a timeout or a retrain). It reproduces the original slot
+   pattern: one NOP slot before the first replayed unit, one before every unit that had NOP slots
+   between it and the previous stored unit when it was first sent, and one after the last
+   replayed unit before new traffic. A NAK during a replay restarts it from the new NAKed point.
+   Acks during a replay free entries, and the replay skips them.
+
+Replay timer and count
+   The replay timer is a 9-bit count that saturates at 0x1FF. It advances in every cycle in which
+   the transmitter may send (see `Link states`_), whether it sends or not, while any unit is
+   unacknowledged. It clears on ack progress and at every replay start. When it reaches the
+   REPLAY threshold, a replay starts and a correctable error is logged. The replay count is a
+   2-bit count of replays since the last ack progress. A replay start that would wrap it from 3
+   to 0 requests a retrain instead, logs a correctable error and starts no replay.
+
+Retrain and reset
+   When the raw interface leaves ACTIVE, everything the transmitter holds after the replay buffer
+   is discarded, and beats in flight are lost. The flit port lane queues keep their data. Once
+   the transmitter may send again, it replays every unacknowledged unit before new traffic, with
+   the timer and count starting from zero. The receiver keeps its expected number and
+   first-half marker across a retrain and clears them only when the raw interface is in RESET.
+
+Closed stacks
+   A unit for a stack whose receiver is not open is refused: the expected number does not
+   advance, no ack covers it, and an uncorrectable error is logged. A unit for a stack that is in
+   LINKRESET or DISABLED on the receiving side is consumed without delivery or log, and the
+   expected number advances. In 68B format the group is refused if any of its payload flits
+   would be refused.
+
+Latency-optimized halves
+   The receiver releases a first half as soon as its own CRC passes, when its number is the
+   expected one and no episode is open, and sets a marker to that number. The expected number
+   advances only when the second half is delivered, which clears the marker. If the second half
+   fails, an episode starts, and the replayed flit delivers only its second half.
+
+Parity
+------
+
+With parity on in a direction, the transmitter inserts 64 x N parity bytes after every
+256 x 256 x N bytes of stream data, with N of 1, 2 or 4 from the PARITY register. Data here means
+flit and group bytes. Bit 0 of parity byte k (k from 0 to 64N - 1) is the XOR of every bit of
+every data byte of the block whose offset in the block is congruent to k modulo 64N. Bits 7 to 1
+are zero. Both sides restart their counts whenever the raw interface enters ACTIVE. The receiver
+strips the parity bytes and compares them with its own accumulation. A mismatch is logged as a
+correctable error and changes nothing else.
+
+Parity is negotiated during RETRAIN only. To enable it, set PARITY.enable on both adapters and
+request a retrain. During the retrain each adapter with the enable set sends a parity feature
+request. The partner answers with an ack if its own enable is set, and with a NAK otherwise. A
+direction inserts parity only after its request was acked, and a receiver expects parity only
+after it acked. The adapter does not request the retrain exit until its request is answered or
+8192 ticks have passed, which counts as a NAK. Parity states clear when the raw interface leaves
+ACTIVE and are negotiated again in every retrain.
+
+Sideband messages
+-----------------
+
+Each message is 64 bits.
+
+======= =========== ==========================================================================
+Bits    Field       Meaning
+======= =========== ==========================================================================
+5:0     opcode      See below
+6       stack       Stack of a link management message, otherwise 0
+62:7    payload     Per opcode; unused bits are 0 on send and ignored on receive
+63      parity      Even parity: the XOR of all 64 bits is 0
+======= =========== ==========================================================================
+
+======= ============ =========================================================================
+Opcode  Name         Payload
+======= ============ =========================================================================
+0x01    ADV_CAP      Bits 23:0 the advertised capability word
+0x02    FIN_CAP      Bits 23:0 the resolved capability word
+0x03    ADV_STALL    None. Restarts the partner's exchange timer
+0x04    FIN_STALL    None. Restarts the partner's exchange timer
+0x08    LM_REQ       Bits 3:0 the requested stack state
+0x09    LM_RSP       Bits 3:0 the granted stack state
+0x0A    LM_PMNAK     Bits 3:0 the refused power state
+0x10    PAR_REQ      None
+0x11    PAR_ACK      None
+0x12    PAR_NAK      None
+======= ============ =========================================================================
+
+A received message with bad parity or an unknown opcode is dropped and logged as a correctable
+error. Link management and parity messages are sent before stall messages, and stall messages
+before ADV_CAP and FIN_CAP.
+
+Capability exchange
+-------------------
+
+Capability word
+   ====== ================ ==================================================================
+   Bit    Name             Meaning when set
+   ====== ================ ==================================================================
+   0      fmt_raw          Raw format
+   1      fmt_std          Standard 256B format
+   2      fmt_lat          Latency-optimized format
+   3      fmt_latspare     Latency-optimized format with spare bytes
+   4      fmt_68b          68B format
+   5      retry            Retry
+   6      mux_static       Static two-stack multiplexing
+   7      mux_dynamic      Dynamic two-stack multiplexing
+   8      stack0           Stack 0 enabled
+   9      stack1           Stack 1 enabled
+   10     limit0           The sender's stack 0 receiver accepts at most 50%
+   11     limit1           The sender's stack 1 receiver accepts at most 50%
+   12     retimer          The sender is a retimer
+   21:13  credits          The retimer's credits, one per 256 bytes of its buffer
+   22     dp               The sender is the downstream port
+   23     streaming        The sender is in streaming mode
+   ====== ================ ==================================================================
+
+Local capabilities
+   The adapter builds its word from CAP_EN and CTRL when the raw interface enters ACTIVE from
+   RESET. Retry is advertised when CAP_EN.retry is set and ``raw_train_retry_ok`` is high. A
+   format other than raw is advertised only together with retry. An adapter advertises retimer
+   0 and credits 0. Changes to CAP_EN and CTRL take effect at the next exchange.
+
+Sequence
+   The downstream port (CTRL.dp set) sends ADV_CAP, waits for the upstream port's ADV_CAP,
+   resolves, sends FIN_CAP with the result and applies it. The upstream port waits for the
+   downstream port's ADV_CAP, answers with its own ADV_CAP (this design does not revise it),
+   waits for FIN_CAP, checks it against its own resolution and applies it. In streaming mode
+   (CTRL.streaming set on both sides) both send ADV_CAP at once, neither sends FIN_CAP, and each
+   applies its own resolution of the two words. With CTRL.cap_hold set the adapter holds its
+   ADV_CAP back and sends ADV_STALL every 4096 ticks until the bit is cleared.
+
+Resolution
+   The common word is the AND of the two words.
+
+   1. If both advertise raw, the format is raw, retry is off, and the mode is single stack with
+      stack 0 if it is common, otherwise stack 1.
+   2. Otherwise the format is the first common one of latency-optimized with spare bytes,
+      latency-optimized, standard 256B and 68B. No common format is a failure.
+   3. Retry is on when both advertise it and the format is not raw.
+   4. The mode is dynamic when both advertise dynamic and both stacks are common, otherwise static
+      when both advertise static and both stacks are common, otherwise single stack with stack 0
+      when it is common, otherwise stack 1. No common stack is a failure.
+   5. The partner's limit bits set this transmitter's 50% limits, its retimer bit turns on credit
+      pacing, and its credits field gives the initial credits.
+
+   A DP meeting a DP, streaming straps that differ, and a FIN_CAP that differs from the upstream
+   port's own resolution are failures too.
+
+Timeout
+   Ticks are counted while the raw interface is ACTIVE and the exchange is unfinished. Each
+   ADV_STALL or FIN_STALL from the partner restarts the count. At 8192 ticks (8.2 ms at 1 us per
+   tick, inside 8 ms -0%/+50%) the exchange fails. A failure requests LINKERROR and logs an
+   uncorrectable error. The result holds until the raw interface returns to RESET, so a retrain
+   does not repeat the exchange.
+
+Link states
+-----------
+
+The adapter keeps a mirror of the raw interface state and one state machine per stack. A stack
+that the exchange did not enable stays in RESET.
+
+Bring-up
+   After reset, with CTRL.link_en set, the adapter requests ACTIVE on the raw interface. The PHY
+   trains and reports ACTIVE, and the capability exchange runs. Each enabled stack then comes up
+   on its own. When the protocol layer requests ACTIVE, the adapter sends LM_REQ(ACTIVE) for the
+   stack. When the partner's LM_REQ(ACTIVE) arrives, the adapter raises ``flitN_rx_active_req``,
+   waits for ``flitN_rx_active_ack`` and then sends LM_RSP(ACTIVE). The adapter sends the stack's
+   flits only after the partner's LM_RSP(ACTIVE) has arrived. The status is ACTIVE once both have
+   happened and only while the raw interface is ACTIVE. Every request waits at most 8192 ticks
+   for its answer. A timeout requests LINKERROR.
+
+Transmit permission
+   The transmitter may send while the raw interface is ACTIVE and no stack is still in RETRAIN.
+
+Transitions
+   ============== ========== ==============================================================
+   Transition     Direction  Rule
+   ============== ========== ==============================================================
+   RETRAIN        bottom-up  Raw RETRAIN moves every ACTIVE stack to RETRAIN. The adapter
+                             requests the exit only when every such stack is there and any
+                             parity negotiation is finished. When the raw interface is
+                             ACTIVE again, each stack repeats its ACTIVE handshake with its
+                             receiver left open
+   LINKERROR      bottom-up  Raw LINKERROR moves every stack to LINKERROR and wins over every
+                             other transition. It ends only when the raw interface goes to
+                             RESET
+   L1, L2         top-down   The protocol layer requests it. The adapter sends LM_REQ only
+                             when none of the stack's units is unacknowledged. The partner
+                             answers LM_RSP if its own protocol layer requests the same state,
+                             and LM_PMNAK otherwise, which pulses ``flitN_pm_nak`` and leaves
+                             the stack ACTIVE. When every enabled stack is in a power state,
+                             the adapter requests L1 (L2 when all are in L2) on the raw
+                             interface. A request for ACTIVE wakes the link
+   LINKRESET,     top-down   Negotiated per stack with LM_REQ and LM_RSP and propagated to the
+   DISABLED                  raw interface when every enabled stack has it, DISABLED over
+                             LINKRESET. Raw LINKRESET or DISABLED moves every stack with it.
+                             The stack's queued transmit flits are discarded. It requests
+                             ACTIVE again only when none of its old units is unacknowledged
+   ============== ========== ==============================================================
+
+   Retrain is requested by ``raw_phy_retrain_req``, by CTRL.retrain and by a replay count
+   rollover.
+
+Errors
+------
+
+==================================== ================================ ================
+Condition                            Action                           Log
+==================================== ================================ ================
+CRC failure                          error episode, one NAK           CE bit 0
+sequence gap                         error episode, one NAK           CE bit 1
+replay timer expiry                  replay                           CE bit 2
+replay count rollover                retrain request                  CE bit 3
+parity mismatch                      none                             CE bit 4
+sideband parity or unknown opcode    message dropped                  CE bit 5
+PHY correctable error                none                             CE bit 6
+ack outside the window               LINKERROR                        UE bit 0
+capability exchange timeout          LINKERROR                        UE bit 1
+state handshake timeout              LINKERROR                        UE bit 2
+failed resolution, DP meeting DP     LINKERROR                        UE bit 3
+partner slot rule violation          flit delivered                   UE bit 4
+unit for a closed stack receiver     refused, no ack                  UE bit 5
+PHY uncorrectable error              LINKERROR                        UE bit 6
+unit of a stack in LINKRESET or      consumed without delivery        none
+DISABLED
+==================================== ================================ ================
+
+Registers
+---------
+
+The registers are 32 bits wide at byte offsets in a 4 KB window. Unmapped offsets read as zero
+and complete with ``s_apb_pslverr`` high. Writes to read-only offsets are ignored without an
+error. Byte strobes apply to every writable field.
+
+=========== ============ ======= ===========================================================
+Offset      Name         Access  Fields (reset value)
+=========== ============ ======= ===========================================================
+0x000       ID           RO      0x4C4B0100
+0x004       CTRL         RW      bit 0 dp (0), bit 1 streaming (0), bit 2 cap_hold (0),
+                                 bit 3 link_en (1), bit 4 retrain (write 1 to request a
+                                 retrain, reads 0)
+0x008       CAP_EN       RW      bits 11:0 in the capability word layout (0x3FE: every
+                                 format but raw, retry, static, dynamic, both stacks, no
+                                 limits)
+0x00C       PARITY       RW      bit 0 enable (0), bits 2:1 N code: 0 for N=1, 1 for N=2,
+                                 2 for N=4 (0). Code 3 acts as N=4
+0x010       REPLAY       RW      bits 8:0 replay timer threshold (0x100)
+0x020       CE_LOG       RW1C    correctable error bits (0)
+0x024       CE_IRQ_EN    RW      interrupt enables for CE_LOG (0)
+0x028       UE_LOG       RW1C    uncorrectable error bits (0)
+0x02C       UE_IRQ_EN    RW      interrupt enables for UE_LOG (0)
+0x030       REPLAY_CNT   RO/WC   replays started, saturating (0). Any write clears it
+0x034       NAK_CNT      RO/WC   NAKs sent, saturating (0). Any write clears it
+0x040       RESULT       RO      bits 2:0 format, bit 3 retry, bits 5:4 mode, bits 7:6 stack
+                                 enables, bits 9:8 partner limits, bit 10 partner retimer,
+                                 bits 19:11 partner credits, bit 31 valid
+0x044       STATE        RO      bits 3:0 raw status, bits 7:4 stack 0, bits 11:8 stack 1,
+                                 bit 12 parity inserted on transmit, bit 13 parity expected
+                                 on receive
+=========== ============ ======= ===========================================================
+
+``irq`` is high one cycle after any bit is set in both CE_LOG and CE_IRQ_EN, or in both UE_LOG
+and UE_IRQ_EN.
+
+Concurrent events
+   ==================================================== ===========================================
+   Events in the same cycle                             Outcome
+   ==================================================== ===========================================
+   hardware sets a log bit, software writes 1 to clear  the bit stays set
+   a counter increments, software writes it             the counter reads 1
+   an ack and a NAK in received headers                 headers are processed in stream order
+   a NAK arrives during a replay                        the replay restarts from the NAKed point
+   the replay timer fires while a NAK arrives           one replay starts, from the NAKed point
+   a retrain and a replay start                         the retrain wins; the replay runs after it
+   a retrain request while LINKERROR is requested       LINKERROR wins
+   DISABLED and LINKRESET requested for the raw port    DISABLED wins
+   ==================================================== ===========================================
+
+Latency and throughput
+----------------------
+
+Transmit latency is measured from the cycle in which the flit port takes a beat to the cycle in
+which the raw beat carrying the flit's last byte is valid on ``m_raw_data``, on an idle link with
+``m_raw_ready`` high. It is at most 5 cycles in every format and phase, parity on or off. The
+first byte leaves 4 cycles after the handshake.
+
+Receive latency is measured from the cycle in which ``s_raw_valid`` carries the raw beat holding
+the flit's last byte to the cycle in which the flit is valid on the flit port. It is at most 7
+cycles, and at most 5 for a latency-optimized first half.
+
+The payload-slot fraction is the share of raw beats accepted by the PHY that carry payload
+flits. The goodput is the same share counting only flits delivered for the first time.
