@@ -254,7 +254,7 @@ limits that it advertised itself (static alternation, and in dynamic mode its ow
 A violation is logged as an uncorrectable error and the flit is still delivered.
 
 The transmitter sends a NOP that carries the ack or NAK whenever it has no payload to send and
-an ack is owed (see `Acks and NAKs`_).
+an ack is owed (see the acks and NAKs part of `Retry`_).
 
 Retimer credits
    When the partner advertised itself as a retimer, the transmitter paces the stream by the
