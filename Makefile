@@ -1,0 +1,175 @@
+# Larkspur-D2D build
+
+BUILD       ?= build
+TOP         := lk_adapter
+RTL_LIST    := rtl/lk_adapter.f
+LINT_WAIVER := rtl/lint.vlt
+MACRO_MODEL := dv/models/fakeram7_64x256.v
+TB_LIST     := dv/tb.f
+TB_TOP      := tb_top
+TEST_LIST   := dv/tests/list.txt
+DPI_LIST    := dv/dpi.list
+DPI_SRCS     = $(shell sed -e 's/#.*//' $(DPI_LIST) 2>/dev/null)
+
+SIM          ?= sim
+SIM_START    ?= random
+TESTS        ?=
+SEED         ?=
+TEST_TIMEOUT ?= 600
+TEST_JOBS    ?= $(shell nproc)
+MODEL_TIMEOUT ?= 300
+
+ELAB_DIR := $(BUILD)/elab
+SIM_DIR  := $(BUILD)/sim-$(SIM)
+TEST_DIR := $(BUILD)/test
+
+include tools/tools.mk
+
+ifeq ($(filter $(SIM),sim verilator),)
+$(error SIM must be sim or verilator, not '$(SIM)')
+endif
+
+.PHONY: all lint test elab model mutants unit-ram clean coverage formal synth pnr
+.PHONY: sim-build test-runs FORCE
+
+all: lint test elab
+
+# Lint
+lint:
+	@echo "lint: Verilator -Wall on $(RTL_LIST)"
+	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVER) -f $(RTL_LIST) $(MACRO_MODEL)
+	@echo "lint: slang on $(RTL_LIST)"
+	slang -q --top $(TOP) -Wextra -Werror -f $(RTL_LIST) $(MACRO_MODEL)
+	@echo "lint: passed"
+
+# Elaboration checks in synthesis
+elab:
+	@rm -rf $(ELAB_DIR) && mkdir -p $(ELAB_DIR)
+	$(elab_run)
+
+# Testbench build, once per simulator
+VL_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j 0
+
+sim-build:
+	@rm -rf $(SIM_DIR) && mkdir -p $(SIM_DIR)
+	@test -f $(TB_LIST) || { echo "test: $(TB_LIST) missing"; exit 1; }
+	@test -f $(DPI_LIST) || { echo "test: $(DPI_LIST) missing"; exit 1; }
+ifeq ($(SIM),verilator)
+	verilator $(VL_FLAGS) --top-module $(TB_TOP) -f $(TB_LIST) $(DPI_SRCS) -LDFLAGS -lz -Mdir $(SIM_DIR) -o Vtb
+else
+	$(sim_build)
+endif
+	@touch $(SIM_DIR)/built
+
+vl_run = $(SIM_DIR)/Vtb +verilator+seed+$(2) +verilator+rand+reset+2 +test=$(1) +seed=$(2)
+run_cmd = $(if $(filter verilator,$(SIM)),$(call vl_run,$(1),$(2)),$(call sim_run,$(1),$(2)))
+
+# Test selection: rows "name seed" of the list, by TESTS, with SEED over the listed seeds
+TEST_ROWS := $(shell awk '$$1 !~ /^\#/ && NF >= 2 {print $$1 "." $$2}' $(TEST_LIST) 2>/dev/null)
+ifneq ($(TESTS),)
+TEST_MISSING := $(filter-out $(basename $(TEST_ROWS)),$(TESTS))
+TEST_ROWS := $(foreach row,$(TEST_ROWS),$(if $(filter $(basename $(row)),$(TESTS)),$(row)))
+endif
+ifneq ($(SEED),)
+TEST_ROWS := $(sort $(addsuffix .$(SEED),$(basename $(TEST_ROWS))))
+endif
+TEST_RESULTS := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TEST_ROWS)))
+
+# Run every selected test; a run that fails to build, times out or prints no verdict fails
+test:
+	@test -f $(TEST_LIST) || { echo "test: $(TEST_LIST) missing"; exit 1; }
+	@test -n "$(strip $(TEST_ROWS) $(TEST_MISSING))" || { echo "test: no test selected"; exit 1; }
+	@rm -rf $(TEST_DIR) && mkdir -p $(TEST_DIR)
+	@echo "test: building the testbench (SIM=$(SIM))"
+	@if $(MAKE) --no-print-directory sim-build > $(TEST_DIR)/build.log 2>&1; then \
+	  echo "test: build done"; \
+	else \
+	  tail -n 40 $(TEST_DIR)/build.log; echo "test: build failed, see $(TEST_DIR)/build.log"; \
+	fi
+	@echo "test: running $(words $(TEST_ROWS)) tests, $(TEST_JOBS) at a time"
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target test-runs || true
+	@for name in $(TEST_MISSING); do echo "FAIL $$name: not in $(TEST_LIST)"; done
+	@passed=$$(cat $(TEST_RESULTS) /dev/null 2>/dev/null | grep -c '^PASS'); \
+	failed=$$(( $(words $(TEST_ROWS) $(TEST_MISSING)) - passed )); \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+test-runs: $(TEST_RESULTS)
+
+$(TEST_DIR)/%.result: FORCE
+	@name=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); log=$(TEST_DIR)/$*.log; \
+	start=$$(date +%s); \
+	if test -f $(SIM_DIR)/built; then \
+	  timeout --kill-after=10 $(TEST_TIMEOUT) $(call run_cmd,$(basename $*),$(patsubst .%,%,$(suffix $*))) > $$log 2>&1; \
+	  code=$$?; \
+	  if test $$code -eq 124 || test $$code -eq 137; then why="timed out after $(TEST_TIMEOUT) s"; \
+	  elif grep -q 'TEST FAILED' $$log; then why="TEST FAILED"; \
+	  elif test $$code -ne 0; then why="exit code $$code"; \
+	  elif ! grep -q 'TEST PASSED' $$log; then why="no verdict"; \
+	  else why=""; fi; \
+	else why="not built"; fi; \
+	time=$$(( $$(date +%s) - start )); \
+	if test -z "$$why"; then echo "PASS $$name $$seed ($$time s)" > $@; \
+	else echo "FAIL $$name $$seed: $$why ($$log)" > $@; fi; \
+	cat $@
+
+FORCE:
+
+# RAM wrapper unit test
+RAM_UNIT_SEED ?= 1
+RAM_UNIT_DIR := $(BUILD)/unit-ram
+
+ifeq ($(SIM),verilator)
+ram_unit_cmd = $(RAM_UNIT_DIR)/Vtb_ram +verilator+seed+$(RAM_UNIT_SEED) +seed=$(RAM_UNIT_SEED)
+else
+ram_unit_cmd = $(call sim_unit,dv/unit/ram/unit.f,tb_ram,$(RAM_UNIT_SEED))
+endif
+
+unit-ram:
+	@rm -rf $(RAM_UNIT_DIR) && mkdir -p $(RAM_UNIT_DIR)
+ifeq ($(SIM),verilator)
+	verilator $(VL_FLAGS) --top-module tb_ram -f dv/unit/ram/unit.f -Mdir $(RAM_UNIT_DIR) -o Vtb_ram > $(RAM_UNIT_DIR)/build.log 2>&1
+endif
+	@timeout --kill-after=10 $(TEST_TIMEOUT) $(ram_unit_cmd) > $(RAM_UNIT_DIR)/run.log 2>&1; code=$$?; \
+	cat $(RAM_UNIT_DIR)/run.log; \
+	test $$code -eq 0 && grep -q 'TEST PASSED' $(RAM_UNIT_DIR)/run.log && ! grep -q 'TEST FAILED' $(RAM_UNIT_DIR)/run.log
+
+# Murphi models, outside CI
+MODELS := $(wildcard model/*.m)
+
+model:
+	@command -v rumur > /dev/null || { echo "model: rumur not found, install the Debian package rumur"; exit 1; }
+	@test -n "$(MODELS)" || { echo "model: no model/*.m"; exit 1; }
+	@mkdir -p $(BUILD)/model; passed=0; failed=0; \
+	for file in $(MODELS); do \
+	  name=$$(basename $$file .m); out=$(BUILD)/model/$$name; \
+	  echo "model: $$name"; \
+	  if ! rumur --output $$out.c $$file > $$out.gen.log 2>&1; then \
+	    echo "  FAIL: rumur refused it ($$out.gen.log)"; failed=$$((failed + 1)); continue; fi; \
+	  if ! cc -std=gnu11 -O2 -mcx16 -o $$out $$out.c -lpthread > $$out.cc.log 2>&1; then \
+	    echo "  FAIL: C build failed ($$out.cc.log)"; failed=$$((failed + 1)); continue; fi; \
+	  timeout --kill-after=10 $(MODEL_TIMEOUT) $$out > $$out.log 2>&1; code=$$?; \
+	  states=$$(sed -n 's/^[[:space:]]*\([0-9][0-9]*\) states, .*/\1/p' $$out.log | tail -n 1); \
+	  if test $$code -eq 124 || test $$code -eq 137; then \
+	    echo "  FAIL: ran past $(MODEL_TIMEOUT) s"; failed=$$((failed + 1)); \
+	  elif test $$code -eq 0 && grep -q 'No error found' $$out.log && test -n "$$states"; then \
+	    echo "  PASS: $$states states, no error"; passed=$$((passed + 1)); \
+	  else \
+	    awk '/error trace for the error/ { found = 1; next } found && NF { sub(/^[ \t]+/, ""); print "  error: " $$0; exit }' $$out.log; \
+	    echo "  FAIL: exit code $$code, $${states:-unknown} states ($$out.log)"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# Planted faults
+mutants:
+	dv/mutants/run.sh
+
+# Targets not built yet
+coverage formal synth pnr:
+	@echo "$@: not built yet, so this check fails"
+	@exit 1
+
+clean:
+	rm -rf $(BUILD) obj_dir

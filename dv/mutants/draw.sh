@@ -1,0 +1,154 @@
+#!/usr/bin/env bash
+# Draw planted RTL faults into the mutation table
+#
+# Usage: dv/mutants/draw.sh [COUNT [SEED]]   (from the repository root)
+#
+# Draws COUNT lines (30 by default), half control and half datapath, from
+# rtl/*.v without the wrappers, and one fault for each from a fixed list of
+# operators. A new table is written with a header; an existing table only
+# gains rows, and lines already in it are not drawn again.
+set -euo pipefail
+
+count=${1:-30}
+seed=${2:-1}
+table=dv/mutants/table.rst
+work=$(mktemp -d)
+trap 'rm -rf "$work"' EXIT
+
+test -d rtl || { echo "draw: run from the repository root"; exit 1; }
+
+# List candidate lines as file, line, kind and text
+# A line is control when it is an if condition, or when the name it assigns,
+# without a _reg or _next ending, has a last word (after its last underscore)
+# of state, valid, ready, count, cnt, ptr, req, ack, nak, busy, flag, pending,
+# hold, en, done, full, empty or timer. Every other single-line assignment is datapath. Lines with comments
+# or declarations are never drawn.
+mapfile -t sources < <(ls rtl/*.v | grep -v -e '^rtl/lk_ram_1p\.v$' -e '^rtl/lk_sync\.v$')
+test ${#sources[@]} -gt 0 || { echo "draw: no RTL files"; exit 1; }
+perl -ne '
+  BEGIN { $ctl = qr/(^|_)(state|valid|ready|count|cnt|ptr|req|ack|nak|busy|flag|pending|hold|en|done|full|empty|timer)$/; }
+  my $line = ++$lines{$ARGV};
+  chomp; my $t = $_; $t =~ s/^\s+|\s+$//g;
+  next if $t eq "" or $t =~ m{//|/\*|``|^`|`$|\t};
+  my $kind;
+  if ($t =~ /^(end\s+)?(else\s+)?if\s*\(.*\)\s*(begin)?$/) { $kind = "control"; }
+  elsif ($t =~ /^(assign\s+)?([A-Za-z_]\w*)(\[[^\]]*\])?\s*(<=|=)\s*[^=].*;$/) {
+    my $name = $2; next if $name =~ /^(wire|reg|logic|integer|localparam|parameter|genvar|input|output)$/;
+    $name =~ s/_(reg|next)$//;
+    $kind = ($name =~ $ctl) ? "control" : "datapath";
+  } else { next; }
+  print "$ARGV\t$line\t$kind\t$t\n";
+' "${sources[@]}" > "$work/candidates"
+
+# Drop lines that the table already holds
+if test -f "$table"; then
+  grep -o '``rtl/[^`]*:[0-9]*``' "$table" | tr -d '`' > "$work/taken" || true
+  awk -F'\t' 'NR == FNR { taken[$0] = 1; next } !(($1 ":" $2) in taken)' "$work/taken" "$work/candidates" > "$work/free"
+  next_id=$(( $(grep -c '^   \* - [0-9]' "$table") + 1 ))
+else
+  cp "$work/candidates" "$work/free"
+  next_id=1
+fi
+
+# Draw half of the lines from each kind
+random_source() {
+  SALT="$seed $1" perl -e '$s = 0; $s = ($s * 131 + ord) % 4294967291 for split //, $ENV{SALT}; srand($s); print pack("N", int(rand(4294967296))) while 1'
+}
+control=$(( count / 2 ))
+datapath=$(( count - control ))
+awk -F'\t' '$3 == "control"' "$work/free" | shuf -n "$control" --random-source=<(random_source control) > "$work/drawn" || true
+awk -F'\t' '$3 == "datapath"' "$work/free" | shuf -n "$datapath" --random-source=<(random_source datapath) >> "$work/drawn" || true
+drawn=$(wc -l < "$work/drawn")
+echo "draw: $(wc -l < "$work/candidates") candidate lines, $drawn drawn (seed $seed)"
+test "$drawn" -eq "$count" || { echo "draw: only $drawn of $count lines could be drawn"; exit 1; }
+
+# Apply one operator of the fixed list to a line
+# Operators: invert (condition), eq_ne, and_or, const (off by one), drop_term,
+# and stuck0 or stuck1 (assignment right-hand side) where no other applies.
+mutate() {
+  OPERATOR=$1 TEXT=$2 perl -e '
+    my ($op, $t) = ($ENV{OPERATOR}, $ENV{TEXT});
+    if ($op eq "list") {
+      my @ops;
+      push @ops, "invert" if $t =~ /^(end\s+)?(else\s+)?if\s*\(/;
+      push @ops, "eq_ne" if $t =~ /(?<![=!<>])(==|!=)(?!=)/;
+      push @ops, "and_or" if $t =~ /&&|\|\||(?<![&|~^(])[&|](?![&|=])/;
+      push @ops, "const" if $t =~ /\d+\x27[bdh][0-9a-fA-F_]+/;
+      push @ops, "drop_term" if $t =~ /\s*(&&|\|\|)\s*[!~]?[A-Za-z_]\w*(\[[^\]]*\])?/;
+      push @ops, "stuck0", "stuck1" if !@ops && $t !~ /^(end\s+)?(else\s+)?if\s*\(/;
+      print join("\n", @ops), "\n"; exit;
+    }
+    if ($op eq "invert") { $t =~ s/^((?:end\s+)?(?:else\s+)?if\s*)\((.*)\)(\s*(?:begin)?)$/$1(!($2))$3/; }
+    elsif ($op eq "eq_ne") { $t =~ s/(?<![=!<>])(==|!=)(?!=)/$1 eq "==" ? "!=" : "=="/e; }
+    elsif ($op eq "and_or") {
+      $t =~ s/&&|\|\|/$& eq "&&" ? "||" : "&&"/e
+        or $t =~ s/(?<![&|~^(])([&|])(?![&|=])/$1 eq "&" ? "|" : "&"/e;
+    }
+    elsif ($op eq "const") {
+      $t =~ s{(\d+)\x27([bdh])([0-9a-fA-F_]+)}{
+        my ($w, $b, $v) = ($1, $2, $3); $v =~ s/_//g;
+        my $n = $b eq "d" ? $v : $b eq "h" ? hex($v) : oct("0b$v");
+        my $m = ($w < 32 && $n + 1 >= 2 ** $w) ? $n - 1 : $n + 1;
+        $w . "\x27" . $b . ($b eq "d" ? $m : $b eq "h" ? sprintf("%x", $m) : sprintf("%0${w}b", $m));
+      }e;
+    }
+    elsif ($op eq "drop_term") { $t =~ s/\s*(&&|\|\|)\s*[!~]?[A-Za-z_]\w*(\[[^\]]*\])?//; }
+    elsif ($op eq "stuck0") { $t =~ s/(<=|=)\s*[^=].*;$/$1 0;/; }
+    elsif ($op eq "stuck1") { $t =~ s/(<=|=)\s*[^=].*;$/$1 ~0;/; }
+    print "$t\n";
+  '
+}
+
+# Write the header of a new table
+if ! test -f "$table"; then
+  cat > "$table" <<'EOF'
+Mutation table
+==============
+
+These are deliberate test bugs. ``dv/mutants/run.sh`` applies each row to a
+copy of the tree under ``build/`` and runs the named test there. No row is
+ever applied to the tree itself, and the product has no switch for them.
+
+The rows were drawn by ``dv/mutants/draw.sh`` with ``shuf`` across
+``rtl/*.v`` without the RAM and synchronizer wrappers. Half of them are
+control lines: if conditions, and assignments to a name whose last word,
+without a ``_reg`` or ``_next`` ending, is state, valid, ready, count, cnt,
+ptr, req, ack, nak, busy, flag, pending, hold, en, done, full, empty or timer.
+The other half are datapath assignments. Each fault comes from a fixed list
+of operators: ``invert`` (negate an if condition), ``eq_ne`` (swap ``==`` and
+``!=``), ``and_or`` (swap ``&&`` and ``||``, or ``&`` and ``|``), ``const``
+(a sized constant off by one), ``drop_term`` (remove one term of a logical
+expression), and ``stuck0`` or ``stuck1`` (an assignment stuck at all zeros
+or all ones, used only where no other operator applies).
+
+A row leaves the table only if it does not build or its line is gone. Later
+draws only add rows. The test column names the test that catches the fault,
+or says ``equivalent`` or ``waived`` with the reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - place
+     - unit
+     - kind
+     - operator
+     - old
+     - new
+     - test
+EOF
+fi
+
+# Pick each fault and add its row
+id=$next_id
+while IFS=$'\t' read -r file line kind text; do
+  operator=$(mutate list "$text" | shuf -n 1 --random-source=<(random_source "$file:$line"))
+  new=$(mutate "$operator" "$text")
+  test "$new" != "$text" || { echo "draw: $operator leaves $file:$line unchanged"; exit 1; }
+  unit=$(basename "$file" .v)
+  printf '   * - %s\n     - ``%s:%s``\n     - %s\n     - %s\n     - %s\n     - ``%s``\n     - ``%s``\n     -\n' \
+    "$id" "$file" "$line" "$unit" "$kind" "$operator" "$text" "$new" >> "$table"
+  echo "draw: $id $file:$line $kind $operator"
+  id=$((id + 1))
+done < "$work/drawn"
+echo "draw: $table has $((id - 1)) rows"
