@@ -40,3 +40,61 @@ define elab_run
 	gatesyn --top $(TOP) --blackbox fakeram7_64x256 --stop-after wopt -f $(RTL_LIST) $(MACRO_MODEL)
 	@echo "elab: passed"
 endef
+
+# Synthesis and timing (gatesyn)
+# tools/synth.tcl builds the netlist with same-polarity registers, writes the
+# reports and a summary. The recipe reads that summary and the layout
+# estimate of note FLOW-040 from the log. It fails on a missing or unreadable
+# line, on negative setup slack in either timing, and on any latch. Slack of
+# the netlist is timed with an ideal clock and fan-out wires before repair,
+# and FLOW-040 adds gatesyn's estimate of wires, clock tree and port buffers.
+define synth_run
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@for lib in $(SYNTH_LIBS); do test -f $$lib || { echo "synth: $$lib missing"; exit 1; }; done
+	@echo "synth: $(SYNTH_TOP) ($(SYNTH_SCOPE)) at the ASAP7 slow corner, log in $(SYNTH_DIR)/synth.log"
+	@{ gatesyn tools/synth.tcl $(SYNTH_TOP) $(RTL_LIST) $(SYNTH_SDC) $(SYNTH_DIR) $(SYNTH_SCOPE) \
+	  $(SYNTH_THREADS) '$(SYNTH_DONT_USE)' $(SYNTH_LIBS); echo $$? > $(SYNTH_DIR)/exit_code; } 2>&1 \
+	  | tee $(SYNTH_DIR)/synth.log | grep -E '^(synth:|ERROR|Warning)' || true
+	@code=$$(cat $(SYNTH_DIR)/exit_code); test "$$code" = 0 || { echo "synth: gatesyn ended with exit code $$code"; exit 1; }
+	@test -f $(SYNTH_DIR)/summary.txt || { echo "synth: summary missing"; exit 1; }
+	@awk '$(synth_judge)' $(SYNTH_DIR)/synth.log $(SYNTH_DIR)/summary.txt
+endef
+
+# The judge reads the log first, then the summary, and prints the verdict.
+# Its exit code is that of the target.
+synth_judge = \
+  FNR == 1 { part++ } \
+  part == 1 && /\[FLOW-040\]/ { \
+    line = $$0; notes++; \
+    sign = (line ~ / met with [0-9.]+ ps to spare/) ? 1 : (line ~ / missed by [0-9.]+ ps/) ? -1 : 0; \
+    sub(/.* (met with|missed by) /, "", line); sub(/ ps.*/, "", line); \
+    if (sign == 0 || line !~ /^[0-9.]+$$/) bad = bad " FLOW-040"; else estimate = sign * line; \
+    next } \
+  part == 1 { next } \
+  $$1 == "latch" && NF == 2 { names = names "    latch " $$2 "\n"; next } \
+  $$1 == "path" && NF == 5 && $$2 ~ /^-?[0-9.]+$$/ && $$3 ~ /^[0-9]+$$/ { \
+    paths = paths sprintf("    %9.1f  %5d  %s -> %s\n", $$2, $$3, $$4, $$5); count++; next } \
+  $$1 == "end" && NF == 1 { value["end"] = 1; next } \
+  NF == 2 && $$1 ~ /^(top|scope)$$/ { value[$$1] = $$2; next } \
+  NF == 2 && $$1 ~ /^(period|cells|registers|area|worst_slack|total_negative_slack|latches)$$/ && $$2 ~ /^-?[0-9.]+$$/ { \
+    value[$$1] = $$2; next } \
+  { bad = bad " [" $$0 "]" } \
+  END { \
+    split("top scope period cells registers area worst_slack total_negative_slack latches end", keys, " "); \
+    for (k in keys) if (!(keys[k] in value)) bad = bad " " keys[k]; \
+    if (notes != 1) bad = bad " FLOW-040"; \
+    if (count == 0) bad = bad " paths"; \
+    if (bad != "") { print "synth: FAIL, missing or unreadable in the reports:" bad; exit 1 } \
+    printf "synth: %s (%s), clock period %s ps\n", value["top"], value["scope"], value["period"]; \
+    printf "  cells                     %d, of which %d registers\n", value["cells"], value["registers"]; \
+    printf "  area                      %.1f um2\n", value["area"]; \
+    printf "  worst setup slack         %.1f ps (netlist, ideal clock)\n", value["worst_slack"]; \
+    printf "  total negative slack      %.1f ps\n", value["total_negative_slack"]; \
+    printf "  layout estimate slack     %d ps (FLOW-040)\n", estimate; \
+    printf "  latches                   %d\n%s", value["latches"], names; \
+    printf "  worst paths (slack, endpoints, start -> end):\n%s", paths; \
+    fail = ""; \
+    if (value["worst_slack"] < 0 || estimate < 0) fail = fail " negative setup slack;"; \
+    if (value["latches"] > 0) fail = fail " latches;"; \
+    if (fail != "") { print "synth: FAIL," fail; exit 1 } \
+    print "synth: PASS, no negative setup slack and no latch" }
