@@ -166,8 +166,30 @@ model:
 mutants:
 	dv/mutants/run.sh
 
+# Synthesis and timing at the ASAP7 slow corner, of the whole design or of
+# one unit alone (UNIT=lk_txfmt), with the platform's default cells
+UNIT          ?=
+SYNTH_TOP     := $(if $(UNIT),$(UNIT),$(TOP))
+SYNTH_SCOPE   := $(if $(UNIT),unit,whole)
+SYNTH_DIR     := $(BUILD)/synth/$(SYNTH_TOP)
+SYNTH_SDC     := syn/constraints.sdc
+SYNTH_THREADS ?= $(shell nproc)
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS    := $(addprefix $(ASAP7_LIB_DIR)/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  fakeram7_64x256.lib)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+synth:
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	$(synth_run)
+
 # Targets not built yet
-coverage formal synth pnr:
+coverage formal pnr:
 	@echo "$@: not built yet, so this check fails"
 	@exit 1
 

@@ -3,8 +3,16 @@
 # adapter and each unit laid out alone.
 
 # Clock
+# A unit without a clock port (lk_crc_s1) is timed on a virtual clock of the
+# same period, so that its port budgets below still apply.
 set clk_period 1876
-create_clock -name clk -period $clk_period [get_ports clk]
+set clk_port [get_ports -quiet clk]
+if {[llength $clk_port] > 0} {
+  create_clock -name clk -period $clk_period $clk_port
+} else {
+  create_clock -name clk -period $clk_period
+}
+set data_inputs [delete_from_list [all_inputs] $clk_port]
 
 # Earliest arrival and hold at every port
 # Every partner launches from a flop on clk, whose clock-to-output at the
@@ -14,9 +22,11 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set launch_min 40
 set capture_hold -20
 
+# A unit can carry a name of these groups in the other direction (lk_regs
+# reads flit0_state_sts), so each group takes only ports of its own direction.
 proc constrain_inputs {patterns share} {
   global clk_period launch_min
-  set ports [get_ports -quiet $patterns]
+  set ports [get_ports -quiet -filter "direction == input" $patterns]
   if {[llength $ports] > 0} {
     set_input_delay -max [expr {$share * $clk_period}] -clock clk $ports
     set_input_delay -min $launch_min -clock clk $ports
@@ -25,7 +35,7 @@ proc constrain_inputs {patterns share} {
 
 proc constrain_outputs {patterns share} {
   global clk_period capture_hold
-  set ports [get_ports -quiet $patterns]
+  set ports [get_ports -quiet -filter "direction == output" $patterns]
   if {[llength $ports] > 0} {
     set_output_delay -max [expr {$share * $clk_period}] -clock clk $ports
     set_output_delay -min $capture_hold -clock clk $ports
@@ -36,8 +46,8 @@ proc constrain_outputs {patterns share} {
 # A unit laid out alone meets its neighbours at flops or short logic, so
 # every port first gets 30% of the period. The groups below replace this
 # on the ports of the whole adapter.
-set_input_delay -max [expr {0.30 * $clk_period}] -clock clk [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -min $launch_min -clock clk [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -max [expr {0.30 * $clk_period}] -clock clk $data_inputs
+set_input_delay -min $launch_min -clock clk $data_inputs
 set_output_delay -max [expr {0.30 * $clk_period}] -clock clk [all_outputs]
 set_output_delay -min $capture_hold -clock clk [all_outputs]
 
@@ -82,4 +92,4 @@ if {[llength $tick_ports] > 0} {
 }
 
 # Port drive
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports clk]]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
