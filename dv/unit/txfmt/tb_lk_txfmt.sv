@@ -1,0 +1,668 @@
+// Transmit formatter unit testbench
+
+module tb_lk_txfmt;
+  `include "lk_defs.vh"
+
+  import "DPI-C" function int unsigned tb_crc32(
+    input bit [`LK_DATA_W-1:0] vec,
+    input int offset,
+    input int len
+  );
+  import "DPI-C" function int unsigned tb_crc16(
+    input bit [`LK_DATA_W-1:0] vec,
+    input int offset,
+    input int len
+  );
+
+  localparam int BeatBytes = `LK_BEAT_BYTES;
+  localparam int Watchdog = 400000;
+  // Non-hold cycles a must-complete tail may wait for the unit behind it
+  localparam int EagerTailWait = 1;
+  localparam int LateTailWait = 4;
+  // Last-byte latency from T1 of a lone 68B group whose fill waits for T1 to T3 to empty
+  localparam int LateLastLatency = 7;
+
+  typedef struct {
+    logic [`LK_DATA_W-1:0] data;
+    logic [7:0] kind;
+    logic [3:0] stack;
+    logic [7:0] seq;
+    logic expl;
+    logic unit;
+    int t1_cycle;
+    bit measure;
+    // The eager fill rule chose the slot behind this word
+    bit eager;
+  } word_t;
+
+  typedef struct {
+    int stream_end;
+    logic [7:0] num;
+    logic nak;
+  } ack_unit_t;
+
+  typedef struct {
+    int stream_end;
+    int waited;
+    int limit;
+  } must_unit_t;
+
+  typedef struct {
+    int first_beat;
+    int last_beat;
+    int t1_cycle;
+    int first_latency;
+    bit is_68b;
+  } latency_t;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1 clk = ~clk;
+
+  // Stimulus controls
+  logic [`LK_FMT_W-1:0] cfg_fmt = `LK_FMT_STD;
+  logic raw_active = 1'b0;
+  logic m_raw_ready = 1'b1;
+  logic [7:0] ack_num = 8'd0;
+  logic ack_nak = 1'b0;
+  int p_payload = 0;
+  int p_acknop = 0;
+  int p_ready = 100;
+  bit eager_fill = 1'b0;
+  bit measure_latency = 1'b0;
+
+  // Upstream T1 and T2 stages
+  logic t1_valid;
+  word_t t1_word;
+  logic t2_valid;
+  word_t t2_word;
+  logic [7:0] next_seq = 8'd0;
+  int tb_phase = 0;
+
+  // DUT ports
+  logic [511:0] t2_crc_part;
+  logic m_raw_valid;
+  logic [`LK_DATA_W-1:0] m_raw_data;
+  logic hold;
+  logic t3_valid;
+  logic gb_need_fill;
+  logic tx_ack_done;
+  logic [7:0] tx_ack_done_num;
+  logic tx_ack_done_nak;
+  logic refund_valid;
+  logic [8:0] refund_chunks;
+
+  // Scoreboard state
+  word_t t3_q[$];
+  byte unsigned exp_q[$];
+  ack_unit_t ack_q[$];
+  must_unit_t must_q[$];
+  latency_t lat_q[$];
+  int stream_bytes = 0;
+  int written_beats = 0;
+  int sent_beats = 0;
+  bit head_seen = 1'b0;
+  bit expect_done = 1'b0;
+  logic [7:0] expect_done_num;
+  logic expect_done_nak;
+  int ledger = 0;
+  int cycle = 0;
+  int errors = 0;
+
+  // Statistics
+  int stat_beats = 0;
+  int stat_units = 0;
+  int stat_groups = 0;
+  int stat_payload_flits = 0;
+  int stat_dones = 0;
+  int stat_refunds = 0;
+  int stat_fills = 0;
+  int stat_flushes = 0;
+  int stat_holds = 0;
+  int stat_latency = 0;
+  int max_first_latency[`LK_FMT_68B+1];
+  int max_last_latency[`LK_FMT_68B+1];
+  int max_last_latency_late = 0;
+
+  lk_crc_s1 #(
+      .COVER_RESERVED(0)
+  ) u_crc_s1 (
+      .data(t2_word.data),
+      .fmt (cfg_fmt),
+      .part(t2_crc_part)
+  );
+
+  lk_txfmt dut (
+      .clk            (clk),
+      .rst            (rst),
+      .t2_valid       (t2_valid),
+      .t2_data        (t2_word.data),
+      .t2_kind        (t2_word.kind),
+      .t2_stack       (t2_word.stack),
+      .t2_unit        (t2_word.unit),
+      .t2_seq         (t2_word.seq),
+      .t2_explicit    (t2_word.expl),
+      .t2_crc_part    (t2_crc_part),
+      .cfg_fmt        (cfg_fmt),
+      .raw_active     (raw_active),
+      .ack_num        (ack_num),
+      .ack_nak        (ack_nak),
+      .m_raw_valid    (m_raw_valid),
+      .m_raw_ready    (m_raw_ready),
+      .m_raw_data     (m_raw_data),
+      .hold           (hold),
+      .t3_valid       (t3_valid),
+      .gb_need_fill   (gb_need_fill),
+      .tx_ack_done    (tx_ack_done),
+      .tx_ack_done_num(tx_ack_done_num),
+      .tx_ack_done_nak(tx_ack_done_nak),
+      .refund_valid   (refund_valid),
+      .refund_chunks  (refund_chunks)
+  );
+
+  // Report an error
+  task automatic fail(input string msg);
+    errors++;
+    if (errors <= 30) $display("ERROR @%0d fmt=%0d: %s", cycle, cfg_fmt, msg);
+  endtask
+
+  function automatic bit is_68b();
+    return cfg_fmt == `LK_FMT_68B;
+  endfunction
+
+  function automatic int word_chunks();
+    return is_68b() ? `LK_68B_GROUP_CHUNKS : `LK_CHUNKS;
+  endfunction
+
+  function automatic logic [1:0] lane_kind(input word_t word, input int lane);
+    return word.kind[lane*2+:2];
+  endfunction
+
+  // Random 2048-bit value
+  function automatic logic [`LK_DATA_W-1:0] random_beat();
+    logic [`LK_DATA_W-1:0] value;
+    for (int i = 0; i < `LK_DATA_W / 32; i++) value[i*32+:32] = $urandom();
+    return value;
+  endfunction
+
+  // Build words the way the arbiter and the retry stage hand them over
+  function automatic word_t make_payload();
+    word_t word;
+    int lanes;
+    word.data = random_beat();
+    word.stack = '0;
+    word.kind = '0;
+    word.seq = next_seq;
+    word.expl = 1'($urandom_range(1, 0));
+    word.unit = 1'b1;
+    word.t1_cycle = cycle + 1;
+    word.measure = measure_latency;
+    if (is_68b()) begin
+      lanes = $urandom_range(4, 1);
+      for (int lane = 0; lane < `LK_LANES; lane++) begin
+        if (lane < lanes) begin
+          word.kind[lane*2+:2] = `LK_KIND_PAYLOAD;
+          word.stack[lane] = 1'($urandom_range(1, 0));
+        end else begin
+          word.kind[lane*2+:2] = `LK_KIND_FILL;
+          word.data[lane*`LK_LANE_W+:`LK_LANE_W] = '0;
+        end
+      end
+    end else begin
+      word.kind  = {4{`LK_KIND_PAYLOAD}};
+      word.stack = {4{1'($urandom_range(1, 0))}};
+    end
+    next_seq = next_seq + 8'd1;
+    return word;
+  endfunction
+
+  function automatic word_t make_nop(input logic [1:0] kind);
+    word_t word;
+    word.data = '0;
+    word.stack = '0;
+    word.kind = {4{kind}};
+    word.seq = next_seq;
+    word.expl = 1'b0;
+    word.unit = 1'b0;
+    word.t1_cycle = cycle + 1;
+    word.measure = 1'b0;
+    return word;
+  endfunction
+
+  function automatic bit word_must(input word_t word);
+    if (is_68b()) return word.kind != {4{`LK_KIND_FILL}};
+    return lane_kind(word, 0) != `LK_KIND_FILL;
+  endfunction
+
+  // Header of one 256B flit or one 68B flit of a group
+  function automatic logic [15:0] make_header(input word_t word, input int lane);
+    logic [15:0] hdr;
+    bit payload;
+    bit ack;
+    payload = lane_kind(word, lane) == `LK_KIND_PAYLOAD;
+    ack = is_68b() ? (lane % 2 == 1) : !(payload && word.expl);
+    hdr = '0;
+    hdr[1:0] = payload ? 2'd1 : 2'd0;
+    hdr[2] = payload ? word.stack[lane] : 1'b0;
+    hdr[3] = ack;
+    hdr[11:4] = ack ? ack_num : word.seq;
+    hdr[12] = ack ? ack_nak : 1'b0;
+    return hdr;
+  endfunction
+
+  // Expected bytes of one unit
+  task automatic build_unit(input word_t word, output byte unsigned unit_bytes[$]);
+    bit [`LK_DATA_W-1:0] image;
+    logic [15:0] hdr;
+    logic [31:0] crc;
+    logic [15:0] crc16;
+    unit_bytes = {};
+    if (cfg_fmt == `LK_FMT_RAW) begin
+      for (int i = 0; i < BeatBytes; i++) unit_bytes.push_back(word.data[i*8+:8]);
+      return;
+    end
+    if (is_68b()) begin
+      for (int lane = 0; lane < `LK_LANES; lane++) begin
+        image = '0;
+        hdr = make_header(word, lane);
+        image[15:0] = hdr;
+        image[16+:`LK_LANE_W] = word.data[lane*`LK_LANE_W+:`LK_LANE_W];
+        crc16 = 16'(tb_crc16(image, 0, 66));
+        image[66*8+:8] = crc16[15:8];
+        image[67*8+:8] = crc16[7:0];
+        for (int i = 0; i < `LK_68B_FLIT_BYTES; i++) unit_bytes.push_back(image[i*8+:8]);
+      end
+      return;
+    end
+    image = '0;
+    hdr = make_header(word, 0);
+    image[15:0] = hdr;
+    if (cfg_fmt == `LK_FMT_STD) begin
+      for (int i = 2; i < 252; i++) image[i*8+:8] = word.data[i*8+:8];
+      crc = tb_crc32(image, 0, 252);
+      image[252*8+:32] = crc;
+    end else begin
+      for (int i = 2; i < 124; i++) image[i*8+:8] = word.data[i*8+:8];
+      for (int i = 128; i < 252; i++) begin
+        if (i < 250 || cfg_fmt == `LK_FMT_LATSPARE) image[i*8+:8] = word.data[i*8+:8];
+      end
+      crc = tb_crc32(image, 0, 124);
+      image[124*8+:32] = crc;
+      crc = tb_crc32(image, 128, 124);
+      image[252*8+:32] = crc;
+    end
+    for (int i = 0; i < BeatBytes; i++) unit_bytes.push_back(image[i*8+:8]);
+  endtask
+
+  // Forget everything in flight after a flush or reset
+  task automatic clear_stream();
+    t3_q.delete();
+    exp_q.delete();
+    ack_q.delete();
+    must_q.delete();
+    lat_q.delete();
+    stream_bytes = 0;
+    written_beats = 0;
+    sent_beats = 0;
+    head_seen = 1'b0;
+  endtask
+
+  // Arbiter and retry stage model
+  always @(posedge clk) begin
+    bit issue;
+    bit fill_due;
+    word_t word;
+    word_t moved;
+    cycle <= cycle + 1;
+    if ($urandom_range(99, 0) < 20) begin
+      ack_num <= 8'($urandom());
+      ack_nak <= ($urandom_range(3, 0) == 0);
+    end
+    m_raw_ready <= ($urandom_range(99, 0) < p_ready);
+    if (rst) begin
+      t1_valid <= 1'b0;
+      t2_valid <= 1'b0;
+      tb_phase = 0;
+    end else if (!hold) begin
+      moved = t1_word;
+      moved.eager = eager_fill;
+      t2_valid <= t1_valid;
+      t2_word  <= moved;
+      if (t1_valid) ledger += word_chunks();
+      issue = 1'b0;
+      if (raw_active) begin
+        fill_due = gb_need_fill && !t1_valid && !t2_valid && !t3_valid;
+        if (eager_fill && t1_valid && word_must(t1_word) && tb_phase != 0) fill_due = 1'b1;
+        if ($urandom_range(99, 0) < p_payload) begin
+          word  = make_payload();
+          issue = 1'b1;
+        end else if (cfg_fmt != `LK_FMT_RAW && $urandom_range(99, 0) < p_acknop) begin
+          word  = make_nop(`LK_KIND_ACKNOP);
+          issue = 1'b1;
+        end else if (cfg_fmt != `LK_FMT_RAW && fill_due) begin
+          word  = make_nop(`LK_KIND_FILL);
+          issue = 1'b1;
+          stat_fills++;
+        end
+      end
+      t1_valid <= issue;
+      if (issue) begin
+        t1_word <= word;
+        if (is_68b()) tb_phase = (tb_phase + 1) % 16;
+      end
+      if (!raw_active) tb_phase = 0;
+    end else begin
+      stat_holds++;
+    end
+  end
+
+  // Scoreboard
+  always @(posedge clk) begin
+    byte unsigned unit_bytes[$];
+    word_t word;
+    latency_t rec;
+    int due;
+    if (rst) begin
+      clear_stream();
+      expect_done = 1'b0;
+      ledger = 0;
+    end else begin
+      // Check the done pulse promised last cycle
+      if (tx_ack_done !== expect_done) begin
+        fail($sformatf("tx_ack_done %0b, expected %0b", tx_ack_done, expect_done));
+      end else if (expect_done && (tx_ack_done_num !== expect_done_num ||
+                                   tx_ack_done_nak !== expect_done_nak)) begin
+        fail($sformatf(
+             "tx_ack_done carries %h/%0b, expected %h/%0b",
+             tx_ack_done_num,
+             tx_ack_done_nak,
+             expect_done_num,
+             expect_done_nak
+             ));
+      end
+      if (tx_ack_done) stat_dones++;
+      expect_done = 1'b0;
+
+      if (refund_valid) begin
+        ledger -= int'(refund_chunks);
+        stat_refunds++;
+      end
+
+      // Raw port
+      if (m_raw_valid && !head_seen) begin
+        head_seen = 1'b1;
+        for (int i = 0; i < lat_q.size(); i++) begin
+          if (lat_q[i].first_beat == sent_beats) lat_q[i].first_latency = cycle - lat_q[i].t1_cycle;
+          if (lat_q[i].last_beat == sent_beats) begin
+            rec = lat_q[i];
+            lat_q.delete(i);
+            i--;
+            stat_latency++;
+            if (rec.first_latency != 3)
+              fail($sformatf("first byte %0d cycles after T1, expected 3", rec.first_latency));
+            if (rec.is_68b && !eager_fill) begin
+              if (cycle - rec.t1_cycle > max_last_latency_late)
+                max_last_latency_late = cycle - rec.t1_cycle;
+              if (cycle - rec.t1_cycle > LateLastLatency)
+                fail($sformatf("last byte %0d cycles after T1", cycle - rec.t1_cycle));
+            end else begin
+              if (rec.first_latency > max_first_latency[cfg_fmt])
+                max_first_latency[cfg_fmt] = rec.first_latency;
+              if (cycle - rec.t1_cycle > max_last_latency[cfg_fmt])
+                max_last_latency[cfg_fmt] = cycle - rec.t1_cycle;
+              if (cycle - rec.t1_cycle > 4)
+                fail($sformatf("last byte %0d cycles after T1, limit 4", cycle - rec.t1_cycle));
+            end
+          end
+        end
+      end
+      if (m_raw_valid && m_raw_ready) begin
+        if (exp_q.size() < BeatBytes) begin
+          fail($sformatf("beat sent with only %0d expected bytes", exp_q.size()));
+          exp_q.delete();
+        end else begin
+          for (int i = 0; i < BeatBytes; i++) begin
+            if (m_raw_data[i*8+:8] !== exp_q[i]) begin
+              fail($sformatf(
+                   "beat %0d byte %0d is %h, expected %h",
+                   sent_beats,
+                   i,
+                   m_raw_data[i*8+:8],
+                   exp_q[i]
+                   ));
+              break;
+            end
+          end
+          for (int i = 0; i < BeatBytes; i++) void'(exp_q.pop_front());
+        end
+        sent_beats++;
+        head_seen = 1'b0;
+        ledger -= `LK_CHUNKS;
+        stat_beats++;
+      end
+
+      // Must-complete tails wait only for the unit behind them
+      if (!hold && raw_active) begin
+        foreach (must_q[i]) begin
+          if (must_q[i].stream_end <= stream_bytes) begin
+            must_q[i].waited++;
+            if (must_q[i].waited == must_q[i].limit + 1)
+              fail($sformatf("must-complete unit waited %0d cycles in the gearbox", must_q[i].waited
+                   ));
+          end
+        end
+      end
+
+      // Units placed by the gearbox
+      if (raw_active && t3_valid && !hold) begin
+        if (t3_q.size() == 0) begin
+          fail("T3 holds a word the testbench never sent");
+        end else begin
+          word = t3_q.pop_front();
+          build_unit(word, unit_bytes);
+          foreach (unit_bytes[i]) exp_q.push_back(unit_bytes[i]);
+          stat_units++;
+          if (is_68b()) stat_groups++;
+          for (int lane = 0; lane < `LK_LANES; lane++) begin
+            if (lane_kind(word, lane) == `LK_KIND_PAYLOAD && (is_68b() || lane == 0))
+              stat_payload_flits++;
+          end
+          if (cfg_fmt != `LK_FMT_RAW && (is_68b() || !(lane_kind(
+                  word, 0
+              ) == `LK_KIND_PAYLOAD && word.expl))) begin
+            ack_q.push_back('{stream_bytes + unit_bytes.size(), ack_num, ack_nak});
+          end
+          if (cfg_fmt != `LK_FMT_RAW && word_must(word)) begin
+            must_q.push_back('{stream_bytes + unit_bytes.size(), 0,
+                             word.eager ? EagerTailWait : LateTailWait});
+          end
+          if (word.measure && word.unit) begin
+            rec.first_beat = stream_bytes / BeatBytes;
+            rec.last_beat = (stream_bytes + unit_bytes.size() - 1) / BeatBytes;
+            rec.t1_cycle = word.t1_cycle;
+            rec.first_latency = -1;
+            rec.is_68b = is_68b();
+            lat_q.push_back(rec);
+          end
+          stream_bytes += unit_bytes.size();
+        end
+      end
+
+      // Beats written into the output buffer
+      if (dut.obuf_write) begin
+        written_beats++;
+        due = 0;
+        while (ack_q.size() > 0 && ack_q[0].stream_end <= written_beats * BeatBytes) begin
+          due++;
+          expect_done = 1'b1;
+          expect_done_num = ack_q[0].num;
+          expect_done_nak = ack_q[0].nak;
+          void'(ack_q.pop_front());
+        end
+        if (due > 1) fail("two ack units finished in one beat");
+        while (must_q.size() > 0 && must_q[0].stream_end <= written_beats * BeatBytes)
+        void'(must_q.pop_front());
+      end
+
+      // Words entering T3
+      if (raw_active && t2_valid && !hold) t3_q.push_back(t2_word);
+
+      // Flush
+      if (!raw_active) begin
+        if (t3_q.size() != 0 || stream_bytes != 0) stat_flushes++;
+        clear_stream();
+        expect_done = 1'b0;
+      end
+    end
+  end
+
+  // Outputs stay quiet in reset and the cycle after it
+  logic rst_q = 1'b0;
+  always @(posedge clk) begin
+    rst_q <= rst;
+    if (rst_q && (m_raw_valid || tx_ack_done || refund_valid || hold || gb_need_fill || t3_valid))
+      fail("output active during or just after reset");
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > Watchdog) begin
+      $display("TEST FAILED (watchdog at cycle %0d)", cycle);
+      $finish;
+    end
+  end
+
+  // Run a phase of traffic
+  task automatic run(input int cycles, input int payload, input int acknop, input int ready,
+                     input bit eager);
+    p_payload  <= payload;
+    p_acknop   <= acknop;
+    p_ready    <= ready;
+    eager_fill <= eager;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Stop traffic and let the pipeline empty
+  task automatic settle();
+    p_payload <= 0;
+    p_acknop  <= 0;
+    p_ready   <= 100;
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Drop the raw interface and check the refunds
+  task automatic flush(input int low_cycles);
+    raw_active <= 1'b0;
+    repeat (low_cycles) @(posedge clk);
+    @(negedge clk);
+    if (ledger != 0) fail($sformatf("credit ledger off by %0d chunks after flush", ledger));
+    raw_active <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic reset_dut(input int cycles);
+    rst <= 1'b1;
+    repeat (cycles) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Latency on an idle link with the PHY always ready
+  task automatic latency_phase(input bit eager);
+    p_ready <= 100;
+    p_acknop <= 0;
+    eager_fill <= eager;
+    for (int i = 0; i < 12; i++) begin
+      measure_latency <= 1'b1;
+      p_payload <= 100;
+      @(posedge clk);
+      measure_latency <= 1'b0;
+      p_payload <= 0;
+      repeat (10 + $urandom_range(5, 0)) @(posedge clk);
+    end
+    repeat (10) @(posedge clk);
+  endtask
+
+  // Full load with the PHY always ready keeps the raw port busy
+  task automatic throughput_phase(input int cycles);
+    int beats;
+    int groups;
+    beats  = stat_beats;
+    groups = stat_groups;
+    run(cycles, 100, 0, 100, 1'b0);
+    @(negedge clk);
+    beats  = stat_beats - beats;
+    groups = stat_groups - groups;
+    if (beats < cycles - 6)
+      fail($sformatf("only %0d beats in %0d cycles at full load", beats, cycles));
+    if (is_68b() && groups * 17 < (beats - 4) * 16)
+      fail($sformatf("only %0d groups in %0d beats at full load", groups, beats));
+    $display("  %0d beats in %0d cycles, %0d 68B groups", beats, cycles, groups);
+  endtask
+
+  initial begin
+    logic [`LK_FMT_W-1:0] fmts[5];
+    fmts = '{`LK_FMT_STD, `LK_FMT_LAT, `LK_FMT_LATSPARE, `LK_FMT_68B, `LK_FMT_RAW};
+    foreach (max_first_latency[i]) begin
+      max_first_latency[i] = 0;
+      max_last_latency[i]  = 0;
+    end
+
+    foreach (fmts[f]) begin
+      cfg_fmt <= fmts[f];
+      raw_active <= 1'b0;
+      reset_dut(4);
+      repeat (3) @(posedge clk);
+      raw_active <= 1'b1;
+      @(posedge clk);
+      $display("format %0d: latency", fmts[f]);
+      latency_phase(1'b1);
+      latency_phase(1'b0);
+      settle();
+
+      $display("format %0d: full load, PHY always ready", fmts[f]);
+      throughput_phase(1700);
+      $display("format %0d: full load, PHY ready 15 of 16", fmts[f]);
+      run(1500, 100, 0, 94, 1'b0);
+      $display("format %0d: random load and backpressure", fmts[f]);
+      for (int i = 0; i < 8; i++) begin
+        run(600, $urandom_range(100, 5), $urandom_range(30, 0), $urandom_range(100, 20), i[0]);
+      end
+      $display("format %0d: sparse traffic", fmts[f]);
+      run(1500, 10, 10, 80, 1'b0);
+      run(1500, 10, 10, 80, 1'b1);
+
+      $display("format %0d: flushes in mid-traffic", fmts[f]);
+      for (int i = 0; i < 10; i++) begin
+        run($urandom_range(200, 20), $urandom_range(100, 30), 10, $urandom_range(100, 30), i[0]);
+        flush($urandom_range(8, 5));
+      end
+
+      $display("format %0d: resets in mid-traffic", fmts[f]);
+      for (int i = 0; i < 4; i++) begin
+        run($urandom_range(200, 20), 80, 10, 70, 1'b0);
+        reset_dut($urandom_range(3, 1));
+        repeat ($urandom_range(3, 0)) @(posedge clk);
+      end
+      settle();
+      $display("format %0d: done at cycle %0d, %0d errors so far", fmts[f], cycle, errors);
+    end
+
+    $display("beats %0d, units %0d, 68B groups %0d, payload flits %0d, acks done %0d", stat_beats,
+             stat_units, stat_groups, stat_payload_flits, stat_dones);
+    $display("fills %0d, hold cycles %0d, flushes %0d, refunds %0d, latency samples %0d",
+             stat_fills, stat_holds, stat_flushes, stat_refunds, stat_latency);
+    foreach (fmts[f]) begin
+      $display("format %0d: latency from T1, first byte %0d, last byte %0d (fill right behind)",
+               fmts[f], max_first_latency[fmts[f]], max_last_latency[fmts[f]]);
+    end
+    $display("68B last byte from T1 with the fill only after T1..T3 empty: %0d",
+             max_last_latency_late);
+    if (errors == 0 && stat_latency > 0 && stat_dones > 0 && stat_beats > 0)
+      $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule
