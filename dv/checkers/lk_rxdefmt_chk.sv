@@ -1,0 +1,81 @@
+// Receive deformatter checker
+
+module lk_rxdefmt_chk (
+    input logic       clk,
+    input logic       rst,
+    input logic       s_raw_valid,
+    input logic       raw_active,
+    input logic [2:0] cfg_fmt,
+    input logic       r1_valid,
+    input logic       r2_valid,
+    input logic [1:0] r2_part,
+    input logic [3:0] r2_crc_ok,
+    input logic       ce_crc
+);
+
+  `include "lk_defs.vh"
+
+  logic fmt_lat;
+  logic half_open;
+
+  assign fmt_lat = (cfg_fmt == `LK_FMT_LAT) || (cfg_fmt == `LK_FMT_LATSPARE);
+
+  // Track an open latency-optimized flit at R2
+  always_ff @(posedge clk) begin
+    if (rst || !raw_active) begin
+      half_open <= 1'b0;
+    end else if (r2_valid && fmt_lat) begin
+      half_open <= r2_part[0] && (half_open || !r2_part[1]);
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // Known values
+  a_no_x_valid :
+  assert property (!$isunknown({r2_valid, ce_crc, raw_active, s_raw_valid}));
+  a_no_x_report :
+  assert property (r2_valid |-> !$isunknown({r2_part, r2_crc_ok}));
+
+  // Reset and link-down behaviour
+  a_reset_quiet :
+  assert property (@(posedge clk) disable iff (1'b0) rst |=> !r2_valid && !ce_crc && !r1_valid);
+  a_inactive_flush :
+  assert property (!raw_active |=> !r2_valid && !r1_valid);
+
+  // Fixed latency: every report comes three cycles after an accepted beat
+  a_fixed_latency :
+  assert property (r2_valid |-> $past(s_raw_valid && raw_active, 3));
+
+  // Report contents
+  a_part_nonzero :
+  assert property (r2_valid |-> r2_part != 2'b00);
+  a_part_whole :
+  assert property (r2_valid && !fmt_lat |-> r2_part == 2'b11);
+  a_raw_good :
+  assert property (r2_valid && cfg_fmt == `LK_FMT_RAW |-> r2_crc_ok == 4'hF);
+  a_ce_with_valid :
+  assert property (ce_crc |-> r2_valid);
+  a_ce_matches_flags :
+  assert property (r2_valid |-> ce_crc == (r2_crc_ok != 4'hF));
+  a_second_needs_first :
+  assert property (r2_valid && fmt_lat && r2_part == 2'b10 |-> half_open);
+  a_first_alone_closed :
+  assert property (r2_valid && fmt_lat && r2_part == 2'b01 |-> !half_open);
+
+endmodule
+
+bind lk_rxdefmt lk_rxdefmt_chk u_lk_rxdefmt_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .s_raw_valid(s_raw_valid),
+    .raw_active (raw_active),
+    .cfg_fmt    (fmt_reg),
+    .r1_valid   (r1_valid_reg),
+    .r2_valid   (r2_valid),
+    .r2_part    (r2_part),
+    .r2_crc_ok  (r2_crc_ok),
+    .ce_crc     (ce_crc)
+);

@@ -1,0 +1,950 @@
+// Receive path unit testbench
+
+module tb_rx;
+
+  `include "lk_defs.vh"
+
+  import "DPI-C" function int tb_rx_crc32(
+    input bit [2175:0] data,
+    input int offset,
+    input int len
+  );
+  import "DPI-C" function int tb_rx_crc16(
+    input bit [2175:0] data,
+    input int offset,
+    input int len
+  );
+
+  localparam int BEAT_BYTES = 256;
+  localparam int GROUP_BYTES = 272;
+  localparam int CHUNK_BYTES = 16;
+  localparam int R2_LATENCY = 3;
+  localparam int PORT_LATENCY = R2_LATENCY + 2;
+  localparam int PORT_LIMIT_FIRST_HALF = 5;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int ERROR_PRINT_LIMIT = 20;
+
+  localparam int END_DRAIN = 0;
+  localparam int END_DROP = 1;
+  localparam int END_RESET = 2;
+
+  // Slot codes for hand-written demultiplexer streams
+  localparam int S_NONE = 0;
+  localparam int S_P0 = 1;
+  localparam int S_P1 = 2;
+  localparam int S_NOP = 3;
+  localparam int S_BAD = 4;
+
+  typedef logic [2175:0] unit_image_t;
+  typedef logic [2:0] fmt_t;
+  typedef logic [1:0] mux_t;
+
+  typedef struct {
+    int cycle;
+    fmt_t fmt;
+    int phase;
+    logic [2047:0] data;
+    logic [63:0] hdr;
+    logic [3:0] crc_ok;
+    logic [1:0] part;
+  } defmt_exp_t;
+
+  typedef struct {
+    int cycle;
+    logic [3:0] lanes0;
+    logic [3:0] lanes1;
+    logic [2047:0] data;
+    logic ue;
+  } demux_exp_t;
+
+  // Clock, reset, bookkeeping
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  int   cycle = 0;
+  int   errors = 0;
+  int   seed = 1;
+
+  always #5 clk = !clk;
+
+  // Deformatter
+  logic raw_valid = 1'b0;
+  logic [2047:0] raw_data = '0;
+  logic raw_active = 1'b0;
+  logic [2:0] defmt_fmt = `LK_FMT_STD;
+  logic r2_valid;
+  logic [2047:0] r2_data;
+  logic [63:0] r2_hdr;
+  logic [3:0] r2_crc_ok;
+  logic [1:0] r2_part;
+  logic ce_crc;
+
+  lk_rxdefmt u_defmt (
+      .clk        (clk),
+      .rst        (rst),
+      .s_raw_valid(raw_valid),
+      .s_raw_data (raw_data),
+      .cfg_fmt    (defmt_fmt),
+      .raw_active (raw_active),
+      .r2_valid   (r2_valid),
+      .r2_data    (r2_data),
+      .r2_hdr     (r2_hdr),
+      .r2_crc_ok  (r2_crc_ok),
+      .r2_part    (r2_part),
+      .ce_crc     (ce_crc)
+  );
+
+  // Gearbox on its own, fed with short beats as parity removal will leave them
+  logic gb_clear = 1'b1;
+  logic [2:0] gb_fmt = `LK_FMT_STD;
+  logic gb_valid = 1'b0;
+  logic [2047:0] gb_data = '0;
+  logic [4:0] gb_chunks = 5'd16;
+  logic gb_unit_valid;
+  logic [1:0] gb_unit_part;
+  logic [2175:0] gb_unit_data;
+
+  lk_rxgearbox u_gearbox (
+      .clk       (clk),
+      .rst       (rst),
+      .clear     (gb_clear),
+      .cfg_fmt   (gb_fmt),
+      .in_valid  (gb_valid),
+      .in_data   (gb_data),
+      .in_chunks (gb_chunks),
+      .unit_valid(gb_unit_valid),
+      .unit_part (gb_unit_part),
+      .unit_data (gb_unit_data)
+  );
+
+  // Demultiplexer
+  logic dm_raw_active = 1'b0;
+  logic [2:0] dm_fmt = `LK_FMT_STD;
+  logic [1:0] dm_mux = `LK_MUX_SINGLE;
+  logic [1:0] dm_limit = 2'b00;
+  logic [1:0] dm_stack_en = 2'b11;
+  logic r3_valid = 1'b0;
+  logic [2047:0] r3_data = '0;
+  logic [3:0] r3_lane_deliver = '0;
+  logic [3:0] r3_lane_stack = '0;
+  logic [3:0] r3_slot_valid = '0;
+  logic [7:0] r3_slot_kind = '0;
+  logic [3:0] r3_slot_stack = '0;
+  logic m_flit0_valid;
+  logic [2047:0] m_flit0_data;
+  logic [3:0] m_flit0_lane_valid;
+  logic m_flit1_valid;
+  logic [2047:0] m_flit1_data;
+  logic [3:0] m_flit1_lane_valid;
+  logic ue_slot_rule;
+
+  lk_rxdemux u_demux (
+      .clk               (clk),
+      .rst               (rst),
+      .raw_active        (dm_raw_active),
+      .cfg_fmt           (dm_fmt),
+      .cfg_mux           (dm_mux),
+      .cfg_local_limit   (dm_limit),
+      .cfg_stack_en      (dm_stack_en),
+      .r3_valid          (r3_valid),
+      .r3_data           (r3_data),
+      .r3_lane_deliver   (r3_lane_deliver),
+      .r3_lane_stack     (r3_lane_stack),
+      .r3_slot_valid     (r3_slot_valid),
+      .r3_slot_kind      (r3_slot_kind),
+      .r3_slot_stack     (r3_slot_stack),
+      .m_flit0_valid     (m_flit0_valid),
+      .m_flit0_data      (m_flit0_data),
+      .m_flit0_lane_valid(m_flit0_lane_valid),
+      .m_flit1_valid     (m_flit1_valid),
+      .m_flit1_data      (m_flit1_data),
+      .m_flit1_lane_valid(m_flit1_lane_valid),
+      .ue_slot_rule      (ue_slot_rule)
+  );
+
+  // Scoreboards and statistics
+  defmt_exp_t defmt_q[$];
+  demux_exp_t demux_q[$];
+  int units_checked[8];
+  int crc_fail_seen[8];
+  int phase_units[16];
+  int phase_gaps[16];
+  int phase_stops[16];
+  int bits_flipped = 0;
+  int lat_first_checked = 0;
+  int max_latency = 0;
+  int gb_units = 0;
+  int gb_whole = 0;
+  int gb_first_alone = 0;
+  int gb_second_alone = 0;
+  int gb_split = 0;
+  int dm_beats = 0;
+  int dm_violations = 0;
+  int dm_directed = 0;
+  logic dm_last_payload = 1'b0;
+  logic dm_last_stack = 1'b0;
+
+  // Count a failure and report the first few
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= ERROR_PRINT_LIMIT) $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  task automatic finish_test();
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("%0d errors", errors);
+      $display("TEST FAILED");
+      $fatal(1, "receive unit test failed");
+    end
+  endtask
+
+  function automatic logic [127:0] random_chunk();
+    return {$urandom, $urandom, $urandom, $urandom};
+  endfunction
+
+  function automatic logic [2047:0] random_beat();
+    logic [2047:0] beat;
+    for (int i = 0; i < 16; i++) beat[128*i+:128] = random_chunk();
+    return beat;
+  endfunction
+
+  function automatic string fmt_name(fmt_t fmt);
+    case (fmt)
+      `LK_FMT_RAW: return "RAW";
+      `LK_FMT_STD: return "STD";
+      `LK_FMT_LAT: return "LAT";
+      `LK_FMT_LATSPARE: return "LATSPARE";
+      `LK_FMT_68B: return "68B";
+      default: return "?";
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stream model
+  // ---------------------------------------------------------------------------
+
+  // Build one unit with its CRCs from the references
+  function automatic unit_image_t make_unit(fmt_t fmt);
+    unit_image_t img;
+    int crc;
+    for (int i = 0; i < GROUP_BYTES; i++) img[8*i+:8] = 8'($urandom);
+    case (fmt)
+      `LK_FMT_68B: begin
+        for (int f = 0; f < 4; f++) begin
+          crc = tb_rx_crc16(img, 68 * f, 66);
+          img[8*(68*f+66)+:8] = crc[15:8];
+          img[8*(68*f+67)+:8] = crc[7:0];
+        end
+      end
+      `LK_FMT_STD: begin
+        img[2175:2048] = '0;
+        img[8*`LK_STD_CRC_BYTE+:32] = tb_rx_crc32(img, 0, 252);
+      end
+      `LK_FMT_LAT, `LK_FMT_LATSPARE: begin
+        img[2175:2048] = '0;
+        if (fmt == `LK_FMT_LAT) img[8*`LK_LAT_SPARE_BYTE+:16] = '0;
+        img[8*`LK_LAT_CRC0_BYTE+:32] = tb_rx_crc32(img, 0, 124);
+        img[8*`LK_LAT_CRC1_BYTE+:32] = tb_rx_crc32(img, 128, 124);
+      end
+      default: img[2175:2048] = '0;
+    endcase
+    return img;
+  endfunction
+
+  // Map a byte of a unit to the CRC that covers it
+  function automatic int crc_domain(fmt_t fmt, int byte_index);
+    case (fmt)
+      `LK_FMT_68B: return byte_index / 68;
+      `LK_FMT_LAT, `LK_FMT_LATSPARE: return (byte_index < 128) ? 0 : 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Phase of the unit still waiting for bytes
+  function automatic int pending_phase(const ref int starts[$], input int next_unit);
+    if (next_unit >= starts.size()) return 0;
+    return (starts[next_unit] % BEAT_BYTES) / CHUNK_BYTES;
+  endfunction
+
+  // Expected R2 report, computed from the bytes as received
+  function automatic defmt_exp_t expect_unit(fmt_t fmt, unit_image_t img);
+    defmt_exp_t e;
+    logic [15:0] rx16;
+    e.cycle = 0;
+    e.fmt = fmt;
+    e.phase = 0;
+    e.part = 2'b11;
+    e.hdr = '0;
+    e.crc_ok = 4'hF;
+    case (fmt)
+      `LK_FMT_68B: begin
+        for (int f = 0; f < 4; f++) begin
+          e.data[512*f+:512] = img[8*(68*f+2)+:512];
+          e.hdr[16*f+:16] = img[8*(68*f)+:16];
+          rx16 = {img[8*(68*f+66)+:8], img[8*(68*f+67)+:8]};
+          e.crc_ok[f] = (tb_rx_crc16(img, 68 * f, 66) & 32'hFFFF) == {16'd0, rx16};
+        end
+      end
+      `LK_FMT_STD: begin
+        e.data = img[2047:0];
+        e.hdr[15:0] = img[15:0];
+        e.crc_ok[0] = tb_rx_crc32(img, 0, 252) == img[8*252+:32];
+      end
+      `LK_FMT_LAT, `LK_FMT_LATSPARE: begin
+        e.data = img[2047:0];
+        e.hdr[15:0] = img[15:0];
+        e.crc_ok[0] = tb_rx_crc32(img, 0, 124) == img[8*124+:32];
+        e.crc_ok[1] = tb_rx_crc32(img, 128, 124) == img[8*252+:32];
+      end
+      default: begin
+        e.data = img[2047:0];
+      end
+    endcase
+    return e;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle step and output checks
+  // ---------------------------------------------------------------------------
+
+  task automatic check_defmt();
+    defmt_exp_t e;
+    if (defmt_q.size() > 0 && defmt_q[0].cycle < cycle) begin
+      fail($sformatf("R2 report due in cycle %0d never came", defmt_q[0].cycle));
+      void'(defmt_q.pop_front());
+    end
+    if (defmt_q.size() > 0 && defmt_q[0].cycle == cycle) begin
+      e = defmt_q.pop_front();
+      if (!r2_valid) begin
+        fail($sformatf("%s unit missing at R2", fmt_name(e.fmt)));
+        return;
+      end
+      if (r2_part !== e.part) fail($sformatf("r2_part %b, expected %b", r2_part, e.part));
+      if (r2_data !== e.data) fail($sformatf("%s r2_data mismatch", fmt_name(e.fmt)));
+      if (e.fmt != `LK_FMT_RAW && r2_hdr !== e.hdr) begin
+        fail($sformatf("r2_hdr %h, expected %h", r2_hdr, e.hdr));
+      end
+      if (r2_crc_ok !== e.crc_ok) begin
+        fail($sformatf("%s r2_crc_ok %b, expected %b", fmt_name(e.fmt), r2_crc_ok, e.crc_ok));
+      end
+      if (ce_crc !== (e.crc_ok != 4'hF))
+        fail($sformatf("ce_crc %b with crc_ok %b", ce_crc, e.crc_ok));
+      units_checked[e.fmt]++;
+      if (e.crc_ok != 4'hF) crc_fail_seen[e.fmt]++;
+      if (e.fmt == `LK_FMT_68B) phase_units[e.phase]++;
+      if (e.fmt == `LK_FMT_LAT || e.fmt == `LK_FMT_LATSPARE) lat_first_checked++;
+    end else if (r2_valid !== 1'b0 || ce_crc !== 1'b0) begin
+      fail($sformatf("unexpected R2 report (valid %b, ce_crc %b)", r2_valid, ce_crc));
+    end
+  endtask
+
+  task automatic check_demux();
+    demux_exp_t e;
+    e.cycle = cycle;
+    e.lanes0 = '0;
+    e.lanes1 = '0;
+    e.data = '0;
+    e.ue = 1'b0;
+    if (demux_q.size() > 0 && demux_q[0].cycle < cycle) begin
+      fail("demux expectation skipped");
+      void'(demux_q.pop_front());
+    end
+    if (demux_q.size() > 0 && demux_q[0].cycle == cycle) e = demux_q.pop_front();
+    if (m_flit0_lane_valid !== e.lanes0 || m_flit0_valid !== (e.lanes0 != 0)) begin
+      fail($sformatf(
+           "stack 0 lanes %b valid %b, expected %b", m_flit0_lane_valid, m_flit0_valid, e.lanes0));
+    end
+    if (m_flit1_lane_valid !== e.lanes1 || m_flit1_valid !== (e.lanes1 != 0)) begin
+      fail($sformatf(
+           "stack 1 lanes %b valid %b, expected %b", m_flit1_lane_valid, m_flit1_valid, e.lanes1));
+    end
+    if (e.lanes0 != 0 && m_flit0_data !== e.data) fail("stack 0 data mismatch");
+    if (e.lanes1 != 0 && m_flit1_data !== e.data) fail("stack 1 data mismatch");
+    if (ue_slot_rule !== e.ue) fail($sformatf("ue_slot_rule %b, expected %b", ue_slot_rule, e.ue));
+    if (ue_slot_rule === 1'b1) dm_violations++;
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      fail("cycle watchdog expired");
+      finish_test();
+    end
+    check_defmt();
+    check_demux();
+  endtask
+
+  // Drop reports that a link-down or reset in this cycle cancels
+  function automatic void prune_defmt();
+    while (defmt_q.size() > 0 && defmt_q[defmt_q.size()-1].cycle > cycle) begin
+      void'(defmt_q.pop_back());
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Deformatter streams
+  // ---------------------------------------------------------------------------
+
+  // Stream units with idles and bit errors; a flip_byte of 0 or more puts
+  // exactly one error in that byte of every unit (of a random flit in 68B)
+  task automatic defmt_segment(fmt_t fmt, int unit_count, int idle_pct, int err_pct, int end_mode,
+                               int flip_byte = -1);
+    logic [7:0] stream[$];
+    defmt_exp_t exps[$];
+    int starts[$];
+    int ends[$];
+    unit_image_t img;
+    defmt_exp_t e;
+    int unit_len;
+    int beats;
+    int stop_beat;
+    int next_unit;
+    int flips;
+    int position;
+    int flipped[$];
+    int domains;
+    int reset_cycles;
+    logic [2047:0] beat;
+
+    unit_len = (fmt == `LK_FMT_68B) ? GROUP_BYTES : BEAT_BYTES;
+    for (int u = 0; u < unit_count; u++) begin
+      img = make_unit(fmt);
+      domains = 0;
+      flipped.delete();
+      if (fmt != `LK_FMT_RAW && flip_byte >= 0) begin
+        position = 8 * flip_byte + $urandom_range(7);
+        if (fmt == `LK_FMT_68B) position += 8 * `LK_68B_FLIT_BYTES * $urandom_range(3);
+        flipped.push_back(position);
+      end else if (fmt != `LK_FMT_RAW && $urandom_range(99) < err_pct) begin
+        flips = 1 + $urandom_range(2);
+        while (flipped.size() < flips) begin
+          position = $urandom_range(8 * unit_len - 1);
+          if (!(position inside {flipped})) flipped.push_back(position);
+        end
+      end
+      foreach (flipped[k]) begin
+        img[flipped[k]] = !img[flipped[k]];
+        domains |= 1 << crc_domain(fmt, flipped[k] / 8);
+        bits_flipped++;
+      end
+      e = expect_unit(fmt, img);
+      // Errors of up to three bits must always be caught by both CRCs
+      if ((domains & {28'd0, e.crc_ok}) != 0) begin
+        fail($sformatf(
+             "reference CRC missed an injected error (domains %b ok %b)", domains, e.crc_ok));
+      end
+      starts.push_back(stream.size());
+      for (int i = 0; i < unit_len; i++) stream.push_back(img[8*i+:8]);
+      ends.push_back(stream.size() - 1);
+      e.phase = (starts[u] % BEAT_BYTES) / CHUNK_BYTES;
+      exps.push_back(e);
+    end
+
+    beats = (stream.size() + BEAT_BYTES - 1) / BEAT_BYTES;
+    stop_beat = (end_mode == END_DRAIN) ? beats : 1 + $urandom_range(beats - 1);
+
+    defmt_fmt = fmt;
+    raw_active = 1'b1;
+    next_unit = 0;
+    for (int b = 0; b < stop_beat; b++) begin
+      if (b > 0 && $urandom_range(99) < idle_pct) begin
+        if (fmt == `LK_FMT_68B) begin
+          phase_gaps[pending_phase(starts, next_unit)]++;
+        end
+        raw_valid = 1'b0;
+        repeat (1 + $urandom_range(2)) step();
+      end
+      for (int i = 0; i < BEAT_BYTES; i++) begin
+        beat[8*i+:8] = (BEAT_BYTES * b + i < stream.size()) ? stream[BEAT_BYTES*b+i] : 8'($urandom);
+      end
+      raw_valid = 1'b1;
+      raw_data  = beat;
+      while (next_unit < unit_count && ends[next_unit] < BEAT_BYTES * (b + 1)) begin
+        exps[next_unit].cycle = cycle + R2_LATENCY;
+        defmt_q.push_back(exps[next_unit]);
+        next_unit++;
+      end
+      step();
+    end
+    raw_valid = 1'b0;
+    raw_data  = random_beat();
+
+    case (end_mode)
+      END_DRAIN: begin
+        repeat (R2_LATENCY + 1) step();
+        raw_active = 1'b0;
+        repeat (2) step();
+      end
+      END_DROP: begin
+        repeat ($urandom_range(3)) step();
+        if (fmt == `LK_FMT_68B) begin
+          phase_stops[pending_phase(starts, next_unit)]++;
+        end
+        raw_active = 1'b0;
+        prune_defmt();
+        repeat (1 + $urandom_range(3)) step();
+      end
+      default: begin
+        // Reset alone, with the link left up and garbage offered during reset
+        repeat ($urandom_range(3)) step();
+        if (fmt == `LK_FMT_68B) begin
+          phase_stops[pending_phase(starts, next_unit)]++;
+        end
+        rst = 1'b1;
+        prune_defmt();
+        reset_cycles = 1 + $urandom_range(2);
+        repeat (reset_cycles) begin
+          raw_valid = 1'b1;
+          raw_data  = random_beat();
+          step();
+        end
+        rst = 1'b0;
+        raw_valid = 1'b0;
+      end
+    endcase
+  endtask
+
+  task automatic defmt_tests();
+    fmt_t fmts[5];
+    int boundary_256[] = '{0, 1, 2, 15, 16, 123, 124, 127, 128, 249, 250, 251, 252, 255};
+    int boundary_68b[] = '{0, 1, 2, 65, 66, 67};
+    fmts = '{`LK_FMT_STD, `LK_FMT_LAT, `LK_FMT_LATSPARE, `LK_FMT_RAW, `LK_FMT_68B};
+    foreach (fmts[i]) begin
+      $display("[%0d] deformatter %s: clean stream, back to back", cycle, fmt_name(fmts[i]));
+      defmt_segment(fmts[i], 40, 0, 0, END_DRAIN);
+      $display("[%0d] deformatter %s: idles and bit errors", cycle, fmt_name(fmts[i]));
+      defmt_segment(fmts[i], 120, 25, 20, END_DRAIN);
+      $display("[%0d] deformatter %s: link drops and resets mid-stream", cycle, fmt_name(fmts[i]));
+      for (int k = 0; k < 6; k++) begin
+        defmt_segment(fmts[i], 10 + $urandom_range(30), 20, 10, END_DROP);
+        defmt_segment(fmts[i], 10 + $urandom_range(30), 20, 10, END_RESET);
+        // First beat in the first cycle after reset
+        defmt_segment(fmts[i], 5 + $urandom_range(10), 0, 10, END_DRAIN);
+      end
+    end
+    $display("[%0d] deformatter: one bit error at every CRC boundary byte", cycle);
+    foreach (boundary_256[i]) begin
+      defmt_segment(`LK_FMT_STD, 2, 0, 0, END_DRAIN, boundary_256[i]);
+      defmt_segment(`LK_FMT_LAT, 2, 0, 0, END_DRAIN, boundary_256[i]);
+      defmt_segment(`LK_FMT_LATSPARE, 2, 0, 0, END_DRAIN, boundary_256[i]);
+    end
+    foreach (boundary_68b[i]) defmt_segment(`LK_FMT_68B, 3, 0, 0, END_DRAIN, boundary_68b[i]);
+    $display("[%0d] deformatter 68B: long runs across every phase", cycle);
+    for (int k = 0; k < 6; k++) defmt_segment(`LK_FMT_68B, 180, 30, 8, END_DRAIN);
+    for (int k = 0; k < 40; k++) begin
+      defmt_segment(`LK_FMT_68B, 5 + $urandom_range(40), 30, 8,
+                    (k % 2 != 0) ? END_DROP : END_RESET);
+    end
+    defmt_segment(`LK_FMT_68B, 20, 30, 8, END_DRAIN);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Gearbox with short beats
+  // ---------------------------------------------------------------------------
+
+  task automatic gearbox_run(fmt_t fmt, int beats);
+    logic [127:0] chunks[$];
+    int total;
+    int unit_chunks;
+    int n;
+    bit lat;
+    bit exp_valid;
+    logic [1:0] exp_part;
+    int first_index;
+    int second_index;
+    int unit_index;
+    int pick;
+
+    lat = (fmt == `LK_FMT_LAT) || (fmt == `LK_FMT_LATSPARE);
+    unit_chunks = (fmt == `LK_FMT_68B) ? 17 : 16;
+    total = 0;
+    gb_fmt = fmt;
+    gb_clear = 1'b0;
+    for (int b = 0; b < beats; b++) begin
+      gb_clear = ($urandom_range(99) < 2);
+      gb_valid = ($urandom_range(99) < 85);
+      pick = $urandom_range(3);
+      case (pick)
+        0, 1: n = 16;
+        default: n = $urandom_range(16);
+      endcase
+      gb_chunks = 5'(n);
+      gb_data   = random_beat();
+      #2;
+
+      exp_valid = 1'b0;
+      exp_part = 2'b00;
+      first_index = -1;
+      second_index = -1;
+      unit_index = -1;
+      if (gb_valid && !gb_clear) begin
+        for (int i = 0; i < n; i++) chunks.push_back(gb_data[128*i+:128]);
+        for (int c = total; c < total + n; c++) begin
+          if (lat && (c % 8) == 7) begin
+            if (((c / 8) % 2) == 0) first_index = c - 7;
+            else second_index = c - 7;
+          end
+          if (!lat && (c % unit_chunks) == unit_chunks - 1) unit_index = c - unit_chunks + 1;
+        end
+        total += n;
+        if (lat) begin
+          exp_part  = {second_index >= 0, first_index >= 0};
+          exp_valid = (exp_part != 2'b00);
+        end else if (unit_index >= 0) begin
+          exp_part  = 2'b11;
+          exp_valid = 1'b1;
+        end
+      end
+
+      if (gb_unit_valid !== exp_valid) begin
+        fail($sformatf(
+             "gearbox %s unit_valid %b, expected %b (n %0d)",
+             fmt_name(
+                 fmt
+             ),
+             gb_unit_valid,
+             exp_valid,
+             n
+             ));
+      end else if (exp_valid) begin
+        if (gb_unit_part !== exp_part) begin
+          fail($sformatf("gearbox part %b, expected %b", gb_unit_part, exp_part));
+        end
+        gb_units++;
+        if (lat) begin
+          if (first_index >= 0) begin
+            for (int j = 0; j < 8; j++) begin
+              if (gb_unit_data[128*j+:128] !== chunks[first_index+j])
+                fail("gearbox first half data");
+            end
+          end
+          if (second_index >= 0) begin
+            for (int j = 0; j < 8; j++) begin
+              if (gb_unit_data[128*(8+j)+:128] !== chunks[second_index+j]) begin
+                fail("gearbox second half data");
+              end
+            end
+          end
+          if (exp_part == 2'b01) gb_first_alone++;
+          if (exp_part == 2'b10) gb_second_alone++;
+          if (exp_part == 2'b11 && first_index > second_index) gb_split++;
+          if (exp_part == 2'b11 && first_index < second_index) gb_whole++;
+        end else begin
+          for (int j = 0; j < unit_chunks; j++) begin
+            if (gb_unit_data[128*j+:128] !== chunks[unit_index+j]) begin
+              fail($sformatf("gearbox %s chunk %0d of unit at %0d", fmt_name(fmt), j, unit_index));
+            end
+          end
+        end
+      end
+
+      if (gb_clear) begin
+        chunks.delete();
+        total = 0;
+      end
+      step();
+    end
+    gb_valid = 1'b0;
+    gb_clear = 1'b1;
+    step();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Demultiplexer
+  // ---------------------------------------------------------------------------
+
+  function automatic bit stack_limited(logic stack);
+    case (dm_mux)
+      `LK_MUX_STATIC: return 1'b1;
+      `LK_MUX_DYNAMIC: return dm_limit[stack];
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Drive one R3 cycle; expected ue is given for hand-written streams, else modelled
+  task automatic r3_drive(logic valid, int codes[4], logic [3:0] deliver, logic [3:0] lane_stack,
+                          int exp_ue);
+    demux_exp_t e;
+    logic [3:0] positions;
+    logic model_ue;
+    logic payload;
+    logic stack;
+
+    r3_valid = valid;
+    r3_data = random_beat();
+    r3_lane_deliver = deliver;
+    r3_lane_stack = lane_stack;
+    for (int i = 0; i < 4; i++) begin
+      r3_slot_valid[i] = (codes[i] == S_P0) || (codes[i] == S_P1) || (codes[i] == S_NOP);
+      r3_slot_stack[i] = (codes[i] == S_P1);
+      case (codes[i])
+        S_P0, S_P1: r3_slot_kind[2*i+:2] = `LK_KIND_PAYLOAD;
+        S_NOP: r3_slot_kind[2*i+:2] = ($urandom_range(1) != 0) ? `LK_KIND_ACKNOP : `LK_KIND_FILL;
+        default: r3_slot_kind[2*i+:2] = 2'($urandom);
+      endcase
+      if (codes[i] == S_NONE || codes[i] == S_BAD) r3_slot_stack[i] = 1'($urandom);
+    end
+
+    // Model the partner rule over the slot positions of this unit
+    model_ue  = 1'b0;
+    positions = !valid ? 4'b0000 : (dm_fmt == `LK_FMT_68B) ? 4'b1111 : 4'b0001;
+    for (int i = 0; i < 4; i++) begin
+      if (positions[i]) begin
+        payload = (codes[i] == S_P0) || (codes[i] == S_P1);
+        stack   = (codes[i] == S_P1);
+        if (payload && dm_last_payload && dm_last_stack == stack && stack_limited(stack)) begin
+          model_ue = 1'b1;
+        end
+        dm_last_payload = payload;
+        dm_last_stack   = stack;
+      end
+    end
+    if (!dm_raw_active || rst) dm_last_payload = 1'b0;
+    if (exp_ue >= 0 && model_ue != exp_ue[0]) begin
+      fail($sformatf("testbench slot model disagrees with the hand-written stream"));
+    end
+
+    e.cycle = cycle + 1;
+    e.lanes0 = (valid && !rst) ? (deliver & ~lane_stack & {4{dm_stack_en[0]}}) : 4'b0000;
+    e.lanes1 = (valid && !rst) ? (deliver & lane_stack & {4{dm_stack_en[1]}}) : 4'b0000;
+    e.data = r3_data;
+    e.ue = model_ue && !rst;
+    demux_q.push_back(e);
+    dm_beats++;
+    step();
+    r3_valid = 1'b0;
+  endtask
+
+  // One hand-written slot beat: codes per lane, deliver what is payload
+  task automatic slot_beat(int c0, int c1, int c2, int c3, int exp_ue);
+    int codes[4];
+    logic [3:0] deliver;
+    logic [3:0] lane_stack;
+    codes = '{c0, c1, c2, c3};
+    deliver = '0;
+    lane_stack = '0;
+    if (dm_fmt == `LK_FMT_68B) begin
+      for (int i = 0; i < 4; i++) begin
+        deliver[i] = (codes[i] == S_P0) || (codes[i] == S_P1);
+        lane_stack[i] = (codes[i] == S_P1);
+      end
+    end else begin
+      deliver = ((c0 == S_P0) || (c0 == S_P1)) ? 4'b1111 : 4'b0000;
+      lane_stack = (c0 == S_P1) ? 4'b1111 : 4'b0000;
+    end
+    r3_drive(1'b1, codes, deliver, lane_stack, exp_ue);
+    dm_directed++;
+  endtask
+
+  task automatic idle_beat();
+    int codes[4];
+    codes = '{S_NONE, S_NONE, S_NONE, S_NONE};
+    r3_drive(1'b0, codes, 4'b0000, 4'b0000, 0);
+  endtask
+
+  task automatic demux_config(fmt_t fmt, mux_t mux, logic [1:0] limit, logic [1:0] stack_en);
+    dm_fmt = fmt;
+    dm_mux = mux;
+    dm_limit = limit;
+    dm_stack_en = stack_en;
+    dm_raw_active = 1'b0;
+    idle_beat();
+    dm_raw_active = 1'b1;
+  endtask
+
+  task automatic demux_directed();
+    $display("[%0d] demux: static two-stack, 256B flits", cycle);
+    demux_config(`LK_FMT_STD, `LK_MUX_STATIC, 2'b00, 2'b11);
+    slot_beat(S_P0, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P1, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P0, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_NOP, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P0, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P0, S_NONE, S_NONE, S_NONE, 1);
+    idle_beat();
+    slot_beat(S_P0, S_NONE, S_NONE, S_NONE, 1);
+    slot_beat(S_BAD, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P0, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P1, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P1, S_NONE, S_NONE, S_NONE, 1);
+    dm_raw_active = 1'b0;
+    slot_beat(S_P0, S_NONE, S_NONE, S_NONE, 0);
+    dm_raw_active = 1'b1;
+    slot_beat(S_P0, S_NONE, S_NONE, S_NONE, 0);
+
+    $display("[%0d] demux: static two-stack, 68B groups", cycle);
+    demux_config(`LK_FMT_68B, `LK_MUX_STATIC, 2'b00, 2'b11);
+    slot_beat(S_P0, S_P1, S_P0, S_P1, 0);
+    slot_beat(S_P0, S_NOP, S_P0, S_P1, 0);
+    slot_beat(S_P1, S_NOP, S_NOP, S_NOP, 1);
+    slot_beat(S_P0, S_P0, S_NOP, S_NOP, 1);
+    slot_beat(S_P1, S_BAD, S_P1, S_P0, 0);
+    slot_beat(S_BAD, S_P0, S_NOP, S_P1, 0);
+    slot_beat(S_NOP, S_P1, S_P1, S_P1, 1);
+
+    $display("[%0d] demux: dynamic, stack 0 at 50%%", cycle);
+    demux_config(`LK_FMT_STD, `LK_MUX_DYNAMIC, 2'b01, 2'b11);
+    slot_beat(S_P1, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P1, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P0, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P1, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P0, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P0, S_NONE, S_NONE, S_NONE, 1);
+
+    $display("[%0d] demux: dynamic, stack 1 at 50%%, 68B", cycle);
+    demux_config(`LK_FMT_68B, `LK_MUX_DYNAMIC, 2'b10, 2'b11);
+    slot_beat(S_P0, S_P0, S_P0, S_P1, 0);
+    slot_beat(S_P0, S_P1, S_NOP, S_P1, 0);
+    slot_beat(S_P1, S_P0, S_P0, S_P0, 1);
+
+    $display("[%0d] demux: dynamic at 100%% and single stack", cycle);
+    demux_config(`LK_FMT_STD, `LK_MUX_DYNAMIC, 2'b00, 2'b11);
+    slot_beat(S_P0, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P0, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P1, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P1, S_NONE, S_NONE, S_NONE, 0);
+    demux_config(`LK_FMT_68B, `LK_MUX_SINGLE, 2'b11, 2'b01);
+    slot_beat(S_P0, S_P0, S_P0, S_P0, 0);
+    slot_beat(S_P0, S_P0, S_NOP, S_P0, 0);
+
+    $display("[%0d] demux: stack enables and lane steering", cycle);
+    demux_config(`LK_FMT_68B, `LK_MUX_DYNAMIC, 2'b00, 2'b01);
+    slot_beat(S_P0, S_P1, S_P1, S_P0, 0);
+    demux_config(`LK_FMT_68B, `LK_MUX_DYNAMIC, 2'b00, 2'b10);
+    slot_beat(S_P0, S_P1, S_NOP, S_P0, 0);
+    demux_config(`LK_FMT_RAW, `LK_MUX_SINGLE, 2'b00, 2'b10);
+    slot_beat(S_P1, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P1, S_NONE, S_NONE, S_NONE, 0);
+  endtask
+
+  task automatic demux_random(int beats);
+    int codes[4];
+    logic [3:0] deliver;
+    logic [3:0] lane_stack;
+    logic [3:0] halves[4];
+    int pick;
+    halves = '{4'b0000, 4'b0011, 4'b1100, 4'b1111};
+    for (int b = 0; b < beats; b++) begin
+      if ((b % 200) == 0) begin
+        pick = $urandom_range(3);
+        case (pick)
+          0: dm_fmt = `LK_FMT_68B;
+          1: dm_fmt = `LK_FMT_STD;
+          2: dm_fmt = `LK_FMT_LAT;
+          default: dm_fmt = `LK_FMT_RAW;
+        endcase
+        dm_mux = 2'($urandom_range(2));
+        dm_limit = 2'($urandom);
+        dm_stack_en = ($urandom_range(3) == 0) ? 2'($urandom) : 2'b11;
+      end
+      dm_raw_active = ($urandom_range(99) < 97);
+      rst = ($urandom_range(999) < 3);
+      for (int i = 0; i < 4; i++) begin
+        pick = $urandom_range(9);
+        case (pick)
+          0: codes[i] = S_BAD;
+          1, 2: codes[i] = S_NOP;
+          3, 4, 5: codes[i] = S_P0;
+          default: codes[i] = S_P1;
+        endcase
+      end
+      if (dm_fmt == `LK_FMT_68B) begin
+        deliver = 4'($urandom);
+        lane_stack = 4'($urandom);
+      end else begin
+        deliver = halves[$urandom_range(3)];
+        lane_stack = {{2{1'($urandom)}}, {2{1'($urandom)}}};
+      end
+      r3_drive(($urandom_range(99) < 80), codes, deliver, lane_stack, -1);
+      rst = 1'b0;
+    end
+    dm_raw_active = 1'b0;
+    idle_beat();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    unit_image_t check;
+    if ($value$plusargs("seed=%d", seed)) begin
+      $display("seed %0d", seed);
+    end
+    void'($urandom(seed));
+
+    // Check the references against their published check values
+    check = '0;
+    for (int i = 0; i < 9; i++) check[8*i+:8] = 8'h31 + 8'(i);
+    if (tb_rx_crc32(check, 0, 9) != 32'hCBF43926) fail("zlib crc32 check value");
+    if (tb_rx_crc16(check, 0, 9) != 32'h29B1) fail("CRC-16 check value");
+
+    rst = 1'b1;
+    repeat (3) step();
+    rst = 1'b0;
+
+    $display("[%0d] gearbox: short beats as left by parity removal", cycle);
+    gearbox_run(`LK_FMT_STD, 3000);
+    gearbox_run(`LK_FMT_LAT, 3000);
+    gearbox_run(`LK_FMT_LATSPARE, 1000);
+    gearbox_run(`LK_FMT_68B, 3000);
+    gearbox_run(`LK_FMT_RAW, 500);
+
+    defmt_tests();
+
+    demux_directed();
+    $display("[%0d] demux: random slot streams", cycle);
+    demux_random(6000);
+
+    repeat (6) step();
+
+    // Coverage of what the tests claim
+    foreach (phase_units[p]) begin
+      if (phase_units[p] == 0) fail($sformatf("no 68B group checked at phase %0d", p));
+      if (phase_gaps[p] == 0) fail($sformatf("no idle cycle at 68B phase %0d", p));
+    end
+    begin
+      int stop_phases;
+      stop_phases = 0;
+      foreach (phase_stops[p]) if (phase_stops[p] != 0) stop_phases++;
+      if (stop_phases < 8) fail($sformatf("link drops hit only %0d 68B phases", stop_phases));
+    end
+    if (gb_first_alone == 0 || gb_second_alone == 0 || gb_split == 0 || gb_whole == 0) begin
+      fail("gearbox did not see every latency-optimized half pattern");
+    end
+    for (int f = 0; f <= 4; f++) begin
+      if (units_checked[f] == 0) fail($sformatf("no %s units", fmt_name(3'(f))));
+      if (f != 0 && crc_fail_seen[f] == 0) begin
+        fail($sformatf("no CRC failure seen in %s", fmt_name(3'(f))));
+      end
+    end
+    if (dm_violations == 0) fail("no slot rule violation reported");
+
+    $display("units checked at R2: STD %0d, LAT %0d, LATSPARE %0d, 68B %0d, RAW %0d",
+             units_checked[`LK_FMT_STD], units_checked[`LK_FMT_LAT],
+             units_checked[`LK_FMT_LATSPARE], units_checked[`LK_FMT_68B],
+             units_checked[`LK_FMT_RAW]);
+    $display("CRC failures flagged: STD %0d, LAT %0d, LATSPARE %0d, 68B %0d (%0d bits flipped)",
+             crc_fail_seen[`LK_FMT_STD], crc_fail_seen[`LK_FMT_LAT],
+             crc_fail_seen[`LK_FMT_LATSPARE], crc_fail_seen[`LK_FMT_68B], bits_flipped);
+    $display("raw beat to R2: %0d cycles for every unit; raw to flit port with R3 and R4: %0d",
+             R2_LATENCY, PORT_LATENCY);
+    if (PORT_LATENCY > PORT_LIMIT_FIRST_HALF) fail("first-half latency above the limit");
+    begin
+      string counts;
+      counts = "";
+      foreach (phase_units[p]) counts = {counts, $sformatf(" %0d", phase_units[p])};
+      $display("68B groups checked per phase 0..15:%s", counts);
+    end
+    $display("gearbox reports %0d: whole %0d, first alone %0d, second alone %0d, split %0d",
+             gb_units, gb_whole, gb_first_alone, gb_second_alone, gb_split);
+    $display("demux beats %0d (%0d hand-written), slot rule reports %0d", dm_beats, dm_directed,
+             dm_violations);
+
+    finish_test();
+  end
+
+endmodule
