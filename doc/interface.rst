@@ -441,7 +441,7 @@ Sequence
    waits for FIN_CAP, checks it against its own resolution and applies it. In streaming mode
    (CTRL.streaming set on both sides) both send ADV_CAP at once, neither sends FIN_CAP, and each
    applies its own resolution of the two words. With CTRL.cap_hold set the adapter holds its
-   ADV_CAP back and sends ADV_STALL every 4096 ticks until the bit is cleared.
+   ADV_CAP back and sends ADV_STALL every 2048 ticks until the bit is cleared. The period is a quarter of the timeout, so the partner survives the loss of one stall message.
 
 Resolution
    The common word is the AND of the two words.

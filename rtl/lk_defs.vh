@@ -137,7 +137,7 @@
 // Timeouts in timebase ticks: 8192 ticks lies inside 8 ms -0%/+50%
 `define LK_TICK_CNT_W    14
 `define LK_TIMEOUT_TICKS 14'd8192
-`define LK_STALL_TICKS   14'd4096
+`define LK_STALL_TICKS   14'd2048
 
 // Parity
 `define LK_PAR_N_W       2

@@ -1,0 +1,240 @@
+// Capability exchange checker
+
+module lk_capx_chk (
+    clk,
+    rst,
+    tick,
+    ctrl_cap_hold,
+    rx_stall,
+    cap_tx_valid,
+    cap_tx_ready,
+    cap_tx_opc,
+    cap_tx_word,
+    stall_tx_valid,
+    stall_tx_ready,
+    cfg_fmt,
+    cfg_retry,
+    cfg_mux,
+    cfg_stack_en,
+    cfg_partner_limit,
+    cfg_local_limit,
+    cfg_retimer,
+    cfg_credits,
+    cfg_valid,
+    cap_fail,
+    ue_cap_timeout,
+    ue_resolve,
+    raw_is_reset,
+    raw_is_active,
+    running,
+    holding,
+    local_reg,
+    timer_reg,
+    stall_cnt_reg
+);
+  `include "lk_defs.vh"
+
+  input logic clk;
+  input logic rst;
+  input logic tick;
+  input logic ctrl_cap_hold;
+  input logic rx_stall;
+  input logic cap_tx_valid;
+  input logic cap_tx_ready;
+  input logic [`LK_OPC_W-1:0] cap_tx_opc;
+  input logic [`LK_CAP_W-1:0] cap_tx_word;
+  input logic stall_tx_valid;
+  input logic stall_tx_ready;
+  input logic [`LK_FMT_W-1:0] cfg_fmt;
+  input logic cfg_retry;
+  input logic [`LK_MUX_W-1:0] cfg_mux;
+  input logic [1:0] cfg_stack_en;
+  input logic [1:0] cfg_partner_limit;
+  input logic [1:0] cfg_local_limit;
+  input logic cfg_retimer;
+  input logic [`LK_CREDIT_W-1:0] cfg_credits;
+  input logic cfg_valid;
+  input logic cap_fail;
+  input logic ue_cap_timeout;
+  input logic ue_resolve;
+  input logic raw_is_reset;
+  input logic raw_is_active;
+  input logic running;
+  input logic holding;
+  input logic [`LK_CAP_W-1:0] local_reg;
+  input logic [`LK_TICK_CNT_W-1:0] timer_reg;
+  input logic [`LK_TICK_CNT_W-1:0] stall_cnt_reg;
+
+  logic [`LK_CAP_W+`LK_FMT_W+`LK_MUX_W+`LK_CREDIT_W+7:0] cfg_all;
+
+  assign cfg_all = {
+    cfg_fmt,
+    cfg_retry,
+    cfg_mux,
+    cfg_stack_en,
+    cfg_partner_limit,
+    cfg_local_limit,
+    cfg_retimer,
+    cfg_credits,
+    local_reg
+  };
+
+  // Sideband requests hold their offer until taken
+  a_cap_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      (cap_tx_valid && !cap_tx_ready) |=>
+      (cap_tx_valid && $stable(
+      cap_tx_opc
+  ) && $stable(
+      cap_tx_word
+  )));
+
+  a_stall_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      (stall_tx_valid && !stall_tx_ready) |=> stall_tx_valid);
+
+  a_cap_opc :
+  assert property (@(posedge clk) disable iff (rst)
+      cap_tx_valid |-> ((cap_tx_opc == `LK_OPC_ADV_CAP) || (cap_tx_opc == `LK_OPC_FIN_CAP)));
+
+  // Only a DP finalizes, and nothing is advertised while cap_hold is set
+  a_fin_from_dp :
+  assert property (@(posedge clk) disable iff (rst)
+      (cap_tx_valid && (cap_tx_opc == `LK_OPC_FIN_CAP)) |->
+      (local_reg[`LK_CAP_DP] && !local_reg[`LK_CAP_STREAMING]));
+
+  a_adv_not_held :
+  assert property (@(posedge clk) disable iff (rst) ($rose(
+      cap_tx_valid
+  ) && (cap_tx_opc == `LK_OPC_ADV_CAP)) |-> !$past(
+      ctrl_cap_hold
+  ));
+
+  a_adv_word :
+  assert property (@(posedge clk) disable iff (rst)
+      (cap_tx_valid && (cap_tx_opc == `LK_OPC_ADV_CAP)) |-> (cap_tx_word == local_reg));
+
+  a_stall_when_held :
+  assert property (@(posedge clk) disable iff (rst) $rose(stall_tx_valid) |-> $past(holding));
+
+  // The timer never passes the limit and counts only ticks while raw is Active
+  a_timer_range :
+  assert property (@(posedge clk) disable iff (rst) timer_reg < `LK_TIMEOUT_TICKS);
+
+  a_timer_step :
+  assert property (@(posedge clk) disable iff (rst) (timer_reg != 0) |-> ($past(
+      timer_reg
+  ) == timer_reg) || (($past(
+      timer_reg
+  ) + 1'b1 == timer_reg) && $past(
+      tick
+  ) && $past(
+      raw_is_active
+  )));
+
+  a_timer_stall :
+  assert property (@(posedge clk) disable iff (rst) rx_stall |=> (timer_reg == 0));
+
+  a_timer_held :
+  assert property (@(posedge clk) disable iff (rst) holding |=> (timer_reg == 0));
+
+  a_timeout_count :
+  assert property (@(posedge clk) disable iff (rst) ue_cap_timeout |-> ($past(
+      timer_reg
+  ) == `LK_TIMEOUT_TICKS - 1) && $past(
+      tick
+  ));
+
+  a_stall_range :
+  assert property (@(posedge clk) disable iff (rst) stall_cnt_reg < `LK_STALL_TICKS);
+
+  // Failure pulses
+  a_fail_pulse :
+  assert property (@(posedge clk) disable iff (rst) cap_fail |=> !cap_fail);
+
+  a_fail_cause :
+  assert property (@(posedge clk) disable iff (rst) cap_fail == (ue_cap_timeout || ue_resolve));
+
+  a_fail_one_cause :
+  assert property (@(posedge clk) disable iff (rst) !(ue_cap_timeout && ue_resolve));
+
+  a_fail_not_done :
+  assert property (@(posedge clk) disable iff (rst) cap_fail |-> !cfg_valid);
+
+  // An applied result is usable and holds until raw RESET
+  a_cfg_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      (cfg_valid && !raw_is_reset) |=> (cfg_valid && $stable(
+      cfg_all
+  )));
+
+  a_cfg_fmt :
+  assert property (@(posedge clk) disable iff (rst) cfg_valid |-> (cfg_fmt <= `LK_FMT_68B));
+
+  a_cfg_retry :
+  assert property (@(posedge clk) disable iff (rst)
+      cfg_valid |-> (cfg_retry == (cfg_fmt != `LK_FMT_RAW)));
+
+  a_cfg_stacks :
+  assert property (@(posedge clk) disable iff (rst)
+      cfg_valid |-> ((cfg_mux == `LK_MUX_SINGLE) ? $onehot(
+      cfg_stack_en
+  ) : ((cfg_stack_en == 2'b11) && (cfg_fmt != `LK_FMT_RAW) && (cfg_mux != 2'd3))));
+
+  a_cfg_not_running :
+  assert property (@(posedge clk) disable iff (rst) cfg_valid |-> !running);
+
+  // Quiet outputs in reset and in the first cycle after it
+  a_reset_quiet :
+  assert property (@(posedge clk)
+      rst |=> (!cap_tx_valid && !stall_tx_valid && !cfg_valid && !cap_fail));
+
+  c_done :
+  cover property (@(posedge clk) disable iff (rst) $rose(cfg_valid));
+
+  c_timeout :
+  cover property (@(posedge clk) disable iff (rst) ue_cap_timeout);
+
+  c_resolve_fail :
+  cover property (@(posedge clk) disable iff (rst) ue_resolve);
+
+  c_stall_sent :
+  cover property (@(posedge clk) disable iff (rst) stall_tx_valid && stall_tx_ready);
+
+  c_stall_restart :
+  cover property (@(posedge clk) disable iff (rst) rx_stall && running && (timer_reg != 0));
+
+endmodule
+
+bind lk_capx lk_capx_chk u_lk_capx_chk (
+    .clk(clk),
+    .rst(rst),
+    .tick(tick),
+    .ctrl_cap_hold(ctrl_cap_hold),
+    .rx_stall(rx_stall),
+    .cap_tx_valid(cap_tx_valid),
+    .cap_tx_ready(cap_tx_ready),
+    .cap_tx_opc(cap_tx_opc),
+    .cap_tx_word(cap_tx_word),
+    .stall_tx_valid(stall_tx_valid),
+    .stall_tx_ready(stall_tx_ready),
+    .cfg_fmt(cfg_fmt),
+    .cfg_retry(cfg_retry),
+    .cfg_mux(cfg_mux),
+    .cfg_stack_en(cfg_stack_en),
+    .cfg_partner_limit(cfg_partner_limit),
+    .cfg_local_limit(cfg_local_limit),
+    .cfg_retimer(cfg_retimer),
+    .cfg_credits(cfg_credits),
+    .cfg_valid(cfg_valid),
+    .cap_fail(cap_fail),
+    .ue_cap_timeout(ue_cap_timeout),
+    .ue_resolve(ue_resolve),
+    .raw_is_reset(raw_is_reset),
+    .raw_is_active(raw_is_active),
+    .running(running),
+    .holding(holding),
+    .local_reg(local_reg),
+    .timer_reg(timer_reg),
+    .stall_cnt_reg(stall_cnt_reg)
+);

@@ -1,0 +1,210 @@
+// APB register block checker
+
+module lk_regs_chk (
+    clk,
+    rst,
+    s_apb_psel,
+    s_apb_penable,
+    s_apb_pwrite,
+    s_apb_paddr,
+    s_apb_pwdata,
+    s_apb_pstrb,
+    s_apb_prdata,
+    s_apb_pready,
+    s_apb_pslverr,
+    ce_set,
+    ue_set,
+    ev_replay,
+    ev_nak_sent,
+    ctrl_retrain,
+    irq,
+    ce_log_reg,
+    ce_irq_en_reg,
+    ue_log_reg,
+    ue_irq_en_reg,
+    replay_cnt_reg,
+    nak_cnt_reg
+);
+  `include "lk_defs.vh"
+
+  input logic clk;
+  input logic rst;
+  input logic s_apb_psel;
+  input logic s_apb_penable;
+  input logic s_apb_pwrite;
+  input logic [`LK_APB_AW-1:0] s_apb_paddr;
+  input logic [31:0] s_apb_pwdata;
+  input logic [3:0] s_apb_pstrb;
+  input logic [31:0] s_apb_prdata;
+  input logic s_apb_pready;
+  input logic s_apb_pslverr;
+  input logic [`LK_ERR_W-1:0] ce_set;
+  input logic [`LK_ERR_W-1:0] ue_set;
+  input logic ev_replay;
+  input logic ev_nak_sent;
+  input logic ctrl_retrain;
+  input logic irq;
+  input logic [`LK_ERR_W-1:0] ce_log_reg;
+  input logic [`LK_ERR_W-1:0] ce_irq_en_reg;
+  input logic [`LK_ERR_W-1:0] ue_log_reg;
+  input logic [`LK_ERR_W-1:0] ue_irq_en_reg;
+  input logic [31:0] replay_cnt_reg;
+  input logic [31:0] nak_cnt_reg;
+
+  logic setup;
+  logic access;
+  logic wr_ce_log;
+  logic wr_ue_log;
+  logic wr_replay_cnt;
+  logic wr_nak_cnt;
+
+  assign setup = s_apb_psel && !s_apb_penable;
+  assign access = s_apb_psel && s_apb_penable;
+  assign wr_ce_log = access && s_apb_pwrite && (s_apb_paddr == 12'h020);
+  assign wr_ue_log = access && s_apb_pwrite && (s_apb_paddr == 12'h028);
+  assign wr_replay_cnt = access && s_apb_pwrite && (s_apb_paddr == 12'h030);
+  assign wr_nak_cnt = access && s_apb_pwrite && (s_apb_paddr == 12'h034);
+
+  // APB4 transfer shape
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (rst) setup |=> access);
+
+  a_stable_in_access :
+  assert property (@(posedge clk) disable iff (rst) setup |=> ($stable(
+      s_apb_paddr
+  ) && $stable(
+      s_apb_pwrite
+  ) && $stable(
+      s_apb_pwdata
+  ) && $stable(
+      s_apb_pstrb
+  )));
+
+  a_read_strobes :
+  assert property (@(posedge clk) disable iff (rst)
+      (s_apb_psel && !s_apb_pwrite) |-> (s_apb_pstrb == 4'd0));
+
+  // Zero wait states, and responses only in the access phase
+  a_pready :
+  assert property (@(posedge clk) access |-> s_apb_pready);
+
+  a_pslverr_access :
+  assert property (@(posedge clk) disable iff (rst) s_apb_pslverr |-> access);
+
+  a_prdata_idle :
+  assert property (@(posedge clk) disable iff (rst)
+      !(access && !s_apb_pwrite) |-> (s_apb_prdata == 32'd0));
+
+  // Error logs: a hardware set always lands, a bit falls only on a write of one
+  a_ce_set_lands :
+  assert property (@(posedge clk) disable iff (rst) (ce_set != 0) |=> ((ce_log_reg & $past(
+      ce_set
+  )) == $past(
+      ce_set
+  )));
+
+  a_ue_set_lands :
+  assert property (@(posedge clk) disable iff (rst) (ue_set != 0) |=> ((ue_log_reg & $past(
+      ue_set
+  )) == $past(
+      ue_set
+  )));
+
+  a_ce_clear_by_write :
+  assert property (@(posedge clk) disable iff (rst) !wr_ce_log |=> ((ce_log_reg & $past(
+      ce_log_reg
+  )) == $past(
+      ce_log_reg
+  )));
+
+  a_ue_clear_by_write :
+  assert property (@(posedge clk) disable iff (rst) !wr_ue_log |=> ((ue_log_reg & $past(
+      ue_log_reg
+  )) == $past(
+      ue_log_reg
+  )));
+
+  // Counters step by one, saturate and fall only on a write
+  a_replay_cnt_step :
+  assert property (@(posedge clk) disable iff (rst) !wr_replay_cnt |=> (replay_cnt_reg == $past(
+      replay_cnt_reg
+  ) + {31'd0, $past(
+      ev_replay
+  ) && ($past(
+      replay_cnt_reg
+  ) != 32'hFFFF_FFFF)}));
+
+  a_nak_cnt_step :
+  assert property (@(posedge clk) disable iff (rst) !wr_nak_cnt |=> (nak_cnt_reg == $past(
+      nak_cnt_reg
+  ) + {31'd0, $past(
+      ev_nak_sent
+  ) && ($past(
+      nak_cnt_reg
+  ) != 32'hFFFF_FFFF)}));
+
+  a_replay_cnt_write :
+  assert property (@(posedge clk) disable iff (rst)
+      wr_replay_cnt |=> (replay_cnt_reg == {31'd0, $past(
+      ev_replay
+  )}));
+
+  a_nak_cnt_write :
+  assert property (@(posedge clk) disable iff (rst) wr_nak_cnt |=> (nak_cnt_reg == {31'd0, $past(
+      ev_nak_sent
+  )}));
+
+  // Interrupt follows the enabled log bits one cycle later
+  a_irq :
+  assert property (@(posedge clk) disable iff (rst) ##1 (irq == ($past(
+      |(ce_log_reg & ce_irq_en_reg)
+  ) || $past(
+      |(ue_log_reg & ue_irq_en_reg)
+  ))));
+
+  a_retrain_pulse :
+  assert property (@(posedge clk) disable iff (rst) ctrl_retrain |=> !ctrl_retrain);
+
+  // Quiet outputs in reset and in the first cycle after it
+  a_reset_quiet :
+  assert property (@(posedge clk) rst |=> (!irq && !ctrl_retrain && s_apb_pready));
+
+  c_slverr :
+  cover property (@(posedge clk) disable iff (rst) s_apb_pslverr);
+
+  c_set_and_clear :
+  cover property (@(posedge clk) disable iff (rst) wr_ce_log && (ce_set != 0));
+
+  c_write_and_count :
+  cover property (@(posedge clk) disable iff (rst) wr_replay_cnt && ev_replay);
+
+  c_irq :
+  cover property (@(posedge clk) disable iff (rst) irq);
+
+endmodule
+
+bind lk_regs lk_regs_chk u_lk_regs_chk (
+    .clk(clk),
+    .rst(rst),
+    .s_apb_psel(s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pwrite(s_apb_pwrite),
+    .s_apb_paddr(s_apb_paddr),
+    .s_apb_pwdata(s_apb_pwdata),
+    .s_apb_pstrb(s_apb_pstrb),
+    .s_apb_prdata(s_apb_prdata),
+    .s_apb_pready(s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .ce_set(ce_set),
+    .ue_set(ue_set),
+    .ev_replay(ev_replay),
+    .ev_nak_sent(ev_nak_sent),
+    .ctrl_retrain(ctrl_retrain),
+    .irq(irq),
+    .ce_log_reg(ce_log_reg),
+    .ce_irq_en_reg(ce_irq_en_reg),
+    .ue_log_reg(ue_log_reg),
+    .ue_irq_en_reg(ue_irq_en_reg),
+    .replay_cnt_reg(replay_cnt_reg),
+    .nak_cnt_reg(nak_cnt_reg)
+);
