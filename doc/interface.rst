@@ -401,7 +401,8 @@ Opcode  Name         Payload
 
 A received message with bad parity or an unknown opcode is dropped and logged as a correctable
 error. Link management and parity messages are sent before stall messages, and stall messages
-before ADV_CAP and FIN_CAP.
+before ADV_CAP and FIN_CAP. When both a link management and a parity message wait, they take
+turns.
 
 Capability exchange
 -------------------
@@ -438,18 +439,34 @@ Sequence
    The downstream port (CTRL.dp set) sends ADV_CAP, waits for the upstream port's ADV_CAP,
    resolves, sends FIN_CAP with the result and applies it. The upstream port waits for the
    downstream port's ADV_CAP, answers with its own ADV_CAP (this design does not revise it),
-   waits for FIN_CAP, checks it against its own resolution and applies it. In streaming mode
-   (CTRL.streaming set on both sides) both send ADV_CAP at once, neither sends FIN_CAP, and each
-   applies its own resolution of the two words. With CTRL.cap_hold set the adapter holds its
-   ADV_CAP back and sends ADV_STALL every 2048 ticks until the bit is cleared. The period is a quarter of the timeout, so the partner survives the loss of one stall message.
+   waits for FIN_CAP, checks it against its own resolution and applies it. The upstream port
+   sends its ADV_CAP even when it already knows the resolution fails, so both sides fail
+   together. In streaming mode (CTRL.streaming set on both sides) both send ADV_CAP at once,
+   neither sends FIN_CAP, each applies its own resolution of the two words, and CTRL.dp is
+   ignored.
+
+   An ADV_CAP that arrives while the local raw interface is still in RESET is kept for the
+   exchange, so a small skew between the two sides costs nothing. An ADV_CAP or FIN_CAP that
+   the current step does not expect fails the exchange.
+
+   With CTRL.cap_hold set the adapter holds its ADV_CAP back and sends ADV_STALL every 2048
+   ticks, the first 2048 ticks after the hold starts, until the bit is cleared. The period is a
+   quarter of the timeout, so the partner survives the loss of one stall message. The adapter
+   never sends FIN_STALL, and it treats a received FIN_STALL like ADV_STALL.
+
+FIN_CAP word
+   The FIN_CAP word has exactly one format bit set, the retry bit as resolved, the bit of the
+   chosen mode (none for single stack), the enabled stack bits and dp set. All other bits are
+   zero. The upstream port compares all 24 bits with its own resolution.
 
 Resolution
    The common word is the AND of the two words.
 
    1. If both advertise raw, the format is raw, retry is off, and the mode is single stack with
-      stack 0 if it is common, otherwise stack 1.
-   2. Otherwise the format is the first common one of latency-optimized with spare bytes,
-      latency-optimized, standard 256B and 68B. No common format is a failure.
+      stack 0 if it is common, otherwise stack 1. No common stack is a failure.
+   2. Otherwise the format is the first one of latency-optimized with spare bytes,
+      latency-optimized, standard 256B and 68B that both advertise, counting formats only when
+      both also advertise retry. No such format is a failure.
    3. Retry is on when both advertise it and the format is not raw.
    4. The mode is dynamic when both advertise dynamic and both stacks are common, otherwise static
       when both advertise static and both stacks are common, otherwise single stack with stack 0
@@ -462,7 +479,9 @@ Resolution
 
 Timeout
    Ticks are counted while the raw interface is ACTIVE and the exchange is unfinished. Each
-   ADV_STALL or FIN_STALL from the partner restarts the count. At 8192 ticks (8.2 ms at 1 us per
+   ADV_STALL or FIN_STALL from the partner restarts the count. A side that holds its own
+   advertisement with CTRL.cap_hold keeps its count at zero. RETRAIN pauses the count. A raw
+   state other than ACTIVE, RETRAIN or RESET ends an unfinished exchange without a log. At 8192 ticks (8.2 ms at 1 us per
    tick, inside 8 ms -0%/+50%) the exchange fails. A failure requests LINKERROR and logs an
    uncorrectable error. The result holds until the raw interface returns to RESET, so a retrain
    does not repeat the exchange.
@@ -542,8 +561,9 @@ DISABLED
 Registers
 ---------
 
-The registers are 32 bits wide at byte offsets in a 4 KB window. Unmapped offsets read as zero
-and complete with ``s_apb_pslverr`` high. Writes to read-only offsets are ignored without an
+The registers are 32 bits wide at byte offsets in a 4 KB window. Unmapped and unaligned offsets
+read as zero and complete with ``s_apb_pslverr`` high. The read data is sampled in the setup
+phase of the transfer. Writes to read-only offsets are ignored without an
 error. Byte strobes apply to every writable field.
 
 =========== ============ ======= ===========================================================
@@ -557,7 +577,7 @@ Offset      Name         Access  Fields (reset value)
                                  format but raw, retry, static, dynamic, both stacks, no
                                  limits)
 0x00C       PARITY       RW      bit 0 enable (0), bits 2:1 N code: 0 for N=1, 1 for N=2,
-                                 2 for N=4 (0). Code 3 acts as N=4
+                                 2 for N=4 (0). Code 3 is stored as written and acts as N=4
 0x010       REPLAY       RW      bits 8:0 replay timer threshold (0x100)
 0x020       CE_LOG       RW1C    correctable error bits (0)
 0x024       CE_IRQ_EN    RW      interrupt enables for CE_LOG (0)

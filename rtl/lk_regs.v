@@ -313,10 +313,28 @@ module lk_regs (
     endcase
   end
 
+  // Capture the read data in the setup phase
+  // The address decode and read mux then sit between flops, so the APB
+  // inputs only reach a register in the setup cycle. PADDR is stable from
+  // setup to access, and a read returns the register values of the setup
+  // cycle.
+  reg [31:0] prdata_reg;
+  reg        slverr_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      prdata_reg <= 32'd0;
+      slverr_reg <= 1'b0;
+    end else if (s_apb_psel && !s_apb_penable) begin
+      prdata_reg <= s_apb_pwrite ? 32'd0 : read_value;
+      slverr_reg <= !mapped;
+    end
+  end
+
   // Complete every access without wait states
   assign s_apb_pready     = 1'b1;
-  assign s_apb_prdata     = (access && !s_apb_pwrite) ? read_value : 32'd0;
-  assign s_apb_pslverr    = access && !mapped;
+  assign s_apb_prdata     = (access && !s_apb_pwrite) ? prdata_reg : 32'd0;
+  assign s_apb_pslverr    = access && slverr_reg;
 
   assign ctrl_dp          = ctrl_dp_reg;
   assign ctrl_streaming   = ctrl_streaming_reg;
