@@ -1,0 +1,544 @@
+// Transmit arbiter checker
+
+module lk_txarb_chk (
+    input logic clk,
+    input logic rst,
+    input logic [2:0] cfg_fmt,
+    input logic [1:0] cfg_mux,
+    input logic [1:0] cfg_stack_en,
+    input logic [1:0] cfg_partner_limit,
+    input logic cfg_retimer,
+    input logic cfg_valid,
+    input logic tx_may_send,
+    input logic replay_busy,
+    input logic hold,
+    input logic [6:0] win_used,
+    input logic ack_req,
+    input logic gb_need_fill,
+    input logic t2_valid,
+    input logic t3_valid,
+    input logic charge_valid,
+    input logic [3:0] charge_low,
+    input logic [1:0] stack_tx_open,
+    input logic [1:0] stack_flush,
+    input logic s_flit0_valid,
+    input logic s_flit0_ready,
+    input logic [3:0] s_flit0_lane_valid,
+    input logic s_flit1_valid,
+    input logic s_flit1_ready,
+    input logic [3:0] s_flit1_lane_valid,
+    input logic [3:0] queue_count0,
+    input logic [3:0] queue_count1,
+    input logic [2:0] head_count0,
+    input logic [2:0] head_count1,
+    input logic [2:0] pop_count0,
+    input logic [2:0] pop_count1,
+    input logic t1_valid,
+    input logic [2047:0] t1_data,
+    input logic [7:0] t1_kind,
+    input logic [3:0] t1_stack,
+    input logic t1_sep,
+    input logic t1_payload,
+    input logic issue_payload,
+    input logic issue_acknop,
+    input logic issue_fill,
+    input logic ack_inflight,
+    input logic credit_loaded,
+    input logic [15:0] credit_sum,
+    input logic [12:0] credit_limit,
+    input logic credit_ok,
+    input logic raw_active
+);
+
+  localparam logic [2:0] FMT_RAW = 3'd0;
+  localparam logic [2:0] FMT_68B = 3'd4;
+  localparam logic [1:0] MUX_STATIC = 2'd1;
+  localparam logic [1:0] MUX_DYNAMIC = 2'd2;
+  localparam logic [1:0] KIND_FILL = 2'd0;
+  localparam logic [1:0] KIND_ACKNOP = 2'd1;
+  localparam logic [1:0] KIND_PAYLOAD = 2'd2;
+
+  int unsigned failures = 0;
+  logic fmt_68b;
+  logic fmt_raw;
+  logic mode_static;
+  logic mode_dynamic;
+  logic mode_single;
+  logic [1:0] restricted;
+  logic [1:0] allowed;
+  logic hold_q;
+  logic rst_q;
+  logic new_word;
+  logic word_payload;
+  logic word_nop;
+  logic stream_payload_q;
+  logic stream_stack_q;
+  logic chain_payload;
+  logic chain_stack;
+  logic rule_break;
+  logic single_break;
+  logic [2:0] beat_lanes0;
+  logic [2:0] beat_lanes1;
+  logic view_payload_q;
+  logic view_stack_q;
+  logic unit_payload_q;
+  logic unit_stack_q;
+  logic separator_due;
+  logic end_payload;
+  logic end_stack;
+  logic view_payload;
+  logic view_stack;
+  logic unit_payload;
+  logic unit_stack;
+  logic issued;
+  logic t1_valid_q;
+  logic [2047:0] t1_data_q;
+  logic [7:0] t1_kind_q;
+  logic [3:0] t1_stack_q;
+  logic t1_sep_q;
+  logic t1_same;
+  logic [1:0] issue_count;
+  logic [1:0] open_q;
+  logic [1:0] flush_q;
+  logic [3:0] push0;
+  logic [3:0] push1;
+  logic [3:0] count0_expect_q;
+  logic [3:0] count1_expect_q;
+  logic [3:0] charged_q;
+  logic moved_q;
+  logic must_q;
+  logic word_must;
+  logic replayed;
+  logic must_now;
+  logic [3:0] word_cost;
+  logic [3:0] end_phase;
+  logic tail_due;
+
+  assign fmt_68b = (cfg_fmt == FMT_68B);
+  assign fmt_raw = (cfg_fmt == FMT_RAW);
+  assign mode_static = (cfg_mux == MUX_STATIC) && !fmt_raw;
+  assign mode_dynamic = (cfg_mux == MUX_DYNAMIC) && !fmt_raw;
+  assign mode_single = !mode_static && !mode_dynamic;
+  assign restricted[0] = mode_static || (mode_dynamic && cfg_partner_limit[0]);
+  assign restricted[1] = mode_static || (mode_dynamic && cfg_partner_limit[1]);
+  assign allowed[0] = cfg_stack_en[0];
+  assign allowed[1] = mode_single ? !cfg_stack_en[0] : cfg_stack_en[1];
+
+  // Count lanes of an offered beat
+  function automatic logic [2:0] lanes_of(input logic [3:0] lane_valid, input logic is_68b);
+    if (!is_68b) return 3'd4;
+    case (lane_valid)
+      4'b0001: return 3'd1;
+      4'b0011: return 3'd2;
+      4'b0111: return 3'd3;
+      4'b1111: return 3'd4;
+      default: return 3'd0;
+    endcase
+  endfunction
+
+  assign issue_count = {1'b0, issue_payload} + {1'b0, issue_acknop} + {1'b0, issue_fill};
+  assign beat_lanes0 = lanes_of(s_flit0_lane_valid, fmt_68b);
+  assign beat_lanes1 = lanes_of(s_flit1_lane_valid, fmt_68b);
+
+  // Follow the slot stream as it appears in T1
+  always_ff @(posedge clk) begin
+    hold_q <= hold;
+    rst_q  <= rst;
+  end
+
+  assign new_word = t1_valid && !hold_q && !rst_q;
+  assign word_payload = (t1_kind[1:0] == KIND_PAYLOAD) || (t1_kind[3:2] == KIND_PAYLOAD) ||
+      (t1_kind[5:4] == KIND_PAYLOAD) || (t1_kind[7:6] == KIND_PAYLOAD);
+  assign word_nop = !word_payload;
+
+  always_comb begin
+    chain_payload = stream_payload_q;
+    chain_stack = stream_stack_q;
+    rule_break = 1'b0;
+    single_break = 1'b0;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (lane == 0 || fmt_68b) begin
+        if (t1_kind[2*lane+:2] == KIND_PAYLOAD) begin
+          if (chain_payload && (chain_stack == t1_stack[lane]) && restricted[t1_stack[lane]]) begin
+            rule_break = 1'b1;
+          end
+          if (!allowed[t1_stack[lane]]) begin
+            single_break = 1'b1;
+          end
+          chain_payload = 1'b1;
+          chain_stack   = t1_stack[lane];
+        end else begin
+          chain_payload = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stream_payload_q <= 1'b0;
+      stream_stack_q   <= 1'b0;
+    end else if (new_word) begin
+      stream_payload_q <= chain_payload;
+      stream_stack_q   <= chain_stack;
+    end
+  end
+
+  // Follow adjacency as the arbiter sees it, falling back to the last unit when raw drops
+  assign end_payload = fmt_68b ? (t1_kind[7:6] == KIND_PAYLOAD) : word_payload;
+  assign end_stack = fmt_68b ? t1_stack[3] : t1_stack[0];
+  assign view_payload = new_word ? end_payload : view_payload_q;
+  assign view_stack = new_word ? end_stack : view_stack_q;
+  assign unit_payload = (new_word && word_payload) ? end_payload : unit_payload_q;
+  assign unit_stack = (new_word && word_payload) ? end_stack : unit_stack_q;
+  assign issued = issue_payload || issue_acknop || issue_fill;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      view_payload_q <= 1'b0;
+      view_stack_q   <= 1'b0;
+      unit_payload_q <= 1'b0;
+      unit_stack_q   <= 1'b0;
+    end else begin
+      view_payload_q <= (!issued && !raw_active) ? unit_payload : view_payload;
+      view_stack_q   <= (!issued && !raw_active) ? unit_stack : view_stack;
+      unit_payload_q <= unit_payload;
+      unit_stack_q   <= unit_stack;
+    end
+  end
+
+  assign separator_due = !fmt_68b && !fmt_raw && view_payload && restricted[view_stack] &&
+      ((view_stack ? head_count1 : head_count0) != 3'd0);
+
+  // Follow the stream phase and whether it ends in an open tail
+  // A charge that no T1 word explains comes from a replay, and the stream then ends with words
+  // the arbiter did not issue.
+  assign word_cost = fmt_68b ? 4'd1 : 4'd0;
+  assign word_must = word_payload || (t1_kind == {4{KIND_ACKNOP}});
+  assign replayed = charge_valid && !moved_q;
+  assign must_now = (new_word ? word_must : must_q) && !replayed;
+  assign end_phase = (raw_active ? charged_q + (charge_valid ? charge_low : 4'd0) : 4'd0) +
+      (t1_valid ? word_cost : 4'd0);
+  assign tail_due = must_now && (end_phase != 4'd0) && !fmt_raw;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      charged_q <= 4'd0;
+      moved_q   <= 1'b0;
+      must_q    <= 1'b0;
+    end else begin
+      charged_q <= raw_active ? charged_q + (charge_valid ? charge_low : 4'd0) : 4'd0;
+      moved_q   <= t1_valid && !hold;
+      must_q    <= must_now;
+    end
+  end
+
+  // Slot rules on every new word
+  a_slot_rule :
+  assert property (@(posedge clk) disable iff (rst) new_word |-> !rule_break)
+  else begin
+    failures++;
+    $error("lk_txarb: restricted stack got two adjacent slots");
+  end
+
+  a_stack_allowed :
+  assert property (@(posedge clk) disable iff (rst) new_word |-> !single_break)
+  else begin
+    failures++;
+    $error("lk_txarb: slot given to a stack the mode does not allow");
+  end
+
+  // Word contents
+  a_nop_word :
+  assert property (@(posedge clk) disable iff (rst) new_word && word_nop |->
+      (t1_stack == 4'b0) && (t1_data == '0) && !t1_sep &&
+      ((t1_kind == {4{KIND_FILL}}) || (t1_kind == {4{KIND_ACKNOP}})))
+  else begin
+    failures++;
+    $error("lk_txarb: NOP word with data, stack or mixed kinds");
+  end
+
+  a_fill_lanes_zero :
+  assert property (@(posedge clk) disable iff (rst) new_word && word_payload |->
+      ((t1_kind[1:0] == KIND_PAYLOAD || t1_data[511:0] == '0) &&
+       (t1_kind[3:2] == KIND_PAYLOAD || t1_data[1023:512] == '0) &&
+       (t1_kind[5:4] == KIND_PAYLOAD || t1_data[1535:1024] == '0) &&
+       (t1_kind[7:6] == KIND_PAYLOAD || t1_data[2047:1536] == '0)))
+  else begin
+    failures++;
+    $error("lk_txarb: fill lane carries data");
+  end
+
+  a_no_raw_nop :
+  assert property (@(posedge clk) disable iff (rst) new_word && fmt_raw |-> word_payload && !t1_sep)
+  else begin
+    failures++;
+    $error("lk_txarb: NOP or separator in raw format");
+  end
+
+  a_whole_flit :
+  assert property (@(posedge clk) disable iff (rst) new_word && !fmt_68b && word_payload |->
+      (t1_kind == {4{KIND_PAYLOAD}}) && ((t1_stack == 4'h0) || (t1_stack == 4'hF)))
+  else begin
+    failures++;
+    $error("lk_txarb: 256-byte word mixes lanes");
+  end
+
+  // T1 holds under hold
+  always_ff @(posedge clk) begin
+    t1_valid_q <= t1_valid;
+    t1_data_q  <= t1_data;
+    t1_kind_q  <= t1_kind;
+    t1_stack_q <= t1_stack;
+    t1_sep_q   <= t1_sep;
+  end
+
+  assign t1_same = (t1_valid == t1_valid_q) && (t1_kind == t1_kind_q) &&
+      (t1_stack == t1_stack_q) && (t1_sep == t1_sep_q) && (!t1_valid || t1_data == t1_data_q);
+
+  a_t1_hold :
+  assert property (@(posedge clk) disable iff (rst) hold_q && !rst_q |-> t1_same)
+  else begin
+    failures++;
+    $error("lk_txarb: T1 changed while held");
+  end
+
+  // Issue rules
+  a_issue_gate :
+  assert property (@(posedge clk) disable iff (rst) (issue_payload || issue_acknop || issue_fill)
+      |-> !hold && tx_may_send && !replay_busy)
+  else begin
+    failures++;
+    $error("lk_txarb: word issued while hold, no send or replay");
+  end
+
+  a_issue_one :
+  assert property (@(posedge clk) disable iff (rst) issue_count <= 2'd1)
+  else begin
+    failures++;
+    $error("lk_txarb: two word kinds issued at once");
+  end
+
+  a_window :
+  assert property (@(posedge clk) disable iff (rst) issue_payload && !fmt_raw |->
+      ({1'b0, win_used} + {7'b0, t1_payload}) < 8'd64)
+  else begin
+    failures++;
+    $error("lk_txarb: payload word issued with the window full");
+  end
+
+  a_acknop_once :
+  assert property (@(posedge clk) disable iff (rst) issue_acknop |-> ack_req && !ack_inflight)
+  else begin
+    failures++;
+    $error("lk_txarb: ACKNOP issued without request or while one is in flight");
+  end
+
+  a_fill_reason :
+  assert property (@(posedge clk) disable iff (rst) issue_fill |->
+      (gb_need_fill && !t1_valid && !t2_valid && !t3_valid) || separator_due || tail_due)
+  else begin
+    failures++;
+    $error("lk_txarb: FILL issued with no gearbox request, blocked flit or open tail");
+  end
+
+  a_tail_fill :
+  assert property (@(posedge clk) disable iff (rst) tail_due && !hold && tx_may_send &&
+      !replay_busy && !issue_payload && !issue_acknop |-> issue_fill)
+  else begin
+    failures++;
+    $error("lk_txarb: open tail left without a FILL while nothing else was issued");
+  end
+
+  a_sep_payload :
+  assert property (@(posedge clk) disable iff (rst) t1_sep |-> t1_valid && word_payload)
+  else begin
+    failures++;
+    $error("lk_txarb: separator on a NOP word");
+  end
+
+  // Queue occupancy
+  a_queue0_bound :
+  assert property (@(posedge clk) disable iff (rst) queue_count0 <= 4'd8)
+  else begin
+    failures++;
+    $error("lk_txarb: stack 0 queue overflow");
+  end
+
+  a_queue1_bound :
+  assert property (@(posedge clk) disable iff (rst) queue_count1 <= 4'd8)
+  else begin
+    failures++;
+    $error("lk_txarb: stack 1 queue overflow");
+  end
+
+  a_queue0_pop :
+  assert property (@(posedge clk) disable iff (rst) pop_count0 <= head_count0)
+  else begin
+    failures++;
+    $error("lk_txarb: stack 0 queue underflow");
+  end
+
+  a_queue1_pop :
+  assert property (@(posedge clk) disable iff (rst) pop_count1 <= head_count1)
+  else begin
+    failures++;
+    $error("lk_txarb: stack 1 queue underflow");
+  end
+
+  // Ready is registered, never offered during or right after reset
+  a_ready0_reset :
+  assert property (@(posedge clk) rst |=> !s_flit0_ready)
+  else begin
+    failures++;
+    $error("lk_txarb: stack 0 ready in the cycle after reset");
+  end
+
+  a_ready1_reset :
+  assert property (@(posedge clk) rst |=> !s_flit1_ready)
+  else begin
+    failures++;
+    $error("lk_txarb: stack 1 ready in the cycle after reset");
+  end
+
+  a_ready0_room :
+  assert property (@(posedge clk) disable iff (rst) s_flit0_ready |->
+      (queue_count0 <= 4'd4) && open_q[0])
+  else begin
+    failures++;
+    $error("lk_txarb: stack 0 ready without room for a beat or while closed");
+  end
+
+  a_ready1_room :
+  assert property (@(posedge clk) disable iff (rst) s_flit1_ready |->
+      (queue_count1 <= 4'd4) && open_q[1])
+  else begin
+    failures++;
+    $error("lk_txarb: stack 1 ready without room for a beat or while closed");
+  end
+
+  // Every accepted beat lands in the queue or in T1
+  always_ff @(posedge clk) begin
+    open_q <= stack_tx_open;
+    flush_q <= stack_flush;
+    count0_expect_q <= queue_count0 + push0 - {1'b0, pop_count0};
+    count1_expect_q <= queue_count1 + push1 - {1'b0, pop_count1};
+  end
+
+  assign push0 = (s_flit0_valid && s_flit0_ready) ? {1'b0, beat_lanes0} : 4'd0;
+  assign push1 = (s_flit1_valid && s_flit1_ready) ? {1'b0, beat_lanes1} : 4'd0;
+
+  a_beat0_kept :
+  assert property (@(posedge clk) disable iff (rst) !rst_q |->
+      (queue_count0 == (flush_q[0] ? 4'd0 : count0_expect_q)))
+  else begin
+    failures++;
+    $error("lk_txarb: stack 0 beat lost or duplicated, or flush left lanes");
+  end
+
+  a_beat1_kept :
+  assert property (@(posedge clk) disable iff (rst) !rst_q |->
+      (queue_count1 == (flush_q[1] ? 4'd0 : count1_expect_q)))
+  else begin
+    failures++;
+    $error("lk_txarb: stack 1 beat lost or duplicated, or flush left lanes");
+  end
+
+  a_flush0 :
+  assert property (@(posedge clk) disable iff (rst) stack_flush[0] |-> pop_count0 == 3'd0)
+  else begin
+    failures++;
+    $error("lk_txarb: stack 0 lanes issued in a flush cycle");
+  end
+
+  a_flush1 :
+  assert property (@(posedge clk) disable iff (rst) stack_flush[1] |-> pop_count1 == 3'd0)
+  else begin
+    failures++;
+    $error("lk_txarb: stack 1 lanes issued in a flush cycle");
+  end
+
+  // Flit port lane valids
+  a_lanes0 :
+  assert property (@(posedge clk) disable iff (rst) s_flit0_valid && s_flit0_ready |->
+      beat_lanes0 != 3'd0)
+  else begin
+    failures++;
+    $error("lk_txarb: stack 0 beat with lanes not packed from lane 0");
+  end
+
+  a_lanes1 :
+  assert property (@(posedge clk) disable iff (rst) s_flit1_valid && s_flit1_ready |->
+      beat_lanes1 != 3'd0)
+  else begin
+    failures++;
+    $error("lk_txarb: stack 1 beat with lanes not packed from lane 0");
+  end
+
+  // Retimer credit count
+  a_credit_range :
+  assert property (@(posedge clk) disable iff (rst) cfg_retimer && cfg_valid && credit_loaded |->
+      !credit_sum[15] && (credit_sum <= {3'b0, credit_limit}))
+  else begin
+    failures++;
+    $error("lk_txarb: retimer credit count went negative or past its limit");
+  end
+
+  a_credit_free :
+  assert property (@(posedge clk) disable iff (rst) !cfg_retimer && !rst_q |-> credit_ok)
+  else begin
+    failures++;
+    $error("lk_txarb: credit limited without a retimer");
+  end
+
+endmodule
+
+bind lk_txarb lk_txarb_chk u_lk_txarb_chk (
+    .clk               (clk),
+    .rst               (rst),
+    .cfg_fmt           (cfg_fmt),
+    .cfg_mux           (cfg_mux),
+    .cfg_stack_en      (cfg_stack_en),
+    .cfg_partner_limit (cfg_partner_limit),
+    .cfg_retimer       (cfg_retimer),
+    .cfg_valid         (cfg_valid),
+    .tx_may_send       (tx_may_send),
+    .replay_busy       (replay_busy),
+    .hold              (hold),
+    .win_used          (win_used),
+    .ack_req           (ack_req),
+    .gb_need_fill      (gb_need_fill),
+    .t2_valid          (t2_valid),
+    .t3_valid          (t3_valid),
+    .charge_valid      (charge_valid),
+    .charge_low        (charge_chunks[3:0]),
+    .stack_tx_open     (stack_tx_open),
+    .stack_flush       (stack_flush),
+    .s_flit0_valid     (s_flit0_valid),
+    .s_flit0_ready     (s_flit0_ready),
+    .s_flit0_lane_valid(s_flit0_lane_valid),
+    .s_flit1_valid     (s_flit1_valid),
+    .s_flit1_ready     (s_flit1_ready),
+    .s_flit1_lane_valid(s_flit1_lane_valid),
+    .queue_count0      (u_queue0.count_reg),
+    .queue_count1      (u_queue1.count_reg),
+    .head_count0       (head_count0),
+    .head_count1       (head_count1),
+    .pop_count0        (pop_count0),
+    .pop_count1        (pop_count1),
+    .t1_valid          (t1_valid),
+    .t1_data           (t1_data),
+    .t1_kind           (t1_kind),
+    .t1_stack          (t1_stack),
+    .t1_sep            (t1_sep),
+    .t1_payload        (t1_payload_reg),
+    .issue_payload     (issue_payload),
+    .issue_acknop      (issue_acknop),
+    .issue_fill        (issue_fill),
+    .ack_inflight      (ack_inflight_reg),
+    .credit_loaded     (u_credit.config_seen_reg),
+    .credit_sum        (u_credit.sum),
+    .credit_limit      (u_credit.initial_units),
+    .credit_ok         (credit_ok),
+    .raw_active        (raw_active)
+);

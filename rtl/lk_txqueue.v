@@ -1,0 +1,155 @@
+// Transmit lane queue
+
+module lk_txqueue (
+    clk,
+    rst,
+    fmt_68b,
+    stack_open,
+    flush,
+    s_valid,
+    s_ready,
+    s_data,
+    s_lane_valid,
+    pop_count,
+    head_data,
+    head_count
+);
+
+  `include "lk_defs.vh"
+
+  localparam SLOTS = 8;
+  localparam PTR_W = 3;
+  localparam COUNT_W = 4;
+  localparam LANE_COUNT_W = 3;
+  localparam LANE_SEL_W = 2;
+  localparam LANE_BITS = 9;
+  localparam [COUNT_W-1:0] READY_LIMIT = SLOTS - `LK_LANES;
+  localparam [LANE_COUNT_W-1:0] BEAT_LANES = `LK_LANES;
+
+  input wire clk;
+  input wire rst;
+  input wire fmt_68b;
+  input wire stack_open;
+  input wire flush;
+  input wire s_valid;
+  output wire s_ready;
+  input wire [`LK_DATA_W-1:0] s_data;
+  input wire [`LK_LANES-1:0] s_lane_valid;
+  input wire [LANE_COUNT_W-1:0] pop_count;
+  output wire [`LK_DATA_W-1:0] head_data;
+  output wire [LANE_COUNT_W-1:0] head_count;
+
+  reg [COUNT_W-1:0] count_reg;
+  reg [COUNT_W-1:0] count_next;
+  reg [PTR_W-1:0] rd_ptr_reg;
+  reg [PTR_W-1:0] rd_ptr_next;
+  reg [PTR_W-1:0] wr_ptr_reg;
+  reg [PTR_W-1:0] wr_ptr_next;
+  reg ready_reg;
+  reg ready_next;
+  reg [LANE_COUNT_W-1:0] beat_lanes;
+
+  wire accept;
+  wire [LANE_COUNT_W-1:0] push_count;
+  wire queue_empty;
+  wire [LANE_COUNT_W-1:0] queued_head;
+  wire [SLOTS*`LK_LANE_W-1:0] slot_data;
+  wire [`LK_DATA_W-1:0] queue_head;
+
+  assign accept = s_valid && s_ready;
+
+  // Count the lanes of the offered beat
+  always @* begin
+    if (!fmt_68b) begin
+      beat_lanes = BEAT_LANES;
+    end else if (s_lane_valid[3]) begin
+      beat_lanes = 3'd4;
+    end else if (s_lane_valid[2]) begin
+      beat_lanes = 3'd3;
+    end else if (s_lane_valid[1]) begin
+      beat_lanes = 3'd2;
+    end else if (s_lane_valid[0]) begin
+      beat_lanes = 3'd1;
+    end else begin
+      beat_lanes = 3'd0;
+    end
+  end
+
+  assign push_count = accept ? beat_lanes : {LANE_COUNT_W{1'b0}};
+
+  // Write the beat's lanes from the write pointer on
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      localparam [PTR_W-1:0] SLOT_INDEX = slot;
+      wire [PTR_W-1:0] lane_index;
+      wire [LANE_SEL_W-1:0] lane_sel;
+      wire write_enable;
+      reg [`LK_LANE_W-1:0] lane_reg;
+
+      assign lane_index = SLOT_INDEX - wr_ptr_reg;
+      assign lane_sel = lane_index[LANE_SEL_W-1:0];
+      assign write_enable = {1'b0, lane_index} < {1'b0, push_count};
+
+      always @(posedge clk) begin
+        if (write_enable) begin
+          lane_reg <= s_data[{lane_sel, {LANE_BITS{1'b0}}}+:`LK_LANE_W];
+        end
+      end
+
+      assign slot_data[slot*`LK_LANE_W+:`LK_LANE_W] = lane_reg;
+    end
+  endgenerate
+
+  // Read four lanes from the read pointer on
+  genvar lane;
+  generate
+    for (lane = 0; lane < `LK_LANES; lane = lane + 1) begin : g_head
+      localparam [PTR_W-1:0] LANE_OFFSET = lane;
+      wire [PTR_W-1:0] slot_index;
+
+      assign slot_index = rd_ptr_reg + LANE_OFFSET;
+      assign queue_head[lane*`LK_LANE_W+:`LK_LANE_W] = slot_data[{
+        slot_index, {LANE_BITS{1'b0}}
+      }+:`LK_LANE_W];
+    end
+  endgenerate
+
+  // Offer the port beat itself while the queue is empty
+  assign queue_empty = (count_reg == {COUNT_W{1'b0}});
+  assign queued_head = (count_reg >= `LK_LANES) ? BEAT_LANES : count_reg[LANE_COUNT_W-1:0];
+  assign head_data = queue_empty ? s_data : queue_head;
+  assign head_count = (!stack_open || flush) ? {LANE_COUNT_W{1'b0}} :
+      queue_empty ? push_count : queued_head;
+
+  // Update pointers and occupancy
+  always @* begin
+    if (flush) begin
+      count_next  = {COUNT_W{1'b0}};
+      rd_ptr_next = {PTR_W{1'b0}};
+      wr_ptr_next = {PTR_W{1'b0}};
+    end else begin
+      count_next  = count_reg + {1'b0, push_count} - {1'b0, pop_count};
+      rd_ptr_next = rd_ptr_reg + pop_count;
+      wr_ptr_next = wr_ptr_reg + push_count;
+    end
+    ready_next = stack_open && (count_next <= READY_LIMIT);
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      count_reg  <= {COUNT_W{1'b0}};
+      rd_ptr_reg <= {PTR_W{1'b0}};
+      wr_ptr_reg <= {PTR_W{1'b0}};
+      ready_reg  <= 1'b0;
+    end else begin
+      count_reg  <= count_next;
+      rd_ptr_reg <= rd_ptr_next;
+      wr_ptr_reg <= wr_ptr_next;
+      ready_reg  <= ready_next;
+    end
+  end
+
+  assign s_ready = ready_reg && !rst;
+
+endmodule
