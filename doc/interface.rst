@@ -229,8 +229,11 @@ multiple of 16. Sixteen 68B groups fill seventeen beats.
 
 The transmitter may leave any raw cycle empty, at any phase, with one exception. A payload unit
 or a NOP sent to carry an ack or NAK must be completed before the transmitter idles. When
-nothing else is ready, the transmitter sends a fill NOP whose first bytes complete the beat. The
-tail of a fill NOP may wait in the transmitter for any time.
+nothing else is ready in the cycle after such a unit and the unit does not end on a beat
+boundary, the transmitter sends a fill NOP directly behind it, whose first bytes complete the
+beat. The tail of a fill NOP may wait in the transmitter for any time. A fill NOP is also sent
+where the slot rules allow no payload flit, so that a stack limited to alternate slots is not
+stalled.
 
 In raw format there is no stream framing. Each flit port beat becomes one raw beat.
 
