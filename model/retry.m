@@ -1,0 +1,583 @@
+-- Retry protocol, message level
+
+-- Every number is kept relative to the oldest unacknowledged unit, which is
+-- always 0. Freeing units shifts the whole state down, so states that differ
+-- only by an offset of the sequence space collapse into one.
+
+const
+  SEQ_N : 8;          -- 3-bit sequence space
+  WIN : 3;            -- window in units
+  IDX_N : 16;         -- ghost unit index, one bit wider than the sequence number
+  FWD_CAP : 2;        -- slots in flight towards the receiver
+  REV_CAP : 1;        -- ack headers in flight towards the transmitter
+  ALTERNATE : true;   -- 256B formats; false models 68B, where every group is explicit
+
+  -- Rules settled by this model. With either of the first two false the
+  -- verifier finds its counterexample again; the last two only save replays.
+  SKIP_FORCES_EXPLICIT : true;
+  DUP_ACK_IN_EPISODE : true;
+  NAK_FORCES_EXPLICIT : true;
+  NAK_REPEAT_FILTER : true;
+
+type
+  seq_t : 0..SEQ_N-1;
+  idx_t : 0..IDX_N-1;
+  cnt_t : 0..WIN;
+  entry_t : 0..WIN-1;
+  count_t : 0..3;
+
+  fwd_kind_t : enum { F_SEQ, F_IMP, F_NOP, F_BAD };
+  fwd_msg_t : record
+    kind : fwd_kind_t;
+    data : idx_t;     -- ghost index of the unit; the receiver only sees data % SEQ_N on F_SEQ
+  end;
+
+  ack_msg_t : record
+    num : seq_t;
+    nak : boolean;
+  end;
+
+  replay_phase_t : enum { RP_IDLE, RP_LEAD, RP_UNIT, RP_TRAIL };
+  link_t : enum { L_ACTIVE, L_RETRAIN };
+
+var
+  link : link_t;
+  quiet : boolean;    -- once set: no more loss, corruption, retrain requests, new units or partner traffic
+  rest : boolean;     -- ghost, moved only at rest
+
+  -- transmitter; position k of the buffer holds unit k
+  tx_cnt : cnt_t;
+  tx_buf : array [entry_t] of idx_t;
+  tx_sep : array [entry_t] of boolean;
+  tx_explicit : boolean;
+  tx_nop_since : boolean;
+  tx_count : count_t;
+  rp_phase : replay_phase_t;
+  rp_ptr : idx_t;
+  rp_first : boolean;
+  rp_sep_sent : boolean;
+
+  -- forward channel
+  fwd : array [0..FWD_CAP-1] of fwd_msg_t;
+  fwd_n : 0..FWD_CAP;
+
+  -- receiver
+  rx_exp : idx_t;     -- ghost index; the receiver itself uses rx_exp % SEQ_N
+  rx_episode : boolean;
+  rx_last : seq_t;    -- number of the last good payload, undefined when unknown
+  rx_nak_pending : boolean;
+  rx_ack_force : boolean;
+  rx_ack_dirty : boolean;  -- the ack value differs from the last one that left
+
+  -- ack header sampled on the receiver side that has not left yet, and a twin
+  -- sampled in the same cycle by a second header that leaves right behind it
+  hdr : ack_msg_t;
+  twin : ack_msg_t;
+
+  -- reverse channel
+  rev : array [0..REV_CAP-1] of ack_msg_t;
+  rev_n : 0..REV_CAP;
+
+-- Sequence arithmetic
+function seq_of (i : idx_t) : seq_t;
+begin
+  return i % SEQ_N;
+end;
+
+function seq_dist (a : seq_t; b : seq_t) : seq_t;
+begin
+  return (a + SEQ_N - b) % SEQ_N;
+end;
+
+function idx_add (i : idx_t; n : 0..IDX_N) : idx_t;
+begin
+  return (i + n) % IDX_N;
+end;
+
+function idx_sub (i : idx_t; n : 0..IDX_N) : idx_t;
+begin
+  return (i + IDX_N - n) % IDX_N;
+end;
+
+function ack_value () : seq_t;
+begin
+  return seq_of(idx_sub(rx_exp, 1));
+end;
+
+function ack_req () : boolean;
+begin
+  return rx_ack_dirty | rx_nak_pending | rx_ack_force;
+end;
+
+-- Channel helpers
+procedure fwd_push (k : fwd_kind_t; d : idx_t);
+begin
+  assert fwd_n < FWD_CAP "forward channel overflow";
+  fwd[fwd_n].kind := k;
+  if k = F_SEQ | k = F_IMP then
+    fwd[fwd_n].data := d;
+  end;
+  fwd_n := fwd_n + 1;
+end;
+
+procedure fwd_remove (i : 0..FWD_CAP-1);
+begin
+  for j : 0..FWD_CAP-1 do
+    if j >= i & j + 1 < fwd_n then
+      fwd[j] := fwd[j + 1];
+    end;
+  end;
+  fwd_n := fwd_n - 1;
+  undefine fwd[fwd_n];
+end;
+
+procedure rev_remove (i : 0..REV_CAP-1);
+begin
+  for j : 0..REV_CAP-1 do
+    if j >= i & j + 1 < rev_n then
+      rev[j] := rev[j + 1];
+    end;
+  end;
+  rev_n := rev_n - 1;
+  undefine rev[rev_n];
+end;
+
+-- Renumber everything after f units were freed
+procedure shift_down (f : cnt_t);
+begin
+  for k : 0..WIN-1 do
+    if k + f < WIN & !isundefined(tx_buf[k + f]) then
+      tx_buf[k] := idx_sub(tx_buf[k + f], f);
+      tx_sep[k] := tx_sep[k + f];
+    else
+      undefine tx_buf[k];
+      undefine tx_sep[k];
+    end;
+  end;
+  if !isundefined(rp_ptr) then
+    rp_ptr := idx_sub(rp_ptr, f);
+  end;
+  for i : 0..FWD_CAP-1 do
+    if i < fwd_n & (fwd[i].kind = F_SEQ | fwd[i].kind = F_IMP) then
+      fwd[i].data := idx_sub(fwd[i].data, f);
+    end;
+  end;
+  rx_exp := idx_sub(rx_exp, f);
+  if !isundefined(rx_last) then
+    rx_last := seq_dist(rx_last, f % SEQ_N);
+  end;
+  if !isundefined(hdr.num) then
+    hdr.num := seq_dist(hdr.num, f % SEQ_N);
+  end;
+  if !isundefined(twin.num) then
+    twin.num := seq_dist(twin.num, f % SEQ_N);
+  end;
+  for i : 0..REV_CAP-1 do
+    if i < rev_n then
+      rev[i].num := seq_dist(rev[i].num, f % SEQ_N);
+    end;
+  end;
+end;
+
+-- Transmitter helpers
+procedure send_payload (i : idx_t);
+begin
+  if tx_explicit | !ALTERNATE then
+    fwd_push(F_SEQ, i);
+  else
+    fwd_push(F_IMP, i);
+  end;
+  tx_explicit := !tx_explicit;
+end;
+
+procedure replay_start (from : idx_t);
+begin
+  rp_phase := RP_LEAD;
+  rp_ptr := from;
+  rp_first := true;
+  rp_sep_sent := false;
+  tx_explicit := true;
+end;
+
+procedure replay_stop ();
+begin
+  rp_phase := RP_IDLE;
+  undefine rp_ptr;
+  undefine rp_first;
+  undefine rp_sep_sent;
+end;
+
+procedure enter_retrain ();
+begin
+  link := L_RETRAIN;
+  undefine fwd;
+  fwd_n := 0;
+  undefine rev;
+  rev_n := 0;
+  undefine hdr;
+  undefine twin;
+  replay_stop();
+  undefine tx_explicit;
+  undefine tx_count;
+end;
+
+-- Replay count: the start that wraps it requests a retrain instead
+procedure replay_request (from : idx_t);
+begin
+  if tx_count = 3 then
+    enter_retrain();
+  else
+    tx_count := tx_count + 1;
+    replay_start(from);
+  end;
+end;
+
+-- Free acknowledged units up to and including n; the oldest is unit 0
+procedure free_through (n : seq_t);
+var
+  freed : seq_t;
+begin
+  freed := seq_dist(n, SEQ_N - 1);
+  assert freed <= tx_cnt "ack outside the window";
+  if freed > 0 then
+    tx_cnt := tx_cnt - freed;
+    tx_count := 0;
+    shift_down(freed);
+  end;
+end;
+
+-- Receiver helpers
+procedure start_episode ();
+begin
+  if !rx_episode then
+    rx_episode := true;
+    rx_nak_pending := true;
+  end;
+  undefine rx_last;
+end;
+
+procedure accept_unit (d : idx_t);
+begin
+  assert d = rx_exp "delivered unit out of order, lost or duplicated";
+  rx_last := seq_of(rx_exp);
+  rx_exp := idx_add(rx_exp, 1);
+  rx_ack_dirty := true;
+  rx_episode := false;
+end;
+
+procedure classify (n : seq_t; d : idx_t; explicit : boolean);
+var
+  dist : seq_t;
+begin
+  dist := seq_dist(n, seq_of(rx_exp));
+  if dist = 0 then
+    accept_unit(d);
+  elsif dist >= SEQ_N / 2 then
+    assert seq_of(d) = n "duplicate misnumbered";
+    if !rx_episode then
+      rx_ack_force := true;
+      rx_last := n;
+    elsif DUP_ACK_IN_EPISODE then
+      rx_ack_force := true;
+    end;
+  else
+    start_episode();
+  end;
+end;
+
+startstate
+begin
+  link := L_ACTIVE;
+  quiet := false;
+  rest := false;
+  tx_cnt := 0;
+  undefine tx_buf;
+  undefine tx_sep;
+  tx_explicit := true;
+  tx_nop_since := false;
+  tx_count := 0;
+  replay_stop();
+  undefine fwd;
+  fwd_n := 0;
+  rx_exp := 0;
+  rx_episode := false;
+  undefine rx_last;
+  rx_nak_pending := false;
+  rx_ack_force := false;
+  rx_ack_dirty := false;
+  undefine hdr;
+  undefine twin;
+  undefine rev;
+  rev_n := 0;
+end;
+
+-- Environment
+rule "channel becomes quiet"
+  !quiet
+==>
+begin
+  quiet := true;
+end;
+
+ruleset i : 0..FWD_CAP-1 do
+  rule "corrupt forward slot"
+    !quiet & i < fwd_n & fwd[i].kind != F_BAD
+  ==>
+  begin
+    fwd[i].kind := F_BAD;
+    undefine fwd[i].data;
+  end;
+end;
+
+ruleset i : 0..REV_CAP-1 do
+  rule "lose or corrupt ack header"
+    !quiet & i < rev_n
+  ==>
+  begin
+    rev_remove(i);
+  end;
+end;
+
+rule "outside retrain request"
+  !quiet & link = L_ACTIVE
+==>
+begin
+  enter_retrain();
+end;
+
+rule "retrain done"
+  link = L_RETRAIN
+==>
+begin
+  link := L_ACTIVE;
+  tx_explicit := true;
+  tx_count := 0;
+  if tx_cnt > 0 then
+    replay_start(0);
+  end;
+end;
+
+-- Transmitter: new traffic
+rule "send new unit"
+  !quiet & link = L_ACTIVE & rp_phase = RP_IDLE & tx_cnt < WIN & fwd_n < FWD_CAP
+==>
+begin
+  assert isundefined(tx_buf[tx_cnt]) "write to the entry of an unacknowledged unit";
+  tx_buf[tx_cnt] := tx_cnt;
+  tx_sep[tx_cnt] := tx_nop_since;
+  tx_nop_since := false;
+  send_payload(tx_cnt);
+  tx_cnt := tx_cnt + 1;
+end;
+
+rule "send NOP slot"
+  !quiet & link = L_ACTIVE & rp_phase = RP_IDLE & fwd_n < FWD_CAP
+==>
+begin
+  fwd_push(F_NOP, 0);
+  tx_nop_since := true;
+end;
+
+rule "replay timer expires"
+  link = L_ACTIVE & tx_cnt > 0
+==>
+begin
+  replay_request(0);
+end;
+
+-- Transmitter: replay sequencer
+rule "replay leading NOP"
+  link = L_ACTIVE & rp_phase = RP_LEAD & fwd_n < FWD_CAP
+==>
+begin
+  fwd_push(F_NOP, 0);
+  rp_phase := RP_UNIT;
+end;
+
+rule "replay skips acknowledged units"
+  link = L_ACTIVE & rp_phase = RP_UNIT & rp_ptr > tx_cnt
+==>
+begin
+  rp_ptr := 0;
+  if SKIP_FORCES_EXPLICIT then
+    tx_explicit := true;
+  end;
+end;
+
+rule "replay reaches the newest unit"
+  link = L_ACTIVE & rp_phase = RP_UNIT & rp_ptr = tx_cnt
+==>
+begin
+  rp_phase := RP_TRAIL;
+  undefine rp_ptr;
+  undefine rp_first;
+  undefine rp_sep_sent;
+end;
+
+rule "replay separator NOP"
+  link = L_ACTIVE & rp_phase = RP_UNIT & rp_ptr < tx_cnt
+  & tx_sep[rp_ptr] & !rp_first & !rp_sep_sent & fwd_n < FWD_CAP
+==>
+begin
+  fwd_push(F_NOP, 0);
+  rp_sep_sent := true;
+end;
+
+rule "replay unit"
+  link = L_ACTIVE & rp_phase = RP_UNIT & rp_ptr < tx_cnt
+  & (!tx_sep[rp_ptr] | rp_first | rp_sep_sent) & fwd_n < FWD_CAP
+==>
+begin
+  assert !isundefined(tx_buf[rp_ptr]) "replay of a free entry";
+  send_payload(tx_buf[rp_ptr]);
+  rp_ptr := rp_ptr + 1;
+  rp_first := false;
+  rp_sep_sent := false;
+end;
+
+rule "replay trailing NOP"
+  link = L_ACTIVE & rp_phase = RP_TRAIL & fwd_n < FWD_CAP
+==>
+begin
+  fwd_push(F_NOP, 0);
+  replay_stop();
+end;
+
+-- Transmitter: ack and NAK headers
+rule "transmitter takes ack header"
+  link = L_ACTIVE & rev_n > 0
+==>
+var
+  m : ack_msg_t;
+begin
+  m := rev[0];
+  rev_remove(0);
+  free_through(m.num);
+  if m.nak then
+    -- A repeat of a NAK whose replay will still send that unit explicitly changes nothing
+    if !(NAK_REPEAT_FILTER & (rp_phase = RP_LEAD | rp_phase = RP_UNIT)
+         & rp_ptr = 0 & tx_explicit) then
+      if tx_cnt > 0 then
+        replay_request(0);
+      elsif NAK_FORCES_EXPLICIT then
+        tx_explicit := true;
+      end;
+    end;
+  end;
+end;
+
+-- Receiver
+rule "receiver takes slot"
+  fwd_n > 0
+==>
+var
+  m : fwd_msg_t;
+begin
+  m := fwd[0];
+  fwd_remove(0);
+  switch m.kind
+  case F_BAD:
+    start_episode();
+  case F_NOP:
+  case F_SEQ:
+    classify(seq_of(m.data), m.data, true);
+  case F_IMP:
+    if !rx_episode then
+      assert !isundefined(rx_last) "implicit number with no previous payload";
+      classify((rx_last + 1) % SEQ_N, m.data, false);
+    end;
+  end;
+end;
+
+-- Receiver side: ack headers in the reverse stream
+procedure header_done (m : ack_msg_t);
+begin
+  assert rev_n < REV_CAP "reverse channel overflow";
+  rev[rev_n] := m;
+  rev_n := rev_n + 1;
+  rx_ack_dirty := m.num != ack_value();
+  -- A NAK sampled before an older episode ended does not answer the current one
+  if m.nak & (!rx_episode | m.num = ack_value()) then
+    rx_nak_pending := false;
+  end;
+  rx_ack_force := false;
+end;
+
+rule "ack header taken by partner payload"
+  link = L_ACTIVE & !quiet & isundefined(hdr.num) & isundefined(twin.num)
+==>
+begin
+  hdr.num := ack_value();
+  hdr.nak := rx_nak_pending;
+end;
+
+rule "ack-carrying NOP"
+  link = L_ACTIVE & ack_req() & isundefined(hdr.num) & isundefined(twin.num)
+==>
+begin
+  hdr.num := ack_value();
+  hdr.nak := rx_nak_pending;
+end;
+
+rule "ack header leaves"
+  link = L_ACTIVE & !isundefined(hdr.num) & rev_n < REV_CAP
+==>
+begin
+  header_done(hdr);
+  undefine hdr;
+end;
+
+rule "ack header leaves with a twin behind it"
+  link = L_ACTIVE & !quiet & !isundefined(hdr.num) & rev_n < REV_CAP
+==>
+begin
+  twin := hdr;
+  header_done(hdr);
+  undefine hdr;
+end;
+
+rule "twin header leaves"
+  link = L_ACTIVE & !isundefined(twin.num) & rev_n < REV_CAP
+==>
+begin
+  header_done(twin);
+  undefine twin;
+end;
+
+-- Every unit delivered and acknowledged with the channel quiet. The rule
+-- moves a ghost bit, so only other states can end up with no move, which the
+-- verifier reports as a deadlock.
+rule "at rest"
+  quiet & tx_cnt = 0 & rx_exp = 0
+==>
+begin
+  rest := !rest;
+end;
+
+-- Safety
+invariant "window never exceeded"
+  tx_cnt <= WIN;
+
+invariant "stored entries are exactly the unacknowledged units"
+  forall k : entry_t do
+    (k < tx_cnt) = !isundefined(tx_buf[k])
+    & (k < tx_cnt -> tx_buf[k] = k)
+  end;
+
+invariant "receiver neither behind the acknowledged nor ahead of the sent units"
+  rx_exp <= tx_cnt;
+
+-- Progress: from every state the sent data can still be delivered and acknowledged
+liveness "every sent unit is delivered and acknowledged once the channel is quiet"
+  !quiet | (tx_cnt = 0 & rx_exp = 0);
+
+-- Reachability of the cases the model is meant to exercise
+cover "window full" tx_cnt = WIN;
+cover "NAK during a replay"
+  rev_n > 0 & rev[0].nak & rp_phase = RP_UNIT;
+cover "replay with a separator pending"
+  rp_phase = RP_UNIT & rp_sep_sent;
+cover "duplicate forces an ack" rx_ack_force & !rx_nak_pending;
+cover "retrain with a full window" link = L_RETRAIN & tx_cnt = WIN;
+cover "NAK repeated by a twin header" rev_n > 0 & rev[0].nak & !isundefined(twin.num) & twin.nak;
+cover "replay skips an acknowledged unit" rp_phase = RP_UNIT & rp_ptr > tx_cnt;
