@@ -1,0 +1,139 @@
+// Transmit retry checker
+
+module lk_txretry_chk (
+    input logic       clk,
+    input logic       rst,
+    input logic       raw_reset_seen,
+    input logic       retry_on,
+    input logic       fmt_68b,
+    input logic       ram_ce,
+    input logic       ram_we,
+    input logic [5:0] ram_addr,
+    input logic       take_unit,
+    input logic [7:0] next_seq,
+    input logic [7:0] una,
+    input logic [7:0] acked,
+    input logic [6:0] win_used,
+    input logic       progress,
+    input logic [7:0] rx_ack_num,
+    input logic       emit_unit,
+    input logic [5:0] rp_ptr,
+    input logic       t2_load,
+    input logic       t2_valid,
+    input logic       t2_unit,
+    input logic [7:0] t2_seq,
+    input logic       t2_explicit,
+    input logic       raw_active
+);
+
+  localparam int WINDOW = 64;
+
+  // Shadow the replay entries of unacknowledged units
+  logic [WINDOW-1:0] owned_reg;
+  logic [7:0] assign_reg;
+  logic [7:0] last_sent_reg;
+  logic last_sent_valid_reg;
+  logic live_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst || raw_reset_seen || !retry_on) begin
+      owned_reg  <= '0;
+      assign_reg <= 8'd0;
+    end else begin
+      for (int step = 0; step < WINDOW; step++) begin
+        if (progress && (8'(step) < 8'(rx_ack_num - acked))) begin
+          owned_reg[6'(acked+8'd1+8'(step))] <= 1'b0;
+        end
+      end
+      if (take_unit) begin
+        owned_reg[next_seq[5:0]] <= 1'b1;
+        assign_reg <= assign_reg + 8'd1;
+      end
+    end
+  end
+
+  // Start checking once a reset has been seen
+  always_ff @(posedge clk) begin
+    live_reg <= !rst;
+  end
+
+  // Follow the payload numbers that leave T2
+  always_ff @(posedge clk) begin
+    if (rst || raw_reset_seen || !raw_active) begin
+      last_sent_valid_reg <= 1'b0;
+    end else if (t2_load && t2_valid && t2_unit) begin
+      last_sent_valid_reg <= 1'b1;
+      last_sent_reg <= t2_seq;
+    end
+  end
+
+  // Window and ownership
+  a_window :
+  assert property (@(posedge clk) disable iff (rst) win_used <= 7'(WINDOW))
+  else $error("lk_txretry: more than 64 units unacknowledged");
+
+  a_window_count :
+  assert property (@(posedge clk) disable iff (rst || !live_reg) win_used == 7'(next_seq - una))
+  else $error("lk_txretry: window count does not match the sequence numbers");
+
+  a_no_overwrite :
+  assert property (@(posedge clk) disable iff (rst) ram_ce && ram_we |-> !owned_reg[ram_addr])
+  else $error("lk_txretry: RAM write to the entry of an unacknowledged unit");
+
+  a_in_order :
+  assert property (@(posedge clk) disable iff (rst || !live_reg) take_unit |-> next_seq == assign_reg)
+  else $error("lk_txretry: sequence number assigned out of order");
+
+  // A replayed unit reads the entry presented in the cycle before
+  a_replay_read :
+  assert property (@(posedge clk) disable iff (rst) emit_unit |-> $past(
+      ram_ce && !ram_we
+  ) && ($past(
+      ram_addr
+  ) == rp_ptr) && owned_reg[rp_ptr])
+  else $error("lk_txretry: replayed unit without its RAM read");
+
+  // A flit that carries an ack has the previous payload flit's number plus one
+  a_implicit_next :
+  assert property (@(posedge clk) disable iff (rst)
+      t2_load && t2_valid && t2_unit && !t2_explicit && retry_on |->
+      last_sent_valid_reg && (t2_seq == last_sent_reg + 8'd1))
+  else $error("lk_txretry: implicit number is not the previous one plus one");
+
+  a_68b_explicit :
+  assert property (@(posedge clk) disable iff (rst) t2_valid && t2_unit && fmt_68b && retry_on |->
+      t2_explicit)
+  else $error("lk_txretry: 68B group without an explicit number");
+
+  c_window_full :
+  cover property (@(posedge clk) disable iff (rst) win_used == 7'(WINDOW));
+  c_replay_unit :
+  cover property (@(posedge clk) disable iff (rst) emit_unit);
+
+endmodule
+
+bind lk_txretry lk_txretry_chk u_lk_txretry_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .raw_reset_seen(raw_reset_seen),
+    .retry_on      (retry_on),
+    .fmt_68b       (fmt_68b),
+    .ram_ce        (ram_ce),
+    .ram_we        (ram_we),
+    .ram_addr      (ram_addr),
+    .take_unit     (take_unit),
+    .next_seq      (next_seq_reg),
+    .una           (una_reg),
+    .acked         (acked_reg),
+    .win_used      (win_used_reg),
+    .progress      (progress),
+    .rx_ack_num    (rx_ack_num),
+    .emit_unit     (emit_unit),
+    .rp_ptr        (rp_ptr_reg[5:0]),
+    .t2_load       (charge_valid_reg),
+    .t2_valid      (t2_valid_reg),
+    .t2_unit       (t2_unit_reg),
+    .t2_seq        (t2_seq_reg),
+    .t2_explicit   (t2_explicit_reg),
+    .raw_active    (raw_active)
+);
