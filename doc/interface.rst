@@ -289,7 +289,8 @@ Explicit numbers and acks
    the ack or NAK. The ack number names the last unit received in order. After reset it is 255.
 
 Acks and NAKs
-   A header with numkind 1 that passes its CRC acknowledges every unit up to its number. An ack
+   A header with numkind 1 that passes its CRC acknowledges every unit up to its number. In 68B
+   format the ack of a group is taken from flit 3, or from flit 1 when flit 3 fails its CRC. An ack
    number outside the range from the oldest unacknowledged unit minus one to the newest unit sent
    is a protocol error: the adapter requests LINKERROR and logs an uncorrectable error. A NAK
    acknowledges up to its number and asks for a replay from the next unit.
@@ -312,7 +313,9 @@ Receiving units
    ============ ===========================================================================
 
    A CRC failure also starts an error episode and is logged as correctable. A gap is logged as
-   correctable. An episode sends exactly one NAK and discards everything until a unit arrives
+   correctable. A duplicate received inside an episode still makes the receiver owe an ack. The
+   NAK stays pending until a header carrying a NAK for the current ack point has left. An
+   episode sends exactly one NAK and discards everything until a unit arrives
    with numkind 0, a number equal to the expected one and a good CRC. That unit ends the episode
    and is accepted. Implicit numbers (numkind 1 on a payload flit) follow from the last good
    payload flit, accepted or duplicate. Inside an episode, flits with implicit numbers are
@@ -323,8 +326,11 @@ Replay
    the oldest unacknowledged unit (after a timeout or a retrain). It reproduces the original slot
    pattern: one NOP slot before the first replayed unit, one before every unit that had NOP slots
    between it and the previous stored unit when it was first sent, and one after the last
-   replayed unit before new traffic. A NAK during a replay restarts it from the new NAKed point.
-   Acks during a replay free entries, and the replay skips them.
+   replayed unit before new traffic. A NAK during a replay restarts it from the new NAKed point,
+   unless the replay is already at that unit and its explicit number is still to come, in which
+   case the repeated NAK is ignored. Acks during a replay free entries, and the replay skips
+   them. The first unit sent after such a skip carries its explicit number, so the receiver
+   never derives a wrong implicit number.
 
 Replay timer and count
    The replay timer is a 9-bit count that saturates at 0x1FF. It advances in every cycle in which
@@ -332,11 +338,14 @@ Replay timer and count
    unacknowledged. It clears on ack progress and at every replay start. When it reaches the
    REPLAY threshold, a replay starts and a correctable error is logged. The replay count is a
    2-bit count of replays since the last ack progress. A replay start that would wrap it from 3
-   to 0 requests a retrain instead, logs a correctable error and starts no replay.
+   to 0 requests a retrain instead, logs a correctable error, clears the timer and starts no
+   replay.
 
 Retrain and reset
    When the raw interface leaves ACTIVE, everything the transmitter holds after the replay buffer
-   is discarded, and beats in flight are lost. The flit port lane queues keep their data. Once
+   is discarded, and beats in flight are lost. The flit port lane queues keep their data, and a
+   unit that was already taken from a queue is numbered and stored, and first sent by the replay
+   after the retrain. Once
    the transmitter may send again, it replays every unacknowledged unit before new traffic, with
    the timer and count starting from zero. The receiver keeps its expected number and
    first-half marker across a retrain and clears them only when the raw interface is in RESET.
