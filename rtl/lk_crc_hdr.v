@@ -22,7 +22,7 @@ module lk_crc_hdr (
     input integer range_last;
     integer pos;
     integer bit_index;
-    integer out_bit;
+    integer row_bit;
     reg [CRC32_W-1:0] column;
     begin
       crc32_rows = {CRC32_W * `LK_HDR_W{1'b0}};
@@ -30,8 +30,8 @@ module lk_crc_hdr (
       for (pos = range_last; pos >= 0; pos = pos - 1) begin
         for (bit_index = 7; bit_index >= 0; bit_index = bit_index - 1) begin
           if (pos < HDR_BYTES) begin
-            for (out_bit = 0; out_bit < CRC32_W; out_bit = out_bit + 1) begin
-              crc32_rows[out_bit*`LK_HDR_W+pos*8+bit_index] = column[out_bit];
+            for (row_bit = 0; row_bit < CRC32_W; row_bit = row_bit + 1) begin
+              crc32_rows[row_bit*`LK_HDR_W+pos*8+bit_index] = column[row_bit];
             end
           end
           column = column[0] ? ((column >> 1) ^ `LK_CRC32_POLY) : (column >> 1);
@@ -45,7 +45,7 @@ module lk_crc_hdr (
     input integer range_last;
     integer pos;
     integer bit_index;
-    integer out_bit;
+    integer row_bit;
     reg [CRC16_W-1:0] column;
     begin
       crc16_rows = {CRC16_W * `LK_HDR_W{1'b0}};
@@ -53,8 +53,8 @@ module lk_crc_hdr (
       for (pos = range_last; pos >= 0; pos = pos - 1) begin
         for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
           if (pos < HDR_BYTES) begin
-            for (out_bit = 0; out_bit < CRC16_W; out_bit = out_bit + 1) begin
-              crc16_rows[out_bit*`LK_HDR_W+pos*8+bit_index] = column[out_bit];
+            for (row_bit = 0; row_bit < CRC16_W; row_bit = row_bit + 1) begin
+              crc16_rows[row_bit*`LK_HDR_W+pos*8+bit_index] = column[row_bit];
             end
           end
           column = column[CRC16_W-1] ? ((column << 1) ^ `LK_CRC16_POLY) : (column << 1);

@@ -72,22 +72,24 @@ module lk_crc_s1 (
   // Pick one CRC bit's row out of a column set
   function [CHUNK_BITS-1:0] crc32_row;
     input [CHUNK_BITS*PART_W-1:0] cols;
-    input integer out_bit;
+    input integer row_bit;
     integer in_bit;
     begin
+      crc32_row = {CHUNK_BITS{1'b0}};
       for (in_bit = 0; in_bit < CHUNK_BITS; in_bit = in_bit + 1) begin
-        crc32_row[in_bit] = cols[in_bit*PART_W+out_bit];
+        crc32_row[in_bit] = cols[in_bit*PART_W+row_bit];
       end
     end
   endfunction
 
   function [CHUNK_BITS-1:0] crc16_row;
     input [CHUNK_BITS*CRC16_W-1:0] cols;
-    input integer out_bit;
+    input integer row_bit;
     integer in_bit;
     begin
+      crc16_row = {CHUNK_BITS{1'b0}};
       for (in_bit = 0; in_bit < CHUNK_BITS; in_bit = in_bit + 1) begin
-        crc16_row[in_bit] = cols[in_bit*CRC16_W+out_bit];
+        crc16_row[in_bit] = cols[in_bit*CRC16_W+row_bit];
       end
     end
   endfunction
@@ -146,7 +148,7 @@ module lk_crc_s1 (
       if (LAT_COLS == STD_COLS) begin : g_lat_shared
         assign lat_part = std_part;
       end else begin : g_lat_own
-        for (out_bit = 0; out_bit < PART_W; out_bit = out_bit + 1) begin : g_crc32
+        for (out_bit = 0; out_bit < PART_W; out_bit = out_bit + 1) begin : g_lat_crc32
           localparam [CHUNK_BITS-1:0] ROW = crc32_row(LAT_COLS, out_bit);
           assign lat_part[out_bit] = ^(chunk_data & ROW);
         end
@@ -157,7 +159,7 @@ module lk_crc_s1 (
       end else if (SPARE_COLS == STD_COLS) begin : g_spare_std
         assign spare_part = std_part;
       end else begin : g_spare_own
-        for (out_bit = 0; out_bit < PART_W; out_bit = out_bit + 1) begin : g_crc32
+        for (out_bit = 0; out_bit < PART_W; out_bit = out_bit + 1) begin : g_spare_crc32
           localparam [CHUNK_BITS-1:0] ROW = crc32_row(SPARE_COLS, out_bit);
           assign spare_part[out_bit] = ^(chunk_data & ROW);
         end

@@ -161,11 +161,16 @@ module lk_rxretry (
   assign fmt_lat   = (cfg_fmt == `LK_FMT_LAT) || (cfg_fmt == `LK_FMT_LATSPARE);
   assign raw_stack = !cfg_stack_en[0] && cfg_stack_en[1];
 
+  // Drop a unit that completes as the raw interface leaves Active
+  // R3 is cleared in that cycle, so the unit must not move the expected
+  // number either. It is replayed after the retrain.
+  wire r2_live = r2_valid && raw_active;
+
   // Find the unit's header and its number
   // A 256B flit's header sits in its first half, so a second half that
   // arrives alone goes with the first half that opened it. A 68B group
   // carries its explicit number in lane 0 and is good only as a whole.
-  wire unit_in = r2_valid && retry_on;
+  wire unit_in = r2_live && retry_on;
   wire head_in = unit_in && (fmt_68b || r2_part[0]);
   wire tail_alone = unit_in && fmt_lat && (r2_part == 2'b10);
   wire head_ok = fmt_68b ? (&r2_crc_ok) : r2_crc_ok[0];
@@ -228,7 +233,7 @@ module lk_rxretry (
     deliver   = {LANES{1'b0}};
     out_stack = {LANES{lane_stack[0]}};
     if (!retry_on) begin
-      deliver   = r2_valid ? LANES_ALL : {LANES{1'b0}};
+      deliver   = r2_live ? LANES_ALL : {LANES{1'b0}};
       out_stack = {LANES{raw_stack}};
     end else if (fmt_68b) begin
       out_stack = lane_stack;
@@ -303,7 +308,7 @@ module lk_rxretry (
           `LK_KIND_ACKNOP;
     end
     if (!retry_on) begin
-      slot_valid[0] = r2_valid;
+      slot_valid[0] = r2_live;
       slot_kind[`LK_KIND_W-1:0] = `LK_KIND_PAYLOAD;
     end else if (head_in) begin
       slot_valid = fmt_68b ? r2_crc_ok : {{LANES - 1{1'b0}}, r2_crc_ok[0]};
@@ -402,7 +407,7 @@ module lk_rxretry (
       ce_seq_gap_reg           <= 1'b0;
       ue_closed_stack_reg      <= 1'b0;
     end else begin
-      r3_valid_reg             <= r2_valid;
+      r3_valid_reg             <= r2_live;
       r3_lane_deliver_reg      <= deliver;
       r3_slot_valid_reg        <= slot_valid;
       rx_ack_valid_reg         <= ack_seen;

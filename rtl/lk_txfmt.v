@@ -238,6 +238,16 @@ module lk_txfmt (
 
   assign t3_valid = t3_valid_reg;
 
+  // Send each NAK in one header only
+  // The receive side keeps its NAK pending until a header carrying it has
+  // left whole, which takes several cycles. Headers formed meanwhile carry
+  // the plain ack, so the partner sees one NAK per error episode. A flush
+  // clears the mark, so a NAK lost with the flushed beats is sent again.
+  reg nak_formed_reg;
+  reg [`LK_SEQ_W-1:0] nak_formed_num_reg;
+  wire nak_field = ack_nak && !(nak_formed_reg && (nak_formed_num_reg == ack_num));
+
+
   // Fill in the ack fields at T4
   reg [HDR4_W-1:0] hdr_live;
   reg [`LK_HDR_W-1:0] live_lane_hdr;
@@ -252,7 +262,7 @@ module lk_txfmt (
       live_lane_hdr = t3_hdr_reg[live_lane*`LK_HDR_W+:`LK_HDR_W];
       if (t3_hdr_ack_reg[live_lane]) begin
         live_lane_hdr[`LK_HDR_NUM] = ack_num;
-        live_lane_hdr[`LK_HDR_NAK] = ack_nak;
+        live_lane_hdr[`LK_HDR_NAK] = nak_field;
       end
       hdr_live[live_lane*`LK_HDR_W+:`LK_HDR_W] = live_lane_hdr;
     end
@@ -293,6 +303,16 @@ module lk_txfmt (
   // The residue sits at the start of the next beat with zeros above it, and
   // the unit is shifted past it on the 16-byte grid, so the beat is a plain OR.
   wire consume = raw_active && t3_valid_reg && !hold;
+
+  // Mark the NAK as formed
+  always @(posedge clk) begin
+    if (rst || !raw_active || !ack_nak) begin
+      nak_formed_reg <= 1'b0;
+    end else if (consume && t3_carries_ack_reg && nak_field) begin
+      nak_formed_reg     <= 1'b1;
+      nak_formed_num_reg <= ack_num;
+    end
+  end
   wire drain = raw_active && (res_chunks_reg == RES_FULL) && (obuf_count_reg != OBUF_FULL);
   wire obuf_write = consume || drain;
   wire [WINDOW_W-1:0] window;
@@ -330,7 +350,7 @@ module lk_txfmt (
   always @(posedge clk) begin
     if (consume) begin
       res_done_num_reg <= ack_num;
-      res_done_nak_reg <= ack_nak;
+      res_done_nak_reg <= nak_field;
     end
   end
 
@@ -401,7 +421,7 @@ module lk_txfmt (
       tx_ack_done_nak_reg <= res_done_nak_reg;
     end else if (unit_done_now) begin
       tx_ack_done_num_reg <= ack_num;
-      tx_ack_done_nak_reg <= ack_nak;
+      tx_ack_done_nak_reg <= nak_field;
     end
   end
 

@@ -150,6 +150,9 @@ module lk_txqueue (
     end
   end
 
-  assign s_ready = ready_reg && !rst;
+  // Drop ready in the same cycle as the stack leaves Active
+  // The open flag is a flop in the state machine, so ready still comes from
+  // registers only.
+  assign s_ready = ready_reg && stack_open && !rst;
 
 endmodule

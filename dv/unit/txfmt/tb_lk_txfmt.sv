@@ -66,6 +66,11 @@ module tb_lk_txfmt;
   logic m_raw_ready = 1'b1;
   logic [7:0] ack_num = 8'd0;
   logic ack_nak = 1'b0;
+
+  // NAK sent in one header per ack point, as the formatter promises
+  bit m_nak_formed = 1'b0;
+  logic [7:0] m_nak_num = '0;
+  bit cur_nak;
   int p_payload = 0;
   int p_acknop = 0;
   int p_ready = 100;
@@ -247,7 +252,7 @@ module tb_lk_txfmt;
     hdr[2] = payload ? word.stack[lane] : 1'b0;
     hdr[3] = ack;
     hdr[11:4] = ack ? ack_num : word.seq;
-    hdr[12] = ack ? ack_nak : 1'b0;
+    hdr[12] = ack ? cur_nak : 1'b0;
     return hdr;
   endfunction
 
@@ -455,6 +460,8 @@ module tb_lk_txfmt;
       end
 
       // Units placed by the gearbox
+      cur_nak = ack_nak && !(m_nak_formed && m_nak_num == ack_num);
+      if (rst || !raw_active || !ack_nak) m_nak_formed = 1'b0;
       if (raw_active && t3_valid && !hold) begin
         if (t3_q.size() == 0) begin
           fail("T3 holds a word the testbench never sent");
@@ -471,7 +478,11 @@ module tb_lk_txfmt;
           if (cfg_fmt != `LK_FMT_RAW && (is_68b() || !(lane_kind(
                   word, 0
               ) == `LK_KIND_PAYLOAD && word.expl))) begin
-            ack_q.push_back('{stream_bytes + unit_bytes.size(), ack_num, ack_nak});
+            ack_q.push_back('{stream_bytes + unit_bytes.size(), ack_num, cur_nak});
+            if (cur_nak) begin
+              m_nak_formed = 1'b1;
+              m_nak_num = ack_num;
+            end
           end
           if (cfg_fmt != `LK_FMT_RAW && word_must(word)) begin
             must_q.push_back('{stream_bytes + unit_bytes.size(), 0,
