@@ -62,6 +62,21 @@ module lk_txarb (
   localparam [CHARGE_W-1:0] GROUP_CHUNKS = `LK_68B_GROUP_CHUNKS;
   localparam [PHASE_W-1:0] FLIT_STEP = FLIT_CHUNKS[PHASE_W-1:0];
   localparam [PHASE_W-1:0] GROUP_STEP = GROUP_CHUNKS[PHASE_W-1:0];
+  localparam COUNTS = `LK_LANES + 1;
+  localparam SELECT_W = LANES * LANES;
+
+  // Fields of a placement
+  localparam PLACE_TAKE0 = 0;
+  localparam PLACE_TAKE1 = PLACE_TAKE0 + LANES;
+  localparam PLACE_POP0 = PLACE_TAKE1 + LANES;
+  localparam PLACE_POP1 = PLACE_POP0 + LANE_COUNT_W;
+  localparam PLACE_PAYLOAD = PLACE_POP1 + LANE_COUNT_W;
+  localparam PLACE_STACK = PLACE_PAYLOAD + 1;
+  localparam PLACE_GRANT = PLACE_STACK + 1;
+  localparam PLACE_READY = PLACE_GRANT + 1;
+  localparam PLACE_SELECT0 = PLACE_READY + 1;
+  localparam PLACE_SELECT1 = PLACE_SELECT0 + SELECT_W;
+  localparam PLACE_W = PLACE_SELECT1 + SELECT_W;
 
   input wire clk;
   input wire rst;
@@ -125,22 +140,14 @@ module lk_txarb (
   reg t1_moved_reg;
   reg tail_open_reg;
 
-  reg chain_payload;
-  reg chain_stack;
-  reg chain_grant;
-  reg [LANE_COUNT_W-1:0] used0;
-  reg [LANE_COUNT_W-1:0] used1;
-  reg eligible0;
-  reg eligible1;
-  reg pick1;
-  reg [LANES-1:0] take0;
-  reg [LANES-1:0] take1;
-  reg [LANES*LANE_SEL_W-1:0] take_index;
+  reg [PLACE_W-1:0] placed;
   reg [LANE_COUNT_W-1:0] pop_count0;
   reg [LANE_COUNT_W-1:0] pop_count1;
   reg [KIND_BITS-1:0] word_kind;
   reg [LANES-1:0] word_stack;
   integer pos;
+  integer index0;
+  integer index1;
 
   wire fmt_68b;
   wire fmt_raw;
@@ -156,6 +163,17 @@ module lk_txarb (
   wire [`LK_DATA_W-1:0] head_data1;
   wire [LANE_COUNT_W-1:0] head_count0;
   wire [LANE_COUNT_W-1:0] head_count1;
+  wire [COUNTS-1:0] head_onehot0;
+  wire [COUNTS-1:0] head_onehot1;
+  wire [COUNTS*COUNTS*PLACE_W-1:0] place_table;
+  wire chain_payload;
+  wire chain_stack;
+  wire chain_grant;
+  wire [LANES-1:0] take0;
+  wire [LANES-1:0] take1;
+  wire [SELECT_W-1:0] select0;
+  wire [SELECT_W-1:0] select1;
+  wire payload_gate;
   wire payload_ready;
   wire window_ok;
   wire may_issue;
@@ -191,82 +209,191 @@ module lk_txarb (
 
   // Queue each stack's lanes
   lk_txqueue u_queue0 (
-      .clk         (clk),
-      .rst         (rst),
-      .fmt_68b     (fmt_68b),
-      .stack_open  (stack_tx_open[0]),
-      .flush       (stack_flush[0]),
-      .s_valid     (s_flit0_valid),
-      .s_ready     (s_flit0_ready),
-      .s_data      (s_flit0_data),
-      .s_lane_valid(s_flit0_lane_valid),
-      .pop_count   (pop_count0),
-      .head_data   (head_data0),
-      .head_count  (head_count0)
+      .clk              (clk),
+      .rst              (rst),
+      .fmt_68b          (fmt_68b),
+      .stack_open       (stack_tx_open[0]),
+      .flush            (stack_flush[0]),
+      .s_valid          (s_flit0_valid),
+      .s_ready          (s_flit0_ready),
+      .s_data           (s_flit0_data),
+      .s_lane_valid     (s_flit0_lane_valid),
+      .pop_count        (pop_count0),
+      .head_data        (head_data0),
+      .head_count       (head_count0),
+      .head_count_onehot(head_onehot0)
   );
 
   lk_txqueue u_queue1 (
-      .clk         (clk),
-      .rst         (rst),
-      .fmt_68b     (fmt_68b),
-      .stack_open  (stack_tx_open[1]),
-      .flush       (stack_flush[1]),
-      .s_valid     (s_flit1_valid),
-      .s_ready     (s_flit1_ready),
-      .s_data      (s_flit1_data),
-      .s_lane_valid(s_flit1_lane_valid),
-      .pop_count   (pop_count1),
-      .head_data   (head_data1),
-      .head_count  (head_count1)
+      .clk              (clk),
+      .rst              (rst),
+      .fmt_68b          (fmt_68b),
+      .stack_open       (stack_tx_open[1]),
+      .flush            (stack_flush[1]),
+      .s_valid          (s_flit1_valid),
+      .s_ready          (s_flit1_ready),
+      .s_data           (s_flit1_data),
+      .s_lane_valid     (s_flit1_lane_valid),
+      .pop_count        (pop_count1),
+      .head_data        (head_data1),
+      .head_count       (head_count1),
+      .head_count_onehot(head_onehot1)
   );
 
   // Place lanes slot by slot
   // A 256-byte flit is one slot, so only position 0 is decided and the other lanes follow it.
-  always @* begin
-    chain_payload = prev_payload_reg;
-    chain_stack = prev_stack_reg;
-    chain_grant = grant_stack_reg;
-    used0 = {LANE_COUNT_W{1'b0}};
-    used1 = {LANE_COUNT_W{1'b0}};
-    eligible0 = 1'b0;
-    eligible1 = 1'b0;
-    pick1 = 1'b0;
-    take0 = {LANES{1'b0}};
-    take1 = {LANES{1'b0}};
-    take_index = {(LANES * LANE_SEL_W) {1'b0}};
-    for (pos = 0; pos < LANES; pos = pos + 1) begin
-      if (pos == 0 || fmt_68b) begin
-        eligible0 = allow0 && (head_count0 > used0) &&
-            !(restrict0 && chain_payload && !chain_stack);
-        eligible1 = allow1 && (head_count1 > used1) && !(restrict1 && chain_payload && chain_stack);
-        pick1 = eligible1 && (!eligible0 || !chain_grant);
-        if (eligible0 && !pick1) begin
-          take0[pos] = 1'b1;
-          take_index[pos*LANE_SEL_W+:LANE_SEL_W] = used0[LANE_SEL_W-1:0];
-          used0 = used0 + 3'd1;
-          chain_payload = 1'b1;
-          chain_stack = 1'b0;
-          chain_grant = 1'b0;
-        end else if (pick1) begin
-          take1[pos] = 1'b1;
-          take_index[pos*LANE_SEL_W+:LANE_SEL_W] = used1[LANE_SEL_W-1:0];
-          used1 = used1 + 3'd1;
-          chain_payload = 1'b1;
-          chain_stack = 1'b1;
-          chain_grant = 1'b1;
+  function [PLACE_W-1:0] place_word;
+    input [LANE_COUNT_W-1:0] lanes0;
+    input [LANE_COUNT_W-1:0] lanes1;
+    input prev_payload;
+    input prev_stack;
+    input grant_stack;
+    input fmt_68b_word;
+    input allow0_word;
+    input allow1_word;
+    input restrict0_word;
+    input restrict1_word;
+    reg chain_payload_word;
+    reg chain_stack_word;
+    reg chain_grant_word;
+    reg [LANE_COUNT_W-1:0] used0;
+    reg [LANE_COUNT_W-1:0] used1;
+    reg eligible0;
+    reg eligible1;
+    reg pick1;
+    reg [LANES-1:0] take0_word;
+    reg [LANES-1:0] take1_word;
+    reg [LANE_SEL_W-1:0] take_index;
+    reg [SELECT_W-1:0] select0_word;
+    reg [SELECT_W-1:0] select1_word;
+    integer lane;
+    integer source_lane;
+    begin
+      chain_payload_word = prev_payload;
+      chain_stack_word = prev_stack;
+      chain_grant_word = grant_stack;
+      used0 = {LANE_COUNT_W{1'b0}};
+      used1 = {LANE_COUNT_W{1'b0}};
+      take0_word = {LANES{1'b0}};
+      take1_word = {LANES{1'b0}};
+      select0_word = {SELECT_W{1'b0}};
+      select1_word = {SELECT_W{1'b0}};
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        take_index = lane[LANE_SEL_W-1:0];
+        if (lane == 0 || fmt_68b_word) begin
+          eligible0 = allow0_word && (lanes0 > used0) &&
+              !(restrict0_word && chain_payload_word && !chain_stack_word);
+          eligible1 = allow1_word && (lanes1 > used1) &&
+              !(restrict1_word && chain_payload_word && chain_stack_word);
+          pick1 = eligible1 && (!eligible0 || !chain_grant_word);
+          if (eligible0 && !pick1) begin
+            take0_word[lane] = 1'b1;
+            take_index = used0[LANE_SEL_W-1:0];
+            used0 = used0 + 3'd1;
+            chain_payload_word = 1'b1;
+            chain_stack_word = 1'b0;
+            chain_grant_word = 1'b0;
+          end else if (pick1) begin
+            take1_word[lane] = 1'b1;
+            take_index = used1[LANE_SEL_W-1:0];
+            used1 = used1 + 3'd1;
+            chain_payload_word = 1'b1;
+            chain_stack_word = 1'b1;
+            chain_grant_word = 1'b1;
+          end else begin
+            chain_payload_word = 1'b0;
+          end
         end else begin
-          chain_payload = 1'b0;
+          take0_word[lane] = take0_word[0];
+          take1_word[lane] = take1_word[0];
         end
-      end else begin
-        take0[pos] = take0[0];
-        take1[pos] = take1[0];
-        take_index[pos*LANE_SEL_W+:LANE_SEL_W] = pos[LANE_SEL_W-1:0];
+        for (source_lane = 0; source_lane < LANES; source_lane = source_lane + 1) begin
+          if (take_index == source_lane[LANE_SEL_W-1:0]) begin
+            select0_word[lane*LANES+source_lane] = take0_word[lane];
+            select1_word[lane*LANES+source_lane] = take1_word[lane];
+          end
+        end
+      end
+
+      // Pop what was placed
+      if (!fmt_68b_word) begin
+        used0 = take0_word[0] ? BEAT_LANES : {LANE_COUNT_W{1'b0}};
+        used1 = take1_word[0] ? BEAT_LANES : {LANE_COUNT_W{1'b0}};
+      end
+
+      place_word = {
+        select1_word,
+        select0_word,
+        (|take0_word) || (|take1_word),
+        chain_grant_word,
+        chain_stack_word,
+        chain_payload_word,
+        used1,
+        used0,
+        take1_word,
+        take0_word
+      };
+    end
+  endfunction
+
+  // Place every pair of head counts from registered state
+  // The head counts of an empty queue follow the flit port's valid late in the cycle, so every
+  // outcome is placed ahead of them and the counts only pick one. The data select is gated here by
+  // the issue conditions that do not depend on the placement.
+  assign payload_gate = may_issue && window_ok && credit_ok_int;
+
+  genvar count0;
+  genvar count1;
+  generate
+    for (count0 = 0; count0 < COUNTS; count0 = count0 + 1) begin : g_count0
+      for (count1 = 0; count1 < COUNTS; count1 = count1 + 1) begin : g_count1
+        localparam [LANE_COUNT_W-1:0] COUNT0 = count0;
+        localparam [LANE_COUNT_W-1:0] COUNT1 = count1;
+        localparam BASE = (count0 * COUNTS + count1) * PLACE_W;
+        wire [PLACE_W-1:0] outcome;
+
+        assign outcome = place_word(
+            COUNT0,
+            COUNT1,
+            prev_payload_reg,
+            prev_stack_reg,
+            grant_stack_reg,
+            fmt_68b,
+            allow0,
+            allow1,
+            restrict0,
+            restrict1
+        );
+        assign place_table[BASE+:PLACE_W] = {
+          outcome[PLACE_SELECT1+:SELECT_W] & {SELECT_W{payload_gate}},
+          outcome[PLACE_SELECT0+:SELECT_W] & {SELECT_W{payload_gate}},
+          outcome[PLACE_SELECT0-1:0]
+        };
+      end
+    end
+  endgenerate
+
+  // Pick the outcome of the head counts
+  always @* begin
+    placed = {PLACE_W{1'b0}};
+    for (index0 = 0; index0 < COUNTS; index0 = index0 + 1) begin
+      for (index1 = 0; index1 < COUNTS; index1 = index1 + 1) begin
+        placed = placed | ({PLACE_W{head_onehot0[index0] && head_onehot1[index1]}} &
+            place_table[(index0*COUNTS+index1)*PLACE_W+:PLACE_W]);
       end
     end
   end
 
+  assign take0 = placed[PLACE_TAKE0+:LANES];
+  assign take1 = placed[PLACE_TAKE1+:LANES];
+  assign chain_payload = placed[PLACE_PAYLOAD];
+  assign chain_stack = placed[PLACE_STACK];
+  assign chain_grant = placed[PLACE_GRANT];
+  assign payload_ready = placed[PLACE_READY];
+  assign select0 = placed[PLACE_SELECT0+:SELECT_W];
+  assign select1 = placed[PLACE_SELECT1+:SELECT_W];
+
   // Pick the word to issue
-  assign payload_ready = (|take0) || (|take1);
   assign window_ok = fmt_raw || (t1_payload_reg ? (win_used < WIN_LAST) : (win_used < WIN_FULL));
   assign may_issue = !hold && tx_may_send && !replay_busy;
   assign issue_payload = may_issue && payload_ready && window_ok && credit_ok_int;
@@ -299,46 +426,37 @@ module lk_txarb (
     pop_count0 = {LANE_COUNT_W{1'b0}};
     pop_count1 = {LANE_COUNT_W{1'b0}};
     if (issue_payload) begin
-      if (fmt_68b) begin
-        pop_count0 = used0;
-        pop_count1 = used1;
-      end else begin
-        pop_count0 = take0[0] ? BEAT_LANES : {LANE_COUNT_W{1'b0}};
-        pop_count1 = take1[0] ? BEAT_LANES : {LANE_COUNT_W{1'b0}};
-      end
+      pop_count0 = placed[PLACE_POP0+:LANE_COUNT_W];
+      pop_count1 = placed[PLACE_POP1+:LANE_COUNT_W];
     end
   end
 
   // Steer head lanes into word positions
+  // Every lane has its own selects, and a word that does not issue loads only while T1 is invalid.
   genvar word_lane;
   genvar source;
   generate
     for (word_lane = 0; word_lane < LANES; word_lane = word_lane + 1) begin : g_word
-      wire [LANE_SEL_W-1:0] lane_index;
-      wire [LANE_W-1:0] lane_data;
       wire [LANE_W-1:0] source_data[0:word_lane];
 
-      assign lane_index = take_index[word_lane*LANE_SEL_W+:LANE_SEL_W];
-
       for (source = 0; source <= word_lane; source = source + 1) begin : g_source
-        wire select0;
-        wire select1;
+        wire select_lane0;
+        wire select_lane1;
         wire [LANE_W-1:0] previous;
 
-        assign select0 = issue_payload && take0[word_lane] && (lane_index == source);
-        assign select1 = issue_payload && take1[word_lane] && (lane_index == source);
+        assign select_lane0 = select0[word_lane*LANES+source];
+        assign select_lane1 = select1[word_lane*LANES+source];
         if (source == 0) begin : g_first
           assign previous = {LANE_W{1'b0}};
         end else begin : g_next
           assign previous = source_data[source-1];
         end
         assign source_data[source] = previous |
-            ({LANE_W{select0}} & head_data0[source*LANE_W+:LANE_W]) |
-            ({LANE_W{select1}} & head_data1[source*LANE_W+:LANE_W]);
+            ({LANE_W{select_lane0}} & head_data0[source*LANE_W+:LANE_W]) |
+            ({LANE_W{select_lane1}} & head_data1[source*LANE_W+:LANE_W]);
       end
 
-      assign lane_data = source_data[word_lane];
-      assign word_data[word_lane*LANE_W+:LANE_W] = lane_data;
+      assign word_data[word_lane*LANE_W+:LANE_W] = source_data[word_lane];
     end
   endgenerate
 
@@ -374,8 +492,12 @@ module lk_txarb (
     end
   end
 
+  // Load the T1 data whenever a word may issue
+  // The selects are gated by everything that can stop a payload word except the placement, so the
+  // data is zero for a NOP word and for a cycle that issues nothing, where T1 turns invalid. This
+  // keeps the late issue decision off the enable of the 2048 data flops.
   always @(posedge clk) begin
-    if (!hold && issue_any) begin
+    if (may_issue) begin
       t1_data_reg <= word_data;
     end
   end

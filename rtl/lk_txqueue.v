@@ -12,7 +12,8 @@ module lk_txqueue (
     s_lane_valid,
     pop_count,
     head_data,
-    head_count
+    head_count,
+    head_count_onehot
 );
 
   `include "lk_defs.vh"
@@ -25,6 +26,8 @@ module lk_txqueue (
   localparam LANE_BITS = 9;
   localparam [COUNT_W-1:0] READY_LIMIT = SLOTS - `LK_LANES;
   localparam [LANE_COUNT_W-1:0] BEAT_LANES = `LK_LANES;
+  localparam ONEHOT_W = `LK_LANES + 1;
+  localparam [ONEHOT_W-1:0] ONEHOT_NONE = 1;
 
   input wire clk;
   input wire rst;
@@ -38,6 +41,7 @@ module lk_txqueue (
   input wire [LANE_COUNT_W-1:0] pop_count;
   output wire [`LK_DATA_W-1:0] head_data;
   output wire [LANE_COUNT_W-1:0] head_count;
+  output wire [ONEHOT_W-1:0] head_count_onehot;
 
   reg [COUNT_W-1:0] count_reg;
   reg [COUNT_W-1:0] count_next;
@@ -121,6 +125,13 @@ module lk_txqueue (
   assign head_data = queue_empty ? s_data : queue_head;
   assign head_count = (!stack_open || flush) ? {LANE_COUNT_W{1'b0}} :
       queue_empty ? push_count : queued_head;
+
+  // Give the arbiter the head count one-hot
+  // Only the empty-queue case depends on the port's valid, so it is the
+  // last select in front of the arbiter's placement table.
+  assign head_count_onehot = (!stack_open || flush) ? ONEHOT_NONE :
+      !queue_empty ? (ONEHOT_NONE << queued_head) :
+      accept ? (ONEHOT_NONE << beat_lanes) : ONEHOT_NONE;
 
   // Update pointers and occupancy
   always @* begin
