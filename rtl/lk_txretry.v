@@ -178,7 +178,13 @@ module lk_txretry (
   wire ack_ok;
   wire progress;
   wire [WIN_W-1:0] freed;
+  wire [WIN_W-1:0] win_kept;
   wire [WIN_W-1:0] win_used_next;
+  wire [WIN_W-1:0] win_end;
+  wire [WIN_W-1:0] win_end_next;
+  wire win_zero_kept;
+  wire win_zero_taken;
+  wire win_empty_next;
   wire [SEQ_W-1:0] nak_from;
   wire [SEQ_W-1:0] una_next;
   wire nak_ok;
@@ -253,7 +259,22 @@ module lk_txretry (
   assign ack_ok = rx_ack_valid && retry_on && ack_in_window;
   assign progress = ack_ok && (ack_off != {SEQ_W{1'b0}});
   assign freed = progress ? ack_off[WIN_W-1:0] : {WIN_W{1'b0}};
-  assign win_used_next = win_used_reg + {{WIN_W - 1{1'b0}}, take_unit} - freed;
+  assign win_kept = win_used_reg - freed;
+  assign win_used_next = win_kept + {{WIN_W - 1{1'b0}}, take_unit};
+
+  // Test the next count for zero both ways
+  // The unit flag of the T1 word also enables the tag array and the RAM write, so it reaches the
+  // replay pointer late. It only picks one of two zero tests of the count that is kept. An ack
+  // empties the window when it names the last unit, which is compared against a sum of registers
+  // to keep the subtraction of the freed units out of the replay start.
+  assign win_end = acked_reg[WIN_W-1:0] + win_used_reg;
+  assign win_end_next = win_end + 1'b1;
+  assign win_zero_kept = progress ? (rx_ack_num[WIN_W-1:0] == win_end) :
+      (win_used_reg == {WIN_W{1'b0}});
+  assign win_zero_taken = progress ? (rx_ack_num[WIN_W-1:0] == win_end_next) :
+      (win_used_reg == {WIN_W{1'b1}});
+  assign win_empty_next = take_unit ? win_zero_taken : win_zero_kept;
+
   assign una_next = progress ? nak_from : una_reg;
 
   // Decide on a NAK
@@ -264,8 +285,8 @@ module lk_txretry (
   assign nak_ok = ack_ok && rx_ack_nak && raw_active && (phase_reg != PH_WAIT);
   assign nak_repeat = ((phase_reg == PH_LEAD) || (phase_reg == PH_UNIT)) &&
       (rp_ptr_reg == nak_from) && explicit_reg;
-  assign nak_replay = nak_ok && !nak_repeat && (win_used_next != {WIN_W{1'b0}});
-  assign nak_empty = nak_ok && (win_used_next == {WIN_W{1'b0}});
+  assign nak_replay = nak_ok && !nak_repeat && !win_empty_next;
+  assign nak_empty = nak_ok && win_empty_next;
 
   // Expire the replay timer
   assign timer_fire = retry_on && tx_may_send && (phase_reg != PH_WAIT) &&
@@ -280,7 +301,7 @@ module lk_txretry (
 
   // Resume after a retrain once the transmitter may send
   assign resume = retry_on && (phase_reg == PH_WAIT) && tx_may_send;
-  assign resume_replay = resume && (win_used_next != {WIN_W{1'b0}});
+  assign resume_replay = resume && !win_empty_next;
 
   // Step the replay sequencer
   // The pointer the sequencer alone would take also addresses the RAM, which
