@@ -1,0 +1,220 @@
+// State hierarchy checker
+
+module lk_lsm_chk (
+    clk,
+    rst,
+    raw_state_sts,
+    raw_state_req,
+    raw_linkerror_req,
+    raw_active,
+    tx_may_send,
+    cfg_valid,
+    cfg_stack_en,
+    stack_tx_open,
+    stack_rx_open,
+    stack_rx_consume,
+    stack_flush,
+    flit0_state_sts,
+    flit1_state_sts,
+    flit0_pm_nak,
+    flit1_pm_nak,
+    rx_lm_req,
+    rx_lm_rsp,
+    rx_lm_pmnak,
+    lm_tx_valid,
+    lm_tx_ready,
+    lm_tx_opc,
+    lm_tx_stack,
+    lm_tx_state
+);
+  `include "lk_defs.vh"
+
+  input logic clk;
+  input logic rst;
+  input logic [`LK_STATE_W-1:0] raw_state_sts;
+  input logic [`LK_STATE_W-1:0] raw_state_req;
+  input logic raw_linkerror_req;
+  input logic raw_active;
+  input logic tx_may_send;
+  input logic cfg_valid;
+  input logic [1:0] cfg_stack_en;
+  input logic [1:0] stack_tx_open;
+  input logic [1:0] stack_rx_open;
+  input logic [1:0] stack_rx_consume;
+  input logic [1:0] stack_flush;
+  input logic [`LK_STATE_W-1:0] flit0_state_sts;
+  input logic [`LK_STATE_W-1:0] flit1_state_sts;
+  input logic flit0_pm_nak;
+  input logic flit1_pm_nak;
+  input logic rx_lm_req;
+  input logic rx_lm_rsp;
+  input logic rx_lm_pmnak;
+  input logic lm_tx_valid;
+  input logic lm_tx_ready;
+  input logic [`LK_OPC_W-1:0] lm_tx_opc;
+  input logic lm_tx_stack;
+  input logic [`LK_STATE_W-1:0] lm_tx_state;
+
+  logic [1:0] sts_active;
+  logic [1:0] sts_retrain;
+  logic [1:0] sts_linkerror;
+  logic [1:0] sts_closed;
+  logic [1:0] formerly_active_q;
+  logic [1:0] reached_retrain_q;
+  logic [1:0] formerly_active;
+  logic [1:0] reached_retrain;
+
+  assign sts_active[0] = flit0_state_sts == `LK_ST_ACTIVE;
+  assign sts_active[1] = flit1_state_sts == `LK_ST_ACTIVE;
+  assign sts_retrain[0] = flit0_state_sts == `LK_ST_RETRAIN;
+  assign sts_retrain[1] = flit1_state_sts == `LK_ST_RETRAIN;
+  assign sts_linkerror[0] = flit0_state_sts == `LK_ST_LINKERROR;
+  assign sts_linkerror[1] = flit1_state_sts == `LK_ST_LINKERROR;
+
+  // Retrain, or in the same cycle a state that carries none of the stack's traffic
+  function automatic logic closed_state(logic [`LK_STATE_W-1:0] st);
+    return (st == `LK_ST_RETRAIN) || (st == `LK_ST_LINKERROR) || (st == `LK_ST_LINKRESET) ||
+        (st == `LK_ST_DISABLED) || (st == `LK_ST_L1) || (st == `LK_ST_L2);
+  endfunction
+
+  assign sts_closed[0] = closed_state(flit0_state_sts);
+  assign sts_closed[1] = closed_state(flit1_state_sts);
+
+  // Track stacks that were Active when raw left Active
+  always_ff @(posedge clk) begin
+    if (rst || (raw_state_sts == `LK_ST_ACTIVE)) begin
+      formerly_active_q <= 2'b00;
+      reached_retrain_q <= 2'b00;
+    end else begin
+      formerly_active_q <= formerly_active;
+      reached_retrain_q <= reached_retrain;
+    end
+  end
+
+  assign formerly_active = (raw_state_sts == `LK_ST_ACTIVE) ? 2'b00 :
+      (formerly_active_q | sts_active);
+  assign reached_retrain = (raw_state_sts == `LK_ST_ACTIVE) ? 2'b00 :
+      (reached_retrain_q | sts_closed);
+
+  // A stack is Active only while raw is Active
+  a_active_needs_raw :
+  assert property (@(posedge clk) disable iff (rst) (sts_active != 2'b00) |-> raw_active);
+
+  a_active_needs_rx :
+  assert property (@(posedge clk) disable iff (rst) (sts_active & ~stack_rx_open) == 2'b00);
+
+  a_active_needs_cfg :
+  assert property (@(posedge clk) disable iff (rst)
+      (sts_active & ~({2{cfg_valid}} & cfg_stack_en)) == 2'b00);
+
+  // Retrain exit waits for every formerly Active stack
+  a_retrain_exit :
+  assert property (@(posedge clk) disable iff (rst)
+      ((raw_state_req == `LK_ST_ACTIVE) && (raw_state_sts == `LK_ST_RETRAIN)) |->
+      ((formerly_active & ~reached_retrain) == 2'b00));
+
+  // LinkError wins over every other state
+  a_linkerror_req_stacks :
+  assert property (@(posedge clk) disable iff (rst) raw_linkerror_req |-> (sts_linkerror == 2'b11));
+
+  a_linkerror_raw_stacks :
+  assert property (@(posedge clk) disable iff (rst)
+      (raw_state_sts == `LK_ST_LINKERROR) |=> (sts_linkerror == 2'b11));
+
+  a_linkerror_alone :
+  assert property (@(posedge clk) disable iff (rst)
+      raw_linkerror_req |-> (raw_state_req == `LK_REQ_NOP));
+
+  a_linkerror_sticky0 :
+  assert property (@(posedge clk) disable iff (rst)
+      ((flit0_state_sts == `LK_ST_LINKERROR) && (raw_state_sts != `LK_ST_RESET)) |=>
+      (flit0_state_sts == `LK_ST_LINKERROR));
+
+  a_linkerror_sticky1 :
+  assert property (@(posedge clk) disable iff (rst)
+      ((flit1_state_sts == `LK_ST_LINKERROR) && (raw_state_sts != `LK_ST_RESET)) |=>
+      (flit1_state_sts == `LK_ST_LINKERROR));
+
+  a_linkerror_closed :
+  assert property (@(posedge clk) disable iff (rst)
+      (sts_linkerror & (stack_tx_open | stack_rx_open | stack_rx_consume)) == 2'b00);
+
+  // Transmit permission
+  a_may_send_raw :
+  assert property (@(posedge clk) disable iff (rst) tx_may_send |-> raw_active);
+
+  a_may_send_retrain :
+  assert property (@(posedge clk) disable iff (rst) tx_may_send |-> (sts_retrain == 2'b00));
+
+  a_tx_open_raw :
+  assert property (@(posedge clk) disable iff (rst) (stack_tx_open != 2'b00) |-> raw_active);
+
+  a_open_or_consume :
+  assert property (@(posedge clk) disable iff (rst) (stack_rx_open & stack_rx_consume) == 2'b00);
+
+  // Link management message port
+  a_lm_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      (lm_tx_valid && !lm_tx_ready) |=>
+      (lm_tx_valid && $stable(
+      {lm_tx_opc, lm_tx_stack, lm_tx_state}
+  )));
+
+  a_lm_opc :
+  assert property (@(posedge clk) disable iff (rst)
+      lm_tx_valid |-> ((lm_tx_opc == `LK_OPC_LM_REQ) || (lm_tx_opc == `LK_OPC_LM_RSP) ||
+                       (lm_tx_opc == `LK_OPC_LM_PMNAK)));
+
+  a_lm_rx_one :
+  assert property (@(posedge clk) disable iff (rst) $onehot0({rx_lm_req, rx_lm_rsp, rx_lm_pmnak}));
+
+  // Pulses
+  a_flush_pulse0 :
+  assert property (@(posedge clk) disable iff (rst) stack_flush[0] |=> !stack_flush[0]);
+
+  a_flush_pulse1 :
+  assert property (@(posedge clk) disable iff (rst) stack_flush[1] |=> !stack_flush[1]);
+
+  a_pm_nak_active0 :
+  assert property (@(posedge clk) disable iff (rst)
+      flit0_pm_nak |-> (flit0_state_sts == `LK_ST_ACTIVE));
+
+  a_pm_nak_active1 :
+  assert property (@(posedge clk) disable iff (rst)
+      flit1_pm_nak |-> (flit1_state_sts == `LK_ST_ACTIVE));
+
+  // Quiet outputs in reset and in the first cycle after it
+  a_reset_quiet :
+  assert property (@(posedge clk)
+      rst |=> ((raw_state_req == `LK_REQ_NOP) && !raw_linkerror_req && !lm_tx_valid &&
+               !tx_may_send && (stack_tx_open == 2'b00) && (stack_flush == 2'b00)));
+
+endmodule
+
+bind lk_lsm lk_lsm_chk u_lk_lsm_chk (
+    .clk(clk),
+    .rst(rst),
+    .raw_state_sts(raw_state_sts),
+    .raw_state_req(raw_state_req),
+    .raw_linkerror_req(raw_linkerror_req),
+    .raw_active(raw_active),
+    .tx_may_send(tx_may_send),
+    .cfg_valid(cfg_valid),
+    .cfg_stack_en(cfg_stack_en),
+    .stack_tx_open(stack_tx_open),
+    .stack_rx_open(stack_rx_open),
+    .stack_rx_consume(stack_rx_consume),
+    .stack_flush(stack_flush),
+    .flit0_state_sts(flit0_state_sts),
+    .flit1_state_sts(flit1_state_sts),
+    .flit0_pm_nak(flit0_pm_nak),
+    .flit1_pm_nak(flit1_pm_nak),
+    .rx_lm_req(rx_lm_req),
+    .rx_lm_rsp(rx_lm_rsp),
+    .rx_lm_pmnak(rx_lm_pmnak),
+    .lm_tx_valid(lm_tx_valid),
+    .lm_tx_ready(lm_tx_ready),
+    .lm_tx_opc(lm_tx_opc),
+    .lm_tx_stack(lm_tx_stack),
+    .lm_tx_state(lm_tx_state)
+);
