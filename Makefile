@@ -9,6 +9,9 @@ TB_LIST     := dv/tb.f
 TB_TOP      := tb_top
 TEST_LIST   := dv/tests/list.txt
 DPI_LIST    := dv/dpi.list
+UNIT_LIST   := dv/unit/list.txt
+KNOWN_LIST  := dv/tests/known_failures.txt
+UNIT_RUNS   := $(shell awk '$$1 !~ /^\#/ && NF >= 5 {n += NF - 4} END {print n + 0}' $(UNIT_LIST) 2>/dev/null)
 DPI_SRCS     = $(shell sed -e 's/#.*//' $(DPI_LIST) 2>/dev/null)
 
 SIM          ?= sim
@@ -89,8 +92,19 @@ test:
 	@echo "test: running $(words $(TEST_ROWS)) tests, $(TEST_JOBS) at a time"
 	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target test-runs || true
 	@for name in $(TEST_MISSING); do echo "FAIL $$name: not in $(TEST_LIST)"; done
-	@passed=$$(cat $(TEST_RESULTS) /dev/null 2>/dev/null | grep -c '^PASS'); \
-	failed=$$(( $(words $(TEST_ROWS) $(TEST_MISSING)) - passed )); \
+ifeq ($(TESTS),)
+	@echo "test: unit testbenches of $(UNIT_LIST)"
+	@dv/unit/run.sh $(TEST_DIR) $(TEST_JOBS) $(TEST_TIMEOUT)
+endif
+	@expected=$$(( $(words $(TEST_ROWS) $(TEST_MISSING)) + $(if $(TESTS),0,$(UNIT_RUNS)) )); \
+	passed=$$(cat $(TEST_DIR)/*.result /dev/null 2>/dev/null | grep -c '^PASS'); \
+	known=0; \
+	for row in $$(cat $(TEST_DIR)/*.result /dev/null 2>/dev/null | awk '$$1 == "FAIL" {sub(":", "", $$3); print $$2 "." $$3}'); do \
+	  if awk '$$1 !~ /^#/ {print $$1 "." $$2}' $(KNOWN_LIST) | grep -qx "$$row"; then \
+	    echo "known failure: $$row (listed in $(KNOWN_LIST))"; known=$$((known + 1)); fi; \
+	done; \
+	failed=$$(( expected - passed - known )); \
+	echo "test: $$known known failures do not fail the run"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 

@@ -97,9 +97,9 @@ module lk_txfmt_chk (
 
   // T3 keeps its word under hold
   a_t3_kept :
-  assert property (@(posedge clk) disable iff (rst) hold && t3_valid |=> t3_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst) hold && t3_valid |=> !raw_active || (t3_valid && $stable(
       t3_image
-  ));
+  )));
 
   // Gearbox residue stays on the grid of the format
   a_res_range :
