@@ -1,4 +1,4 @@
-// Receive retry
+// Receive retry stage
 
 module lk_rxretry (
     clk,
@@ -42,407 +42,474 @@ module lk_rxretry (
 
   `include "lk_defs.vh"
 
-  localparam LANES = `LK_LANES;
-  localparam KIND_BITS = `LK_LANES * `LK_KIND_W;
+  localparam STACKS = 2;
   localparam HDR4_W = `LK_LANES * `LK_HDR_W;
-  localparam SEQ_W = `LK_SEQ_W;
+  localparam KIND_VEC_W = `LK_LANES * `LK_KIND_W;
+  localparam PART_W = 2;
   localparam CREDIT_LOW_W = 3;
-  localparam CREDIT_FULL_W = `LK_NOP_CREDIT_W;
+  localparam ACK_LANE = 3;
+  localparam LANE_HDR0_LSB = 0;
+  localparam NOP_CREDIT_LANE_LSB = 0;
 
-  // Lane masks of a 256B flit's halves
-  localparam [LANES-1:0] LANES_ALL = 4'b1111;
-  localparam [LANES-1:0] LANES_FIRST = 4'b0011;
-  localparam [LANES-1:0] LANES_SECOND = 4'b1100;
+  // What the tail of an open latency-optimized flit does when it arrives
+  localparam ACT_W = 2;
+  localparam [ACT_W-1:0] ACT_DROP = 2'd0;
+  localparam [ACT_W-1:0] ACT_DELIVER = 2'd1;
+  localparam [ACT_W-1:0] ACT_CONSUME = 2'd2;
+
+  localparam [PART_W-1:0] PART_WHOLE = 2'b11;
+  localparam [`LK_LANES-1:0] LANES_NONE = 4'b0000;
+  localparam [`LK_LANES-1:0] LANES_ALL = 4'b1111;
+  localparam [`LK_SEQ_W-1:0] SEQ_ZERO = {`LK_SEQ_W{1'b0}};
+  localparam [`LK_SEQ_W-1:0] SEQ_ONE = {{(`LK_SEQ_W - 1) {1'b0}}, 1'b1};
+  localparam [`LK_SEQ_W-1:0] SEQ_LAST = {`LK_SEQ_W{1'b1}};
+  localparam SEQ_MSB = `LK_SEQ_W - 1;
 
   input wire clk;
   input wire rst;
   input wire r2_valid;
   input wire [`LK_DATA_W-1:0] r2_data;
+  // Lanes 1 and 2 of a group repeat the number and ack that lanes 0 and 3 carry
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [HDR4_W-1:0] r2_hdr;
-  input wire [LANES-1:0] r2_crc_ok;
-  input wire [1:0] r2_part;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [`LK_LANES-1:0] r2_crc_ok;
+  input wire [PART_W-1:0] r2_part;
   input wire [`LK_FMT_W-1:0] cfg_fmt;
   input wire cfg_retry;
-  input wire [1:0] cfg_stack_en;
-  input wire [1:0] stack_rx_open;
-  input wire [1:0] stack_rx_consume;
+  input wire [STACKS-1:0] cfg_stack_en;
+  input wire [STACKS-1:0] stack_rx_open;
+  input wire [STACKS-1:0] stack_rx_consume;
   input wire raw_reset_seen;
   input wire raw_active;
   input wire tx_ack_done;
-  input wire [SEQ_W-1:0] tx_ack_done_num;
+  input wire [`LK_SEQ_W-1:0] tx_ack_done_num;
   input wire tx_ack_done_nak;
   output wire r3_valid;
   output wire [`LK_DATA_W-1:0] r3_data;
-  output wire [LANES-1:0] r3_lane_deliver;
-  output wire [LANES-1:0] r3_lane_stack;
-  output wire [LANES-1:0] r3_slot_valid;
-  output wire [KIND_BITS-1:0] r3_slot_kind;
-  output wire [LANES-1:0] r3_slot_stack;
-  output wire [SEQ_W-1:0] ack_num;
+  output wire [`LK_LANES-1:0] r3_lane_deliver;
+  output wire [`LK_LANES-1:0] r3_lane_stack;
+  output wire [`LK_LANES-1:0] r3_slot_valid;
+  output wire [KIND_VEC_W-1:0] r3_slot_kind;
+  output wire [`LK_LANES-1:0] r3_slot_stack;
+  output wire [`LK_SEQ_W-1:0] ack_num;
   output wire ack_nak;
   output wire ack_req;
   output wire rx_ack_valid;
-  output wire [SEQ_W-1:0] rx_ack_num;
+  output wire [`LK_SEQ_W-1:0] rx_ack_num;
   output wire rx_ack_nak;
   output wire rx_credit_valid;
   output wire [CREDIT_LOW_W-1:0] rx_credit_low;
   output wire rx_credit_full_valid;
-  output wire [CREDIT_FULL_W-1:0] rx_credit_full;
+  output wire [`LK_NOP_CREDIT_W-1:0] rx_credit_full;
   output wire ce_seq_gap;
   output wire ue_closed_stack;
   output wire ev_nak_sent;
 
-  // Sequence and episode state
-  reg [SEQ_W-1:0] expected_reg;
-  reg [SEQ_W-1:0] ack_num_reg;
-  reg [SEQ_W-1:0] done_ack_reg;
+  // Configuration copies
+  reg retry_reg;
+  reg fmt_68b_reg;
+  reg fmt_lat_reg;
+  reg raw_stack_reg;
+
+  // Sequence state, kept across a retrain
+  reg [`LK_SEQ_W-1:0] expected_reg;
+  reg [`LK_SEQ_W-1:0] expected_inc_reg;
+  reg [`LK_SEQ_W-1:0] ack_num_reg;
+  reg [`LK_SEQ_W-1:0] last_inc_reg;
   reg episode_reg;
+  reg marker_valid_reg;
+  reg [`LK_SEQ_W-1:0] marker_num_reg;
+
+  // Ack state
+  reg [`LK_SEQ_W-1:0] last_done_reg;
+  reg ack_dirty_reg;
   reg nak_pending_reg;
   reg ack_force_reg;
-  reg last_valid_reg;
-  reg [SEQ_W-1:0] last_num_reg;
 
-  // Latency-optimized halves
-  reg marker_valid_reg;
-  reg [SEQ_W-1:0] marker_reg;
+  // Open latency-optimized flit, as framed by the deformatter
   reg half_open_reg;
-  reg half_stack_reg;
+  reg [ACT_W-1:0] open_act_reg;
+  reg open_stack_reg;
 
-  // R3 register
+  // R3 outputs
   reg r3_valid_reg;
   reg [`LK_DATA_W-1:0] r3_data_reg;
-  reg [LANES-1:0] r3_lane_deliver_reg;
-  reg [LANES-1:0] r3_lane_stack_reg;
-  reg [LANES-1:0] r3_slot_valid_reg;
-  reg [KIND_BITS-1:0] r3_slot_kind_reg;
-  reg [LANES-1:0] r3_slot_stack_reg;
+  reg [`LK_LANES-1:0] r3_lane_deliver_reg;
+  reg [`LK_LANES-1:0] r3_lane_stack_reg;
+  reg [`LK_LANES-1:0] r3_slot_valid_reg;
+  reg [KIND_VEC_W-1:0] r3_slot_kind_reg;
+  reg [`LK_LANES-1:0] r3_slot_stack_reg;
   reg rx_ack_valid_reg;
-  reg [SEQ_W-1:0] rx_ack_num_reg;
+  reg [`LK_SEQ_W-1:0] rx_ack_num_reg;
   reg rx_ack_nak_reg;
   reg rx_credit_valid_reg;
   reg [CREDIT_LOW_W-1:0] rx_credit_low_reg;
   reg rx_credit_full_valid_reg;
-  reg [CREDIT_FULL_W-1:0] rx_credit_full_reg;
+  reg [`LK_NOP_CREDIT_W-1:0] rx_credit_full_reg;
   reg ce_seq_gap_reg;
   reg ue_closed_stack_reg;
   reg ev_nak_sent_reg;
 
-  wire retry_on;
+  reg [`LK_LANES-1:0] lane_deliver;
+  reg [`LK_LANES-1:0] lane_stack_out;
+  reg [`LK_LANES-1:0] slot_valid;
+  reg [KIND_VEC_W-1:0] slot_kind;
+  reg [`LK_LANES-1:0] slot_stack;
+  reg [`LK_NOP_CREDIT_W-1:0] group_credit_full;
+  reg half_open_next;
+  integer lane_index;
+
+  wire unit_valid;
+  wire retry_unit;
+  wire raw_unit;
   wire fmt_68b;
   wire fmt_lat;
   wire raw_stack;
 
-  // Split the header of each lane
-  wire [LANES-1:0] lane_payload;
-  wire [LANES-1:0] lane_stack;
-  wire [LANES-1:0] lane_ack_kind;
-  wire [LANES-1:0] lane_nak;
-  wire [SEQ_W-1:0] lane_num[0:LANES-1];
-  wire [CREDIT_LOW_W-1:0] lane_credit[0:LANES-1];
-  // A 68B lane holds only the payload, so its NOP body starts at bit 0
-  wire [CREDIT_FULL_W-1:0] lane_nop_credit[0:LANES-1];
+  wire [`LK_LANES-1:0] lane_payload;
+  wire [`LK_LANES-1:0] lane_good;
+  wire [`LK_LANES-1:0] lane_stack;
+  wire [`LK_LANES-1:0] lane_open;
+  wire [`LK_LANES-1:0] lane_refuse;
+  wire [`LK_LANES*`LK_NOP_CREDIT_W-1:0] lane_credit_full;
+  wire [`LK_HDR_W-1:0] head_hdr;
 
-  genvar lane;
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_hdr
-      wire [`LK_HDR_W-1:0] hdr = r2_hdr[lane*`LK_HDR_W+:`LK_HDR_W];
-      assign lane_payload[lane] = hdr[`LK_HDR_TYPE] == `LK_TYPE_PAYLOAD;
-      assign lane_stack[lane] = hdr[`LK_HDR_STACK];
-      assign lane_ack_kind[lane] = hdr[`LK_HDR_NUMKIND] == `LK_NUMKIND_ACK;
-      assign lane_nak[lane] = hdr[`LK_HDR_NAK];
-      assign lane_num[lane] = hdr[`LK_HDR_NUM];
-      assign lane_credit[lane] = hdr[`LK_HDR_CREDIT];
-      assign lane_nop_credit[lane] = r2_data[lane*`LK_LANE_W+:CREDIT_FULL_W];
-    end
-  endgenerate
+  // Type and stack of the ack header come from the lane decode
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`LK_HDR_W-1:0] ack_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign retry_on  = cfg_retry && (cfg_fmt != `LK_FMT_RAW);
-  assign fmt_68b   = cfg_fmt == `LK_FMT_68B;
-  assign fmt_lat   = (cfg_fmt == `LK_FMT_LAT) || (cfg_fmt == `LK_FMT_LATSPARE);
-  assign raw_stack = !cfg_stack_en[0] && cfg_stack_en[1];
+  wire open_tail;
+  wire open_commit;
+  wire open_fail;
+  wire mid_episode;
+  wire [`LK_SEQ_W-1:0] mid_expected;
+  wire mid_marker;
 
-  // Drop a unit that completes as the raw interface leaves Active
-  // R3 is cleared in that cycle, so the unit must not move the expected
-  // number either. It is replayed after the retrain.
-  wire r2_live = r2_valid && raw_active;
+  wire head;
+  wire head_good;
+  wire head_payload;
+  wire head_explicit;
+  wire head_stack;
+  wire [`LK_SEQ_W-1:0] head_number;
+  wire [`LK_SEQ_W-1:0] head_distance;
+  wire head_known;
+  wire head_match;
+  wire head_dup;
+  wire head_gap;
+  wire head_fail;
+  wire head_open;
+  wire head_refuse;
+  wire [ACT_W-1:0] head_act;
+  wire head_suppress;
+  wire head_release;
+  wire head_episode;
 
-  // Find the unit's header and its number
-  // A 256B flit's header sits in its first half, so a second half that
-  // arrives alone goes with the first half that opened it. A 68B group
-  // carries its explicit number in lane 0 and is good only as a whole.
-  wire unit_in = r2_live && retry_on;
-  wire head_in = unit_in && (fmt_68b || r2_part[0]);
-  wire tail_alone = unit_in && fmt_lat && (r2_part == 2'b10);
-  wire head_ok = fmt_68b ? (&r2_crc_ok) : r2_crc_ok[0];
-  wire tail_ok = fmt_lat ? r2_crc_ok[1] : r2_crc_ok[0];
-  wire head_unit = fmt_68b ? (|lane_payload) : lane_payload[0];
-  wire head_explicit = fmt_68b || !lane_ack_kind[0];
-  wire [SEQ_W-1:0] head_num = head_explicit ? lane_num[0] : (last_num_reg + 1'b1);
-  wire num_known = head_explicit || (last_valid_reg && !episode_reg);
-  wire [SEQ_W-1:0] head_dist = head_num - expected_reg;
-  wire is_next = num_known && (head_dist == {SEQ_W{1'b0}});
-  wire is_dup = num_known && head_dist[SEQ_W-1];
+  wire whole;
+  wire whole_tail_good;
+  wire whole_commit;
+  wire whole_fail;
+  wire tail_deliver;
 
-  // Judge the stacks of the unit
-  // A 68B group is refused if any payload lane's stack is refused.
-  wire [LANES-1:0] lane_open;
-  wire [LANES-1:0] lane_refused;
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_stack
-      assign lane_open[lane] = stack_rx_open[lane_stack[lane]];
-      assign lane_refused[lane] = lane_payload[lane] && !stack_rx_open[lane_stack[lane]] &&
-          !stack_rx_consume[lane_stack[lane]];
-    end
-  endgenerate
+  wire episode_start;
+  wire advance;
+  wire episode_next;
+  wire marker_valid_next;
+  wire nak_clear;
+  wire [`LK_SEQ_W-1:0] done_ack;
+  wire ack_dirty_next;
+  wire partner_ack_valid;
+  wire credit_valid;
+  wire credit_full_valid;
 
-  wire head_refused = fmt_68b ? (|lane_refused) : lane_refused[0];
-
-  // Classify the unit that carries a header
-  wire good_head_unit = head_in && head_ok && head_unit;
-  wire take_next = good_head_unit && is_next && (!episode_reg || head_explicit);
-  wire accept_head = take_next && !head_refused;
-  wire refuse_head = take_next && head_refused;
-  wire dup_head = good_head_unit && is_dup;
-  wire gap_head = good_head_unit && !episode_reg && !is_next && !is_dup;
-  wire bad_head = head_in && !head_ok;
-
-  // Place the halves of a latency-optimized flit
-  // The first half is released at once unless the marker shows it was
-  // released before. The expected number moves only with the second half.
-  wire first_released = marker_valid_reg && (marker_reg == head_num);
-  wire whole_in = !fmt_lat || (r2_part == 2'b11);
-  wire head_tail_ok = whole_in && tail_ok;
-  wire head_tail_bad = fmt_lat && whole_in && !tail_ok;
-  wire complete_head = accept_head && (!fmt_lat || head_tail_ok);
-  wire open_half = accept_head && fmt_lat && (r2_part == 2'b01);
-  wire complete_tail = tail_alone && half_open_reg && tail_ok;
-  wire bad_tail = (tail_alone && half_open_reg && !tail_ok) || (accept_head && head_tail_bad);
-  wire advance = complete_head || complete_tail;
-
-  // Start an error episode
-  // A flit can end one episode with its first half and open the next with a
-  // failed second half, which then needs a NAK of its own.
-  wire episode_cause = bad_head || gap_head || bad_tail;
-  wire episode_start = episode_cause && (!episode_reg || take_next);
-
-  // Choose the lanes to deliver
-  reg [LANES-1:0] deliver;
-  reg [LANES-1:0] out_stack;
-
-  always @* begin
-    deliver   = {LANES{1'b0}};
-    out_stack = {LANES{lane_stack[0]}};
-    if (!retry_on) begin
-      deliver   = r2_live ? LANES_ALL : {LANES{1'b0}};
-      out_stack = {LANES{raw_stack}};
-    end else if (fmt_68b) begin
-      out_stack = lane_stack;
-      if (accept_head) begin
-        deliver = lane_payload & lane_open;
-      end
-    end else if (tail_alone) begin
-      out_stack = {LANES{half_stack_reg}};
-      if (complete_tail && stack_rx_open[half_stack_reg]) begin
-        deliver = LANES_SECOND;
-      end
-    end else if (accept_head && lane_open[0]) begin
-      if (!fmt_lat) begin
-        deliver = LANES_ALL;
-      end else begin
-        deliver = (first_released ? {LANES{1'b0}} : LANES_FIRST) |
-            (head_tail_ok ? LANES_SECOND : {LANES{1'b0}});
-      end
-    end
-  end
-
-  // Take partner acks and credits from good headers
-  // In a 68B group the later ack lane wins. A NAK seen only in lane 1 was
-  // already answered by an earlier header.
-  reg ack_seen;
-  reg [SEQ_W-1:0] ack_seen_num;
-  reg ack_seen_nak;
-  reg credit_seen;
-  reg [CREDIT_LOW_W-1:0] credit_seen_low;
-  reg full_seen;
-  reg [CREDIT_FULL_W-1:0] full_seen_count;
-  integer scan;
-
-  always @* begin
-    ack_seen = 1'b0;
-    ack_seen_num = lane_num[0];
-    ack_seen_nak = 1'b0;
-    credit_seen = 1'b0;
-    credit_seen_low = lane_credit[0];
-    full_seen = 1'b0;
-    full_seen_count = lane_nop_credit[0];
-    if (head_in) begin
-      for (scan = 0; scan < LANES; scan = scan + 1) begin
-        if ((scan == 0 || fmt_68b) && r2_crc_ok[scan]) begin
-          if (lane_ack_kind[scan]) begin
-            ack_seen = 1'b1;
-            ack_seen_num = lane_num[scan];
-            ack_seen_nak = lane_nak[scan];
-          end
-          credit_seen = 1'b1;
-          credit_seen_low = lane_credit[scan];
-          if (!lane_payload[scan]) begin
-            full_seen = 1'b1;
-            full_seen_count = fmt_68b ? lane_nop_credit[scan] :
-                r2_data[`LK_NOP_CREDIT_LSB+:CREDIT_FULL_W];
-          end
-        end
-      end
-    end
-  end
-
-  // Report every good slot for the partner checks
-  reg [LANES-1:0] slot_valid;
-  reg [KIND_BITS-1:0] slot_kind;
-  integer slot;
-
-  always @* begin
-    slot_valid = {LANES{1'b0}};
-    slot_kind  = {KIND_BITS{1'b0}};
-    for (slot = 0; slot < LANES; slot = slot + 1) begin
-      slot_kind[slot*`LK_KIND_W+:`LK_KIND_W] = lane_payload[slot] ? `LK_KIND_PAYLOAD :
-          `LK_KIND_ACKNOP;
-    end
-    if (!retry_on) begin
-      slot_valid[0] = r2_live;
-      slot_kind[`LK_KIND_W-1:0] = `LK_KIND_PAYLOAD;
-    end else if (head_in) begin
-      slot_valid = fmt_68b ? r2_crc_ok : {{LANES - 1{1'b0}}, r2_crc_ok[0]};
-    end
-  end
-
-  // Clear a NAK once a header that carried it for this episode has left
-  wire nak_left = tx_ack_done && tx_ack_done_nak &&
-      (!episode_reg || (tx_ack_done_num == ack_num_reg));
-
-  // Update the sequence state
-  // A duplicate forces the ack out again even inside an episode: otherwise a
-  // lost ack and a lost NAK leave both sides waiting on each other.
-  always @(posedge clk) begin
-    if (rst || raw_reset_seen || !retry_on) begin
-      expected_reg    <= {SEQ_W{1'b0}};
-      ack_num_reg     <= {SEQ_W{1'b1}};
-      done_ack_reg    <= {SEQ_W{1'b1}};
-      episode_reg     <= 1'b0;
-      nak_pending_reg <= 1'b0;
-      ack_force_reg   <= 1'b0;
-      last_valid_reg  <= 1'b0;
-      last_num_reg    <= {SEQ_W{1'b0}};
-    end else begin
-      if (advance) begin
-        expected_reg <= expected_reg + 1'b1;
-        ack_num_reg  <= expected_reg;
-      end
-
-      if (tx_ack_done) begin
-        done_ack_reg <= tx_ack_done_num;
-      end
-
-      if (episode_cause) begin
-        episode_reg <= 1'b1;
-      end else if (take_next) begin
-        episode_reg <= 1'b0;
-      end
-
-      if (episode_start) begin
-        nak_pending_reg <= 1'b1;
-      end else if (nak_left) begin
-        nak_pending_reg <= 1'b0;
-      end
-
-      if (dup_head) begin
-        ack_force_reg <= 1'b1;
-      end else if (tx_ack_done) begin
-        ack_force_reg <= 1'b0;
-      end
-
-      if (episode_cause) begin
-        last_valid_reg <= 1'b0;
-      end else if (good_head_unit && (take_next || (!episode_reg && is_dup))) begin
-        last_valid_reg <= 1'b1;
-        last_num_reg   <= head_num;
-      end
-    end
-  end
-
-  // Keep the latency-optimized marker and open half
-  // The marker survives a retrain, so a replayed flit delivers only its
-  // second half. The open half does not, because its second half was flushed.
-  always @(posedge clk) begin
-    if (rst || raw_reset_seen || !retry_on) begin
-      marker_valid_reg <= 1'b0;
-      marker_reg       <= {SEQ_W{1'b0}};
-      half_open_reg    <= 1'b0;
-      half_stack_reg   <= 1'b0;
-    end else begin
-      if (advance) begin
-        marker_valid_reg <= 1'b0;
-      end else if (accept_head && fmt_lat) begin
-        marker_valid_reg <= 1'b1;
-        marker_reg       <= head_num;
-      end
-
-      if (!raw_active || head_in || tail_alone) begin
-        half_open_reg <= open_half;
-      end
-      if (open_half) begin
-        half_stack_reg <= lane_stack[0];
-      end
-    end
-  end
-
-  // Register R3
-  always @(posedge clk) begin
-    if (rst || !raw_active) begin
-      r3_valid_reg             <= 1'b0;
-      r3_lane_deliver_reg      <= {LANES{1'b0}};
-      r3_slot_valid_reg        <= {LANES{1'b0}};
-      rx_ack_valid_reg         <= 1'b0;
-      rx_credit_valid_reg      <= 1'b0;
-      rx_credit_full_valid_reg <= 1'b0;
-      ce_seq_gap_reg           <= 1'b0;
-      ue_closed_stack_reg      <= 1'b0;
-    end else begin
-      r3_valid_reg             <= r2_live;
-      r3_lane_deliver_reg      <= deliver;
-      r3_slot_valid_reg        <= slot_valid;
-      rx_ack_valid_reg         <= ack_seen;
-      rx_credit_valid_reg      <= credit_seen;
-      rx_credit_full_valid_reg <= full_seen;
-      ce_seq_gap_reg           <= gap_head && !episode_reg;
-      ue_closed_stack_reg      <= refuse_head;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (r2_valid) begin
-      r3_data_reg       <= r2_data;
-      r3_lane_stack_reg <= out_stack;
-      r3_slot_kind_reg  <= slot_kind;
-      r3_slot_stack_reg <= lane_stack;
-    end
-    if (ack_seen) begin
-      rx_ack_num_reg <= ack_seen_num;
-      rx_ack_nak_reg <= ack_seen_nak;
-    end
-    if (credit_seen) begin
-      rx_credit_low_reg <= credit_seen_low;
-    end
-    if (full_seen) begin
-      rx_credit_full_reg <= full_seen_count;
-    end
-  end
-
-  // Count NAK headers sent
+  // Decode the configuration into flops, since it fans out to most of the
+  // stage. It changes only while the raw interface is down.
   always @(posedge clk) begin
     if (rst) begin
+      retry_reg <= 1'b0;
+      fmt_68b_reg <= 1'b0;
+      fmt_lat_reg <= 1'b0;
+      raw_stack_reg <= 1'b0;
+    end else begin
+      retry_reg <= cfg_retry;
+      fmt_68b_reg <= cfg_fmt == `LK_FMT_68B;
+      fmt_lat_reg <= (cfg_fmt == `LK_FMT_LAT) || (cfg_fmt == `LK_FMT_LATSPARE);
+      // Raw format carries one negotiated stack, stack 0 when it is enabled
+      raw_stack_reg <= cfg_stack_en[1] && !cfg_stack_en[0];
+    end
+  end
+
+  assign fmt_68b = fmt_68b_reg;
+  assign fmt_lat = fmt_lat_reg;
+  assign raw_stack = raw_stack_reg;
+
+  assign unit_valid = r2_valid && !raw_reset_seen;
+  assign retry_unit = unit_valid && retry_reg;
+  assign raw_unit = unit_valid && !retry_reg;
+
+  // Decode the four 68B headers; lane 0 is also the 256B header
+  genvar lane;
+  generate
+    for (lane = 0; lane < `LK_LANES; lane = lane + 1) begin : g_lane
+      wire [`LK_HDR_STACK:0] hdr;
+      wire legal;
+
+      assign hdr = r2_hdr[lane*`LK_HDR_W+:`LK_HDR_STACK+1];
+      assign lane_payload[lane] = hdr[`LK_HDR_TYPE] == `LK_TYPE_PAYLOAD;
+      assign legal = lane_payload[lane] || (hdr[`LK_HDR_TYPE] == `LK_TYPE_NOP);
+      assign lane_good[lane] = r2_crc_ok[lane] && legal;
+      assign lane_stack[lane] = hdr[`LK_HDR_STACK];
+      assign lane_open[lane] = stack_rx_open[lane_stack[lane]];
+      assign lane_refuse[lane] = lane_payload[lane] && !stack_rx_open[lane_stack[lane]] &&
+          !stack_rx_consume[lane_stack[lane]];
+      assign lane_credit_full[lane*`LK_NOP_CREDIT_W+:`LK_NOP_CREDIT_W] =
+          r2_data[lane*`LK_LANE_W+NOP_CREDIT_LANE_LSB+:`LK_NOP_CREDIT_W];
+    end
+  endgenerate
+
+  assign head_hdr = r2_hdr[LANE_HDR0_LSB+:`LK_HDR_W];
+  assign ack_hdr = fmt_68b ? r2_hdr[ACK_LANE*`LK_HDR_W+:`LK_HDR_W] : head_hdr;
+
+  // Finish the open flit first when its tail leads the unit
+  assign open_tail = retry_unit && fmt_lat && half_open_reg && r2_part[1];
+  assign open_commit = open_tail && r2_crc_ok[1] && (open_act_reg != ACT_DROP);
+  assign open_fail = open_tail && !r2_crc_ok[1];
+  assign mid_episode = !open_commit && (episode_reg || open_fail);
+  assign mid_expected = open_commit ? expected_inc_reg : expected_reg;
+  assign mid_marker = !open_commit && marker_valid_reg;
+
+  // Classify the header that starts in this unit
+  assign head = retry_unit && (fmt_68b || r2_part[0]);
+  assign head_good = fmt_68b ? (&lane_good) : lane_good[0];
+  assign head_payload = fmt_68b ? (|lane_payload) : lane_payload[0];
+  assign head_explicit = fmt_68b || (head_hdr[`LK_HDR_NUMKIND] == `LK_NUMKIND_SEQ);
+  assign head_stack = lane_stack[0];
+  assign head_number = head_explicit ? head_hdr[`LK_HDR_NUM] : last_inc_reg;
+  assign head_distance = head_number - mid_expected;
+
+  assign head_fail = head && !head_good;
+  assign head_known = head && head_good && head_payload && (head_explicit || !mid_episode);
+  assign head_match = head_known && (head_distance == SEQ_ZERO);
+  assign head_dup = head_known && head_distance[SEQ_MSB];
+  assign head_gap = head_known && !head_match && !head_dup;
+
+  // Judge the receivers of the unit's stacks
+  assign head_open = fmt_68b ? (|(lane_payload & lane_open)) : stack_rx_open[head_stack];
+  assign head_refuse = head_match &&
+      (fmt_68b ? (|lane_refuse) : (!stack_rx_open[head_stack] && !stack_rx_consume[head_stack]));
+  assign head_act = (!head_match || head_refuse) ? ACT_DROP :
+      (head_open ? ACT_DELIVER : ACT_CONSUME);
+
+  // Release a latency-optimized first half unless the marker shows it left already
+  assign head_suppress = mid_marker && (marker_num_reg == head_number);
+  assign head_release = fmt_lat && (head_act == ACT_DELIVER) && !head_suppress;
+  assign head_episode = mid_episode || head_fail || head_gap;
+
+  // Finish a flit or group that arrived whole
+  assign whole = fmt_68b || !fmt_lat || ((r2_part == PART_WHOLE) && !half_open_reg);
+  assign whole_tail_good = !fmt_lat || r2_crc_ok[1];
+  assign whole_commit = head && whole && whole_tail_good && (head_act != ACT_DROP);
+  assign whole_fail = head && whole && !whole_tail_good;
+  assign tail_deliver = (open_commit && (open_act_reg == ACT_DELIVER)) ||
+      (whole_commit && (head_act == ACT_DELIVER));
+
+  // Track the episode and the expected number
+  assign episode_start = (open_fail && !episode_reg) || ((head_fail || head_gap) && !mid_episode) ||
+      (whole_fail && !head_episode);
+  assign advance = open_commit || whole_commit;
+  assign episode_next = !whole_commit && (head_episode || whole_fail);
+  assign marker_valid_next = !whole_commit && (head_release || mid_marker);
+
+  // Answer a NAK only with a header that names the current ack, since an older
+  // NAK that left after its episode ended does not cover a newer episode.
+  assign nak_clear = tx_ack_done && tx_ack_done_nak && nak_pending_reg &&
+      (!episode_reg || (tx_ack_done_num == ack_num_reg));
+  assign done_ack = tx_ack_done ? tx_ack_done_num : last_done_reg;
+  assign ack_dirty_next = advance ? (expected_reg != done_ack) : (ack_num_reg != done_ack);
+
+  // Pass on the partner's ack and credits
+  assign partner_ack_valid = head && head_good && (ack_hdr[`LK_HDR_NUMKIND] == `LK_NUMKIND_ACK);
+  assign credit_valid = head && head_good;
+  assign credit_full_valid = credit_valid && (fmt_68b ? !(&lane_payload) : !lane_payload[0]);
+
+  // Pick the last NOP lane of a group for the full credit count
+  always @* begin
+    group_credit_full = lane_credit_full[`LK_NOP_CREDIT_W-1:0];
+    for (lane_index = 0; lane_index < `LK_LANES; lane_index = lane_index + 1) begin
+      if (!lane_payload[lane_index]) begin
+        group_credit_full = lane_credit_full[lane_index*`LK_NOP_CREDIT_W+:`LK_NOP_CREDIT_W];
+      end
+    end
+  end
+
+  // Select delivered lanes and their stacks
+  always @* begin
+    lane_deliver   = LANES_NONE;
+    lane_stack_out = {`LK_LANES{head_stack}};
+    if (raw_unit) begin
+      lane_deliver   = LANES_ALL;
+      lane_stack_out = {`LK_LANES{raw_stack}};
+    end else if (fmt_68b) begin
+      lane_deliver   = whole_commit ? (lane_payload & lane_open) : LANES_NONE;
+      lane_stack_out = lane_stack;
+    end else if (fmt_lat) begin
+      lane_deliver = {{2{tail_deliver}}, {2{head_release}}};
+      if (open_tail) begin
+        lane_stack_out[3:2] = {2{open_stack_reg}};
+      end
+    end else begin
+      lane_deliver = {`LK_LANES{tail_deliver}};
+    end
+  end
+
+  // Report slots for the partner checks, a bad slot as invalid. A tail that
+  // arrives alone has no header, so its position reads as a bad slot too.
+  always @* begin
+    slot_valid = LANES_NONE;
+    slot_kind  = {KIND_VEC_W{1'b0}};
+    slot_stack = LANES_NONE;
+    if (raw_unit) begin
+      slot_valid[0] = 1'b1;
+      slot_kind[`LK_KIND_W-1:0] = `LK_KIND_PAYLOAD;
+      slot_stack[0] = raw_stack;
+    end else if (fmt_68b) begin
+      for (lane_index = 0; lane_index < `LK_LANES; lane_index = lane_index + 1) begin
+        slot_valid[lane_index] = head && lane_good[lane_index];
+        if (slot_valid[lane_index]) begin
+          slot_kind[lane_index*`LK_KIND_W+:`LK_KIND_W] =
+              lane_payload[lane_index] ? `LK_KIND_PAYLOAD : `LK_KIND_ACKNOP;
+          slot_stack[lane_index] = lane_payload[lane_index] && lane_stack[lane_index];
+        end
+      end
+    end else if (head && lane_good[0]) begin
+      slot_valid[0] = 1'b1;
+      slot_kind[`LK_KIND_W-1:0] = lane_payload[0] ? `LK_KIND_PAYLOAD : `LK_KIND_ACKNOP;
+      slot_stack[0] = lane_payload[0] && head_stack;
+    end
+  end
+
+  // Follow the deformatter's half framing, which restarts with the link
+  always @* begin
+    half_open_next = half_open_reg;
+    if (!raw_active || !fmt_lat) begin
+      half_open_next = 1'b0;
+    end else if (retry_unit) begin
+      half_open_next = r2_part[0] && (half_open_reg || !r2_part[1]);
+    end
+  end
+
+  // Update the sequence state
+  always @(posedge clk) begin
+    if (rst || raw_reset_seen) begin
+      expected_reg <= SEQ_ZERO;
+      expected_inc_reg <= SEQ_ONE;
+      ack_num_reg <= SEQ_LAST;
+      last_inc_reg <= SEQ_ZERO;
+      episode_reg <= 1'b0;
+      marker_valid_reg <= 1'b0;
+      marker_num_reg <= SEQ_ZERO;
+    end else begin
+      if (advance) begin
+        expected_reg <= expected_inc_reg;
+        expected_inc_reg <= expected_inc_reg + SEQ_ONE;
+        ack_num_reg <= expected_reg;
+      end
+      if (head_known) begin
+        last_inc_reg <= head_number + SEQ_ONE;
+      end
+      episode_reg <= episode_next;
+      marker_valid_reg <= marker_valid_next;
+      if (head_release) begin
+        marker_num_reg <= head_number;
+      end
+    end
+  end
+
+  // Update the ack state; a new reason to ack wins over a header that left
+  always @(posedge clk) begin
+    if (rst || raw_reset_seen) begin
+      last_done_reg   <= SEQ_LAST;
+      ack_dirty_reg   <= 1'b0;
+      nak_pending_reg <= 1'b0;
+      ack_force_reg   <= 1'b0;
+    end else begin
+      last_done_reg   <= done_ack;
+      ack_dirty_reg   <= ack_dirty_next;
+      nak_pending_reg <= episode_start || (nak_pending_reg && !nak_clear);
+      ack_force_reg   <= head_dup || (ack_force_reg && !tx_ack_done);
+    end
+  end
+
+  // Remember the open flit until its tail arrives
+  always @(posedge clk) begin
+    if (rst || raw_reset_seen) begin
+      half_open_reg  <= 1'b0;
+      open_act_reg   <= ACT_DROP;
+      open_stack_reg <= 1'b0;
+    end else begin
+      half_open_reg <= half_open_next;
+      if (head && !whole) begin
+        open_act_reg   <= head_act;
+        open_stack_reg <= head_stack;
+      end
+    end
+  end
+
+  // Register the R3 outputs
+  always @(posedge clk) begin
+    if (rst) begin
+      r3_valid_reg <= 1'b0;
+      r3_lane_deliver_reg <= LANES_NONE;
+      r3_lane_stack_reg <= LANES_NONE;
+      r3_slot_valid_reg <= LANES_NONE;
+      r3_slot_kind_reg <= {KIND_VEC_W{1'b0}};
+      r3_slot_stack_reg <= LANES_NONE;
+      rx_ack_valid_reg <= 1'b0;
+      rx_credit_valid_reg <= 1'b0;
+      rx_credit_full_valid_reg <= 1'b0;
+      ce_seq_gap_reg <= 1'b0;
+      ue_closed_stack_reg <= 1'b0;
       ev_nak_sent_reg <= 1'b0;
     end else begin
-      ev_nak_sent_reg <= tx_ack_done && tx_ack_done_nak;
+      r3_valid_reg <= unit_valid;
+      r3_lane_deliver_reg <= lane_deliver;
+      r3_lane_stack_reg <= lane_stack_out;
+      r3_slot_valid_reg <= slot_valid;
+      r3_slot_kind_reg <= slot_kind;
+      r3_slot_stack_reg <= slot_stack;
+      rx_ack_valid_reg <= partner_ack_valid;
+      rx_credit_valid_reg <= credit_valid;
+      rx_credit_full_valid_reg <= credit_full_valid;
+      ce_seq_gap_reg <= head_gap && !mid_episode;
+      ue_closed_stack_reg <= head_refuse;
+      ev_nak_sent_reg <= nak_clear;
+    end
+  end
+
+  // Hold the unit's data
+  always @(posedge clk) begin
+    if (unit_valid) begin
+      r3_data_reg <= r2_data;
+    end
+  end
+
+  // Hold the partner's ack
+  always @(posedge clk) begin
+    if (partner_ack_valid) begin
+      rx_ack_num_reg <= ack_hdr[`LK_HDR_NUM];
+      rx_ack_nak_reg <= ack_hdr[`LK_HDR_NAK];
+    end
+  end
+
+  // Hold the partner's credit counts
+  always @(posedge clk) begin
+    if (credit_valid) begin
+      rx_credit_low_reg <= ack_hdr[`LK_HDR_CREDIT];
+    end
+    if (credit_full_valid) begin
+      rx_credit_full_reg <= fmt_68b ? group_credit_full :
+          r2_data[`LK_NOP_CREDIT_LSB+:`LK_NOP_CREDIT_W];
     end
   end
 
@@ -455,7 +522,7 @@ module lk_rxretry (
   assign r3_slot_stack = r3_slot_stack_reg;
   assign ack_num = ack_num_reg;
   assign ack_nak = nak_pending_reg;
-  assign ack_req = (ack_num_reg != done_ack_reg) || nak_pending_reg || ack_force_reg;
+  assign ack_req = ack_dirty_reg || nak_pending_reg || ack_force_reg;
   assign rx_ack_valid = rx_ack_valid_reg;
   assign rx_ack_num = rx_ack_num_reg;
   assign rx_ack_nak = rx_ack_nak_reg;

@@ -1,97 +1,274 @@
-// Receive retry checker
+// Receive retry stage checker
 
 module lk_rxretry_chk (
     input logic       clk,
     input logic       rst,
+    input logic       r2_valid,
+    input logic [3:0] r2_crc_ok,
+    input logic [1:0] r2_part,
+    input logic [2:0] cfg_fmt,
+    input logic       cfg_retry,
     input logic       raw_reset_seen,
-    input logic       retry_on,
-    input logic       fmt_lat,
-    input logic       fmt_68b,
-    input logic [7:0] expected,
+    input logic       raw_active,
+    input logic       tx_ack_done,
+    input logic [7:0] tx_ack_done_num,
+    input logic       tx_ack_done_nak,
+    input logic       r3_valid,
+    input logic [3:0] r3_lane_deliver,
+    input logic [3:0] r3_slot_valid,
+    input logic [7:0] r3_slot_kind,
     input logic [7:0] ack_num,
-    input logic       advance,
+    input logic       ack_nak,
+    input logic       ack_req,
+    input logic       rx_ack_valid,
+    input logic       rx_credit_valid,
+    input logic       rx_credit_full_valid,
+    input logic       ce_seq_gap,
+    input logic       ue_closed_stack,
+    input logic       ev_nak_sent,
+    input logic [7:0] expected,
     input logic       episode,
     input logic       episode_start,
-    input logic       take_next,
     input logic       nak_pending,
-    input logic       r3_valid,
-    input logic [3:0] r3_lane_deliver
+    input logic       ack_force,
+    input logic [7:0] last_done,
+    input logic       marker_valid,
+    input logic [7:0] marker_num,
+    input logic       half_open
 );
 
-  logic live_reg;
+  `include "lk_defs.vh"
+
+  logic fmt_lat;
+  logic fmt_68b;
+  logic head_lanes;
+  logic tail_lanes;
+  logic tail_unit;
+  logic advanced;
+  logic group_lanes_payload;
+
+  // Values of the previous cycle
+  logic [7:0] ack_prev;
+  logic [7:0] expected_prev;
+  logic [7:0] marker_num_prev;
+  logic [7:0] done_num_prev;
+  logic marker_valid_prev;
+  logic episode_prev;
+  logic episode_start_prev;
+  logic nak_pending_prev;
+  logic nak_done_prev;
+  logic half_open_prev;
+  logic raw_reset_prev;
+  logic raw_active_prev;
+  logic unit_prev;
+  logic tail_unit_prev;
+  logic bad_group_prev;
+
+  assign fmt_lat = (cfg_fmt == `LK_FMT_LAT) || (cfg_fmt == `LK_FMT_LATSPARE);
+  assign fmt_68b = cfg_fmt == `LK_FMT_68B;
+  assign head_lanes = r3_valid && (r3_lane_deliver[1:0] != 2'b00);
+  assign tail_lanes = r3_valid && (r3_lane_deliver[3:2] != 2'b00);
+  assign tail_unit = r2_valid && cfg_retry && (fmt_68b || r2_part[1]) && !raw_reset_seen;
+
+  // The ack moves exactly when the expected number does
+  assign advanced = ack_num != ack_prev;
 
   always_ff @(posedge clk) begin
-    live_reg <= !rst;
+    ack_prev <= ack_num;
+    expected_prev <= expected;
+    marker_num_prev <= marker_num;
+    done_num_prev <= tx_ack_done_num;
+    marker_valid_prev <= marker_valid;
+    episode_prev <= episode;
+    episode_start_prev <= episode_start;
+    nak_pending_prev <= nak_pending;
+    nak_done_prev <= tx_ack_done && tx_ack_done_nak;
+    half_open_prev <= half_open;
+    raw_reset_prev <= raw_reset_seen;
+    raw_active_prev <= raw_active;
+    unit_prev <= r2_valid && !raw_reset_seen;
+    tail_unit_prev <= tail_unit;
+    bad_group_prev <= r2_valid && cfg_retry && fmt_68b && (r2_crc_ok != 4'b1111) && !raw_reset_seen;
   end
 
-  // Expected number and ack
-  a_advance_by_one :
-  assert property (@(posedge clk) disable iff (rst || raw_reset_seen || !live_reg)
-      expected != $past(
-      expected
-  ) |-> $past(
-      advance
-  ) && (expected == $past(
-      expected
-  ) + 8'd1))
-  else $error("lk_rxretry: expected number moved by other than one accepted unit");
+  function automatic logic half_pattern(input logic [3:0] lanes);
+    half_pattern = (lanes == 4'b0000) || (lanes == 4'b0011) || (lanes == 4'b1100) ||
+        (lanes == 4'b1111);
+  endfunction
 
-  a_ack_value :
-  assert property (@(posedge clk) disable iff (rst) ack_num == expected - 8'd1)
-  else $error("lk_rxretry: ack value is not the last unit received in order");
+  function automatic logic group_payload(input logic [3:0] lanes, input logic [7:0] kinds);
+    group_payload = 1'b1;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (lanes[lane] && (kinds[lane*2+:2] != `LK_KIND_PAYLOAD)) group_payload = 1'b0;
+    end
+  endfunction
 
-  // One NAK per episode: the request rises only where an episode begins,
-  // and an open episode begins no second one unless a unit ended it
-  a_nak_at_episode :
-  assert property (@(posedge clk) disable iff (rst || raw_reset_seen || !live_reg) $rose(
-      nak_pending
-  ) |-> $past(
-      episode_start
-  ))
-  else $error("lk_rxretry: NAK requested outside an episode start");
+  assign group_lanes_payload = group_payload(r3_lane_deliver, r3_slot_kind);
 
-  a_one_start :
-  assert property (@(posedge clk) disable iff (rst) episode_start && episode |-> take_next)
-  else $error("lk_rxretry: second NAK in one episode");
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
 
-  a_episode_open :
-  assert property (@(posedge clk) disable iff (rst || raw_reset_seen || !live_reg) $past(
-      episode_start
-  ) |-> episode)
-  else $error("lk_rxretry: episode start did not open an episode");
+  // Known values
+  a_no_x_valid :
+  assert property (!$isunknown({r3_valid, ack_nak, ack_req, rx_ack_valid}));
+  a_no_x_pulses :
+  assert property (!$isunknown({rx_credit_valid, rx_credit_full_valid, ce_seq_gap}));
+  a_no_x_logs :
+  assert property (!$isunknown({ue_closed_stack, ev_nak_sent}));
+  a_no_x_lanes :
+  assert property (!$isunknown({r3_lane_deliver, r3_slot_valid, ack_num}));
 
-  // Deliveries
-  a_half_lanes :
-  assert property (@(posedge clk) disable iff (rst) r3_valid && retry_on && !fmt_68b |->
-      r3_lane_deliver inside {4'b0000, 4'b0011, 4'b1100, 4'b1111})
-  else $error("lk_rxretry: 256B flit delivered with a partial half");
+  // Reset and raw-interface reset
+  a_reset_quiet :
+  assert property (@(posedge clk) disable iff (1'b0)
+      rst |=> !r3_valid && !ack_req && !ack_nak && (ack_num == 8'hFF) && (expected == 8'h00));
+  a_raw_reset_clears :
+  assert property (raw_reset_seen |=> (expected == 8'h00) && !episode && !marker_valid &&
+      !nak_pending && !ack_force && !ack_req);
 
-  a_whole_flit :
-  assert property (@(posedge clk) disable iff (rst) r3_valid && retry_on && !fmt_68b && !fmt_lat |->
-      r3_lane_deliver inside {4'b0000, 4'b1111})
-  else $error("lk_rxretry: standard flit delivered in halves");
+  // Ack number and request
+  a_ack_behind_expected :
+  assert property (ack_num == expected - 8'd1);
+  a_ack_req :
+  assert property (ack_req == ((ack_num != last_done) || nak_pending || ack_force));
+  a_ack_nak :
+  assert property (ack_nak == nak_pending);
 
-  c_episode :
-  cover property (@(posedge clk) disable iff (rst) episode_start);
-  c_episode_end :
-  cover property (@(posedge clk) disable iff (rst) episode && take_next);
+  // Expected number moves by one per accepted unit
+  a_expected_step :
+  assert property (!raw_reset_prev && (expected != expected_prev)
+      |-> (expected == expected_prev + 8'd1) && tail_unit_prev);
+  a_state_needs_unit :
+  assert property (!unit_prev && !raw_reset_prev
+      |-> (expected == expected_prev) && (episode == episode_prev) &&
+      (marker_valid == marker_valid_prev));
+
+  // Every episode owes one NAK, raised only by an episode start
+  a_episode_start_nak :
+  assert property (episode_start |=> nak_pending && episode);
+  a_nak_needs_episode :
+  assert property (nak_pending && !nak_pending_prev |-> episode_start_prev);
+  a_nak_held :
+  assert property (nak_pending_prev && !nak_pending |-> nak_done_prev || raw_reset_prev);
+  a_nak_sent_pulse :
+  assert property (ev_nak_sent |-> nak_pending_prev && nak_done_prev);
+  a_nak_fall_reported :
+  assert property (nak_pending_prev && !nak_pending && !raw_reset_prev |-> ev_nak_sent);
+  a_nak_header_current :
+  assert property (ev_nak_sent |-> !episode_prev || (done_num_prev == ack_prev));
+
+  // Deliveries in an episode only end it or release the expected first half
+  a_episode_delivery :
+  assert property (episode_prev && r3_valid && cfg_retry && (r3_lane_deliver != 4'b0000)
+      |-> advanced || ((r3_lane_deliver == 4'b0011) && marker_valid));
+  a_tail_advances :
+  assert property (tail_lanes && cfg_retry && !fmt_68b |-> advanced);
+  a_group_advances :
+  assert property (r3_valid && cfg_retry && fmt_68b && (r3_lane_deliver != 4'b0000) |-> advanced);
+
+  // Marker rules
+  a_marker_is_expected :
+  assert property (marker_valid |-> marker_num == expected);
+  a_marker_set_by_release :
+  assert property (marker_valid && (!marker_valid_prev || (marker_num != marker_num_prev))
+      |-> head_lanes);
+  a_marker_cleared_by_advance :
+  assert property (marker_valid_prev && !marker_valid |-> advanced || raw_reset_prev);
+  a_lone_head_marks :
+  assert property (cfg_retry && fmt_lat && r3_valid && (r3_lane_deliver == 4'b0011)
+      |-> marker_valid);
+  a_head_once :
+  assert property (marker_valid_prev && head_lanes && cfg_retry |-> advanced);
+  a_open_tail_needs_head :
+  assert property (tail_lanes && cfg_retry && fmt_lat && half_open_prev |-> marker_valid_prev);
+  a_lone_tail_needs_head :
+  assert property (cfg_retry && fmt_lat && r3_valid && (r3_lane_deliver == 4'b1100)
+      |-> marker_valid_prev);
+
+  // Lane patterns and slot reports
+  a_lanes_need_valid :
+  assert property (!r3_valid |-> (r3_lane_deliver == 4'b0000) && (r3_slot_valid == 4'b0000));
+  a_valid_follows_r2 :
+  assert property (r3_valid == unit_prev);
+  a_raw_whole :
+  assert property (r3_valid && !cfg_retry |-> r3_lane_deliver == 4'b1111);
+  a_std_whole :
+  assert property (r3_valid && cfg_retry && !fmt_68b && !fmt_lat
+      |-> (r3_lane_deliver == 4'b0000) || (r3_lane_deliver == 4'b1111));
+  a_lat_halves :
+  assert property (r3_valid && cfg_retry && fmt_lat |-> half_pattern(r3_lane_deliver));
+  a_flit_slot_lane0 :
+  assert property (r3_valid && !fmt_68b |-> r3_slot_valid[3:1] == 3'b000);
+  a_group_deliver_good :
+  assert property (r3_valid && cfg_retry && fmt_68b
+      |-> (r3_lane_deliver & ~r3_slot_valid) == 4'b0000);
+  a_group_deliver_payload :
+  assert property (r3_valid && cfg_retry && fmt_68b |-> group_lanes_payload);
+
+  // Partner acks, credits and logs need a retry unit
+  a_ack_needs_unit :
+  assert property (rx_ack_valid || rx_credit_valid || rx_credit_full_valid
+      |-> r3_valid && cfg_retry);
+  a_log_needs_unit :
+  assert property (ce_seq_gap || ue_closed_stack |-> r3_valid && cfg_retry);
+  a_full_needs_low :
+  assert property (rx_credit_full_valid |-> rx_credit_valid);
+  a_bad_group_silent :
+  assert property (bad_group_prev
+      |-> (r3_lane_deliver == 4'b0000) && !rx_ack_valid && !rx_credit_valid);
+  a_gap_starts_episode :
+  assert property (ce_seq_gap |-> episode);
+  a_refuse_keeps_expected :
+  assert property (ue_closed_stack && !fmt_lat |-> !advanced);
+
+  // The deformatter opens and closes halves in turn
+  a_lone_tail_open :
+  assert property (r2_valid && cfg_retry && fmt_lat && (r2_part == 2'b10) |-> half_open);
+  a_lone_head_closed :
+  assert property (r2_valid && cfg_retry && fmt_lat && (r2_part == 2'b01) |-> !half_open);
+  a_flit_whole :
+  assert property (r2_valid && !fmt_lat |-> r2_part == 2'b11);
+
+  // Units arrive only while the raw interface is up or in its first cycle down
+  a_units_with_link :
+  assert property (r2_valid |-> raw_active || raw_active_prev);
 
 endmodule
 
 bind lk_rxretry lk_rxretry_chk u_lk_rxretry_chk (
-    .clk            (clk),
-    .rst            (rst),
-    .raw_reset_seen (raw_reset_seen),
-    .retry_on       (retry_on),
-    .fmt_lat        (fmt_lat),
-    .fmt_68b        (fmt_68b),
-    .expected       (expected_reg),
-    .ack_num        (ack_num_reg),
-    .advance        (advance),
-    .episode        (episode_reg),
-    .episode_start  (episode_start),
-    .take_next      (take_next),
-    .nak_pending    (nak_pending_reg),
-    .r3_valid       (r3_valid_reg),
-    .r3_lane_deliver(r3_lane_deliver_reg)
+    .clk                 (clk),
+    .rst                 (rst),
+    .r2_valid            (r2_valid),
+    .r2_crc_ok           (r2_crc_ok),
+    .r2_part             (r2_part),
+    .cfg_fmt             (cfg_fmt),
+    .cfg_retry           (cfg_retry),
+    .raw_reset_seen      (raw_reset_seen),
+    .raw_active          (raw_active),
+    .tx_ack_done         (tx_ack_done),
+    .tx_ack_done_num     (tx_ack_done_num),
+    .tx_ack_done_nak     (tx_ack_done_nak),
+    .r3_valid            (r3_valid),
+    .r3_lane_deliver     (r3_lane_deliver),
+    .r3_slot_valid       (r3_slot_valid),
+    .r3_slot_kind        (r3_slot_kind),
+    .ack_num             (ack_num),
+    .ack_nak             (ack_nak),
+    .ack_req             (ack_req),
+    .rx_ack_valid        (rx_ack_valid),
+    .rx_credit_valid     (rx_credit_valid),
+    .rx_credit_full_valid(rx_credit_full_valid),
+    .ce_seq_gap          (ce_seq_gap),
+    .ue_closed_stack     (ue_closed_stack),
+    .ev_nak_sent         (ev_nak_sent),
+    .expected            (expected_reg),
+    .episode             (episode_reg),
+    .episode_start       (episode_start),
+    .nak_pending         (nak_pending_reg),
+    .ack_force           (ack_force_reg),
+    .last_done           (last_done_reg),
+    .marker_valid        (marker_valid_reg),
+    .marker_num          (marker_num_reg),
+    .half_open           (half_open_reg)
 );

@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/lk_rxretry.v
+dv/checkers/lk_rxretry_chk.sv
+dv/unit/rxretry/tb_rxretry.sv

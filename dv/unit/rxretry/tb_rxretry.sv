@@ -1,0 +1,1547 @@
+// Receive retry stage testbench
+
+module tb_rxretry;
+  `include "lk_defs.vh"
+
+  localparam int Lanes = `LK_LANES;
+  localparam int LaneW = `LK_LANE_W;
+  localparam int DataW = `LK_DATA_W;
+  localparam int DrainLimit = 40000;
+  localparam int CycleLimit = 400000;
+  localparam int Window = `LK_WIN_UNITS;
+
+  // Partner replay sequencer phases
+  localparam int RpIdle = 0;
+  localparam int RpLead = 1;
+  localparam int RpUnit = 2;
+
+  // Reference actions for a flit whose tail is still to come
+  localparam int ActDrop = 0;
+  localparam int ActDeliver = 1;
+  localparam int ActConsume = 2;
+
+  localparam logic [1:0] TypeNop = `LK_TYPE_NOP;
+  localparam logic [1:0] TypePayload = `LK_TYPE_PAYLOAD;
+  localparam logic NumSeq = `LK_NUMKIND_SEQ;
+  localparam logic NumAck = `LK_NUMKIND_ACK;
+
+  // A unit kept by the partner until it is acknowledged
+  typedef struct {
+    int unsigned id;
+    logic [7:0] seq;
+    bit sep;
+    logic [3:0] lane_payload;
+    logic [3:0] lane_stack;
+  } unit_t;
+
+  // A flit or group on its way to the receiver
+  typedef struct {
+    logic [63:0] hdr;
+    logic [DataW-1:0] data;
+    bit payload;
+    bit explicit_num;
+    int due;
+  } slot_t;
+
+  // An ack header sent by the local transmitter
+  typedef struct {
+    logic [7:0] num;
+    bit nak;
+    int due;
+  } ack_hdr_t;
+
+  // One delivery the flit port must see
+  typedef struct {
+    int unsigned id;
+    logic [3:0]  lanes;
+  } item_t;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1 clk = ~clk;
+
+  // Unit inputs
+  logic r2_valid = 1'b0;
+  logic [DataW-1:0] r2_data = '0;
+  logic [63:0] r2_hdr = '0;
+  logic [3:0] r2_crc_ok = 4'b1111;
+  logic [1:0] r2_part = 2'b11;
+  logic [2:0] cfg_fmt = `LK_FMT_STD;
+  logic cfg_retry = 1'b1;
+  logic [1:0] cfg_stack_en = 2'b11;
+  logic [1:0] stack_rx_open = 2'b11;
+  logic [1:0] stack_rx_consume = 2'b00;
+  logic raw_reset_seen = 1'b0;
+  logic raw_active = 1'b0;
+  logic tx_ack_done = 1'b0;
+  logic [7:0] tx_ack_done_num = 8'd0;
+  logic tx_ack_done_nak = 1'b0;
+
+  // Unit outputs
+  logic r3_valid;
+  logic [DataW-1:0] r3_data;
+  logic [3:0] r3_lane_deliver;
+  logic [3:0] r3_lane_stack;
+  logic [3:0] r3_slot_valid;
+  logic [7:0] r3_slot_kind;
+  logic [3:0] r3_slot_stack;
+  logic [7:0] ack_num;
+  logic ack_nak;
+  logic ack_req;
+  logic rx_ack_valid;
+  logic [7:0] rx_ack_num;
+  logic rx_ack_nak;
+  logic rx_credit_valid;
+  logic [2:0] rx_credit_low;
+  logic rx_credit_full_valid;
+  logic [15:0] rx_credit_full;
+  logic ce_seq_gap;
+  logic ue_closed_stack;
+  logic ev_nak_sent;
+
+  lk_rxretry u_dut (
+      .clk                 (clk),
+      .rst                 (rst),
+      .r2_valid            (r2_valid),
+      .r2_data             (r2_data),
+      .r2_hdr              (r2_hdr),
+      .r2_crc_ok           (r2_crc_ok),
+      .r2_part             (r2_part),
+      .cfg_fmt             (cfg_fmt),
+      .cfg_retry           (cfg_retry),
+      .cfg_stack_en        (cfg_stack_en),
+      .stack_rx_open       (stack_rx_open),
+      .stack_rx_consume    (stack_rx_consume),
+      .raw_reset_seen      (raw_reset_seen),
+      .raw_active          (raw_active),
+      .tx_ack_done         (tx_ack_done),
+      .tx_ack_done_num     (tx_ack_done_num),
+      .tx_ack_done_nak     (tx_ack_done_nak),
+      .r3_valid            (r3_valid),
+      .r3_data             (r3_data),
+      .r3_lane_deliver     (r3_lane_deliver),
+      .r3_lane_stack       (r3_lane_stack),
+      .r3_slot_valid       (r3_slot_valid),
+      .r3_slot_kind        (r3_slot_kind),
+      .r3_slot_stack       (r3_slot_stack),
+      .ack_num             (ack_num),
+      .ack_nak             (ack_nak),
+      .ack_req             (ack_req),
+      .rx_ack_valid        (rx_ack_valid),
+      .rx_ack_num          (rx_ack_num),
+      .rx_ack_nak          (rx_ack_nak),
+      .rx_credit_valid     (rx_credit_valid),
+      .rx_credit_low       (rx_credit_low),
+      .rx_credit_full_valid(rx_credit_full_valid),
+      .rx_credit_full      (rx_credit_full),
+      .ce_seq_gap          (ce_seq_gap),
+      .ue_closed_stack     (ue_closed_stack),
+      .ev_nak_sent         (ev_nak_sent)
+  );
+
+  // Phase knobs
+  int p_send;  // percent: a new unit in a cycle
+  int p_nop;  // percent: a NOP when no unit is sent
+  int pm_crc;  // per mille: each CRC checked fails
+  int pm_reserved;  // per mille: a header carries a reserved type
+  int pm_drop;  // per mille: a slot whose loss the receiver can see vanishes
+  int p_split;  // percent: a latency-optimized flit leaves its tail open
+  int p_realign;  // percent: an open tail arrives alone
+  int p_hdr;  // percent: the local transmitter sends an ack header
+  int p_rev_loss;  // percent: an ack header is lost on the way back
+  int p_all_nop;  // percent: a 68B group without payload
+  int pt_retrain;  // per 10000 cycles: a retrain
+  int pt_close;  // per 10000 cycles: a stack receiver closes for a while
+  int p_retrain_half;  // percent: retrain right after a released first half
+  int fwd_latency;
+  int rev_latency;
+  int done_latency;
+  int replay_threshold;
+  bit new_traffic;
+  bit errors_on;
+  logic [1:0] stack_mix;  // stacks that get new units
+  logic [1:0] consume_set;  // stacks consumed for the whole phase
+
+  // Run state
+  int cycle = 0;
+  int errors = 0;
+  int retrain_left = 0;
+  bit inject_req = 1'b0;
+  int inject_distance = 0;
+  bit ctl_link_up = 1'b0;
+  bit ctl_raw_reset = 1'b0;
+  bit ctl_rst = 1'b1;
+  bit retrain_first = 1'b0;
+  int close_left[2];
+  int unsigned next_id = 1;
+  string phase_name;
+
+  // Partner transmitter
+  unit_t tx_q[$];
+  logic [7:0] tx_seq_next;
+  bit tx_explicit;
+  bit tx_nop_since;
+  int rp_state;
+  int rp_ptr;
+  bit rp_first;
+  bit rp_sep_sent;
+  int tx_timer;
+  int tx_count;
+  logic [7:0] partner_ack;
+  bit partner_nak;
+  logic [15:0] partner_credit;
+
+  // Channels and the local transmitter's ack headers
+  slot_t fwd_q[$];
+  ack_hdr_t done_q[$];
+  ack_hdr_t rev_q[$];
+
+  // Latency-optimized framing at the deformatter
+  bit enc_open;
+  slot_t enc_pending;
+
+  // Flit port expectations per stack
+  item_t expect_q[2][$];
+
+  // Reference receiver state
+  logic [7:0] rf_expected;
+  logic [7:0] rf_last;
+  logic [7:0] rf_marker;
+  logic [7:0] rf_done;
+  bit rf_episode;
+  bit rf_marker_valid;
+  bit rf_nak;
+  bit rf_force;
+  bit rf_open;
+  int rf_open_act;
+  bit rf_open_stack;
+  bit rf_started;
+  bit rf_dup;
+
+  // Reference outputs for the next check
+  bit ex_valid;
+  logic [DataW-1:0] ex_data;
+  logic [3:0] ex_deliver;
+  logic [3:0] ex_lane_stack;
+  logic [3:0] ex_slot_valid;
+  logic [7:0] ex_slot_kind;
+  logic [3:0] ex_slot_stack;
+  bit ex_ack_valid;
+  logic [7:0] ex_ack_num;
+  bit ex_ack_nak;
+  bit ex_credit_valid;
+  logic [2:0] ex_credit_low;
+  bit ex_full_valid;
+  logic [15:0] ex_full;
+  bit ex_gap;
+  bit ex_refuse;
+  bit ex_nak_sent;
+
+  // Scenario counters
+  int n_delivered;
+  int n_episodes;
+  int n_naks_sent;
+  int n_dups;
+  int n_gaps;
+  int n_refused;
+  int n_consumed;
+  int n_releases;
+  int n_episode_releases;
+  int n_tail_fail_after_release;
+  int n_combined;
+  int n_lone_tails;
+  int n_retrains;
+  int n_retrain_marker;
+  int n_all_nop;
+  int n_mixed_groups;
+  int n_nak_in_replay;
+  int n_timer_replays;
+  int n_partner_acks;
+  int n_credit_full;
+  int n_raw_beats;
+  int n_reserved;
+  int n_drops;
+  int n_crc_errors;
+
+  function automatic int urand(int range);
+    return int'($urandom_range(range - 1, 0));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return urand(100) < percent;
+  endfunction
+
+  function automatic bit chance_pm(int per_mille);
+    return urand(1000) < per_mille;
+  endfunction
+
+  function automatic bit fmt_is_68b();
+    return cfg_fmt == `LK_FMT_68B;
+  endfunction
+
+  function automatic bit fmt_is_lat();
+    return (cfg_fmt == `LK_FMT_LAT) || (cfg_fmt == `LK_FMT_LATSPARE);
+  endfunction
+
+  function automatic logic [15:0] make_hdr(logic [1:0] typ, logic stack, logic numkind,
+                                           logic [7:0] num, logic nak, logic [2:0] credit);
+    return {credit, nak, num, numkind, stack, typ};
+  endfunction
+
+  // Fill one lane of a unit from its id, so a replay carries the same bytes
+  function automatic logic [LaneW-1:0] lane_pattern(int unsigned id, int lane, logic stack);
+    logic [LaneW-1:0] v;
+    logic [31:0] x;
+    x = (id * 32'h9E3779B1) ^ (32'(lane) << 24) ^ (32'(stack) << 30) ^ 32'h5bd1e995;
+    for (int w = 0; w < LaneW / 32; w++) begin
+      x = x ^ (x << 13);
+      x = x ^ (x >> 17);
+      x = x ^ (x << 5);
+      v[w*32+:32] = x;
+    end
+    v[63:32] = id;
+    v[71:64] = 8'(lane);
+    v[79:72] = {7'd0, stack};
+    return v;
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d [%s]: %s", cycle, phase_name, msg);
+    if (errors > 20) begin
+      $display("TEST FAILED (%0d errors)", errors);
+      $finish;
+    end
+  endtask
+
+  // Partner transmitter
+
+  task automatic partner_reset();
+    tx_q.delete();
+    tx_seq_next = 8'd0;
+    tx_explicit = 1'b1;
+    tx_nop_since = 1'b0;
+    rp_state = RpIdle;
+    rp_ptr = 0;
+    rp_first = 1'b0;
+    rp_sep_sent = 1'b0;
+    tx_timer = 0;
+    tx_count = 0;
+  endtask
+
+  task automatic partner_headers();
+    if (chance(30)) partner_ack = partner_ack + 8'd1;
+    partner_nak = chance(10);
+    if (chance(40)) partner_credit = partner_credit + 16'(urand(3) + 1);
+  endtask
+
+  task automatic fwd_push(slot_t s, bit droppable);
+    if (errors_on && droppable && chance_pm(pm_drop)) begin
+      n_drops++;
+      return;
+    end
+    s.due = cycle + fwd_latency;
+    fwd_q.push_back(s);
+  endtask
+
+  // Build a group. The credit count may grow from flit to flit, and lane 1 may
+  // carry an older plain ack than lane 3, as a partner sampling per flit would.
+  function automatic slot_t make_group(logic [3:0] pay, logic [3:0] stacks, logic [7:0] seq,
+                                       int unsigned id);
+    slot_t s;
+    logic [15:0] count;
+    bit older;
+    s.data = '0;
+    s.hdr = '0;
+    s.payload = pay != 4'b0000;
+    s.explicit_num = 1'b1;
+    count = partner_credit - 16'd3;
+    older = chance(50);
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic [1:0] typ;
+      logic stack;
+      typ   = pay[lane] ? TypePayload : TypeNop;
+      stack = pay[lane] && stacks[lane];
+      if (chance(50) || lane == Lanes - 1) count = partner_credit - 16'(Lanes - 1 - lane);
+      if (lane == 1 && older) begin
+        s.hdr[lane*16+:16] = make_hdr(typ, stack, NumAck, partner_ack - 8'd1, 1'b0, count[2:0]);
+      end else if (lane % 2 == 1) begin
+        s.hdr[lane*16+:16] = make_hdr(typ, stack, NumAck, partner_ack, partner_nak, count[2:0]);
+      end else begin
+        s.hdr[lane*16+:16] = make_hdr(typ, stack, NumSeq, seq, 1'b0, count[2:0]);
+      end
+      if (pay[lane]) s.data[lane*LaneW+:LaneW] = lane_pattern(id, lane, stack);
+      else s.data[lane*LaneW+:16] = count;
+    end
+    return s;
+  endfunction
+
+  function automatic slot_t make_nop();
+    slot_t s;
+    s.data = '0;
+    s.hdr = '0;
+    s.payload = 1'b0;
+    s.explicit_num = 1'b0;
+    if (fmt_is_68b()) begin
+      s = make_group(4'b0000, 4'b0000, tx_seq_next, 0);
+      s.explicit_num = 1'b0;
+    end else begin
+      s.hdr[15:0] = make_hdr(TypeNop, 1'b0, NumAck, partner_ack, partner_nak, partner_credit[2:0]);
+      s.data[15:0] = s.hdr[15:0];
+      s.data[31:16] = partner_credit;
+    end
+    return s;
+  endfunction
+
+  task automatic send_nop();
+    partner_headers();
+    fwd_push(make_nop(), 1'b1);
+  endtask
+
+  task automatic send_unit(unit_t u);
+    slot_t s;
+    bit expl;
+    partner_headers();
+    s.data = '0;
+    s.hdr = '0;
+    s.payload = 1'b1;
+    if (fmt_is_68b()) begin
+      expl = 1'b1;
+      s = make_group(u.lane_payload, u.lane_stack, u.seq, u.id);
+    end else begin
+      expl = tx_explicit;
+      tx_explicit = !tx_explicit;
+      s.hdr[15:0] = make_hdr(
+          TypePayload,
+          u.lane_stack[0],
+          expl ? NumSeq : NumAck,
+          expl ? u.seq : partner_ack,
+          expl ? 1'b0 : partner_nak,
+          partner_credit[2:0]
+      );
+      for (int lane = 0; lane < Lanes; lane++) begin
+        s.data[lane*LaneW+:LaneW] = lane_pattern(u.id, lane, u.lane_stack[0]);
+      end
+      s.data[15:0] = s.hdr[15:0];
+    end
+    s.explicit_num = expl;
+    // Losing an implicitly numbered flit shows up as a gap at the next explicit one
+    fwd_push(s, fmt_is_68b() || !expl);
+  endtask
+
+  task automatic replay_start();
+    rp_state = RpLead;
+    rp_ptr = 0;
+    rp_first = 1'b1;
+    rp_sep_sent = 1'b0;
+    tx_explicit = 1'b1;
+    tx_timer = 0;
+  endtask
+
+  task automatic retrain_request();
+    if (retrain_left == 0) begin
+      retrain_left  = 6 + urand(20);
+      retrain_first = 1'b1;
+      n_retrains++;
+    end
+  endtask
+
+  task automatic replay_request();
+    if (tx_count == 3) begin
+      retrain_request();
+    end else begin
+      tx_count++;
+      replay_start();
+    end
+  endtask
+
+  // Take an ack or NAK header from the local transmitter
+  task automatic partner_take_ack(ack_hdr_t h);
+    int freed;
+    freed = int'(8'(h.num - tx_seq_next + 8'(tx_q.size()) + 8'd1));
+    if (tx_q.size() == 0) freed = (h.num == tx_seq_next - 8'd1) ? 0 : 999;
+    if (freed > tx_q.size()) begin
+      fail($sformatf(
+           "ack %0d outside the partner window (next %0d, %0d unacked)",
+           h.num,
+           tx_seq_next,
+           tx_q.size()
+           ));
+      return;
+    end
+    if (freed > 0) begin
+      repeat (freed) void'(tx_q.pop_front());
+      tx_timer = 0;
+      tx_count = 0;
+      if (rp_state == RpUnit || rp_state == RpLead) begin
+        rp_ptr = rp_ptr - freed;
+        if (rp_ptr < 0) begin
+          rp_ptr = 0;
+          tx_explicit = 1'b1;
+        end
+      end
+    end
+    if (h.nak) begin
+      // A repeat of a NAK whose replay will still send that unit explicitly changes nothing
+      if ((rp_state == RpLead || rp_state == RpUnit) && rp_ptr == 0 && tx_explicit) return;
+      if (tx_q.size() > 0) begin
+        if (rp_state != RpIdle) n_nak_in_replay++;
+        replay_request();
+      end else begin
+        tx_explicit = 1'b1;
+      end
+    end
+  endtask
+
+  function automatic unit_t new_unit();
+    unit_t u;
+    u.id = next_id++;
+    u.seq = tx_seq_next;
+    u.sep = tx_nop_since;
+    u.lane_payload = 4'b1111;
+    u.lane_stack = '0;
+    if (fmt_is_68b()) begin
+      do u.lane_payload = 4'(urand(16)); while (u.lane_payload == 4'b0000);
+      for (int lane = 0; lane < Lanes; lane++) begin
+        u.lane_stack[lane] = stack_mix == 2'b11 ? 1'(urand(2)) : stack_mix[1];
+      end
+      if (u.lane_payload[0] && u.lane_payload[2] && u.lane_stack[0] != u.lane_stack[2])
+        n_mixed_groups++;
+    end else begin
+      u.lane_stack = {4{stack_mix == 2'b11 ? 1'(urand(2)) : stack_mix[1]}};
+    end
+    return u;
+  endfunction
+
+  // Queue what the flit port must see of a new unit
+  task automatic expect_unit(unit_t u);
+    item_t it;
+    it.id = u.id;
+    if (fmt_is_68b()) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (u.lane_payload[lane] && !consume_set[u.lane_stack[lane]]) begin
+          it.lanes = 4'(1 << lane);
+          expect_q[u.lane_stack[lane]].push_back(it);
+        end
+      end
+    end else if (!consume_set[u.lane_stack[0]]) begin
+      if (fmt_is_lat()) begin
+        it.lanes = 4'b0011;
+        expect_q[u.lane_stack[0]].push_back(it);
+        it.lanes = 4'b1100;
+        expect_q[u.lane_stack[0]].push_back(it);
+      end else begin
+        it.lanes = 4'b1111;
+        expect_q[u.lane_stack[0]].push_back(it);
+      end
+    end
+  endtask
+
+  // Send at most one slot
+  task automatic partner_cycle();
+    if (!cfg_retry || !raw_active || retrain_left > 0) return;
+    if (tx_q.size() > 0) begin
+      tx_timer++;
+      if (tx_timer >= replay_threshold) begin
+        tx_timer = 0;
+        n_timer_replays++;
+        replay_request();
+        if (retrain_left > 0) return;
+      end
+    end
+    case (rp_state)
+      RpLead: begin
+        send_nop();
+        rp_state = RpUnit;
+      end
+      RpUnit: begin
+        if (rp_ptr >= tx_q.size()) begin
+          send_nop();
+          rp_state = RpIdle;
+        end else if (tx_q[rp_ptr].sep && !rp_first && !rp_sep_sent) begin
+          send_nop();
+          rp_sep_sent = 1'b1;
+        end else begin
+          send_unit(tx_q[rp_ptr]);
+          rp_ptr++;
+          rp_first = 1'b0;
+          rp_sep_sent = 1'b0;
+        end
+      end
+      default: begin
+        if (new_traffic && tx_q.size() < Window && chance(p_send)) begin
+          unit_t u;
+          if (fmt_is_68b() && chance(p_all_nop)) begin
+            n_all_nop++;
+            send_nop();
+            tx_nop_since = 1'b1;
+          end else begin
+            u = new_unit();
+            tx_nop_since = 1'b0;
+            tx_q.push_back(u);
+            tx_seq_next = tx_seq_next + 8'd1;
+            expect_unit(u);
+            send_unit(u);
+          end
+        end else if (chance(p_nop)) begin
+          if (fmt_is_68b()) n_all_nop++;
+          send_nop();
+          tx_nop_since = 1'b1;
+        end
+      end
+    endcase
+  endtask
+
+  // Deformatter framing and error injection
+
+  function automatic logic [63:0] corrupt_types(logic [63:0] hdr, int lanes);
+    for (int lane = 0; lane < lanes; lane++) begin
+      if (errors_on && chance_pm(pm_reserved)) begin
+        hdr[lane*16+:2] = 2'b10 | 2'(urand(2));
+        n_reserved++;
+      end
+    end
+    return hdr;
+  endfunction
+
+  function automatic bit crc_draw();
+    if (errors_on && chance_pm(pm_crc)) begin
+      n_crc_errors++;
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic drive_idle();
+    r2_valid = 1'b0;
+    r2_data = {64{$urandom}};
+    r2_hdr = {$urandom, $urandom};
+    r2_crc_ok = 4'(urand(16));
+    r2_part = 2'(urand(4));
+  endtask
+
+  // Build this cycle's R2 unit from the slots that have arrived
+  // Send a payload unit numbered at a distance from the expected one, outside
+  // the partner's stream
+  task automatic encode_inject();
+    slot_t s;
+    logic [7:0] num;
+    int unsigned id;
+    num = rf_expected + 8'(inject_distance);
+    id  = next_id++;
+    if (fmt_is_68b()) begin
+      s = make_group(4'b0001, 4'b0000, num, id);
+    end else begin
+      s.hdr = '0;
+      s.hdr[15:0] = make_hdr(TypePayload, 1'b0, NumSeq, num, 1'b0, partner_credit[2:0]);
+      for (int lane = 0; lane < Lanes; lane++) begin
+        s.data[lane*LaneW+:LaneW] = lane_pattern(id, lane, 1'b0);
+      end
+      s.data[15:0] = s.hdr[15:0];
+    end
+    r2_valid = 1'b1;
+    r2_part = 2'b11;
+    r2_crc_ok = 4'b1111;
+    r2_hdr = s.hdr;
+    r2_data = s.data;
+    inject_req = 1'b0;
+  endtask
+
+  task automatic encode_cycle(bit allow);
+    bit have;
+    slot_t s;
+    drive_idle();
+    if (inject_req) begin
+      encode_inject();
+      return;
+    end
+    if (!allow) return;
+    have = fwd_q.size() > 0 && fwd_q[0].due <= cycle;
+    if (!cfg_retry) begin
+      if (new_traffic && chance(p_send)) begin
+        item_t it;
+        logic  stack;
+        stack = (cfg_stack_en == 2'b10);
+        it.id = next_id++;
+        it.lanes = 4'b1111;
+        for (int lane = 0; lane < Lanes; lane++) begin
+          r2_data[lane*LaneW+:LaneW] = lane_pattern(it.id, lane, stack);
+        end
+        expect_q[stack].push_back(it);
+        r2_valid  = 1'b1;
+        r2_crc_ok = 4'b1111;
+        r2_part   = 2'b11;
+        n_raw_beats++;
+      end
+      return;
+    end
+    if (fmt_is_lat()) begin
+      if (enc_open) begin
+        if (!have && enc_pending.payload && chance(50)) begin
+          s = make_nop();
+          s.due = cycle;
+          fwd_q.push_front(s);
+          have = 1'b1;
+        end
+        if (chance(p_realign) || (!have && enc_pending.payload)) begin
+          r2_valid = 1'b1;
+          r2_part = 2'b10;
+          r2_data[DataW-1:DataW/2] = enc_pending.data[DataW-1:DataW/2];
+          r2_crc_ok = {2'b11, crc_draw(), 1'b1};
+          enc_open = 1'b0;
+          n_lone_tails++;
+        end else if (have) begin
+          s = fwd_q.pop_front();
+          r2_valid = 1'b1;
+          r2_part = 2'b11;
+          r2_data = {enc_pending.data[DataW-1:DataW/2], s.data[DataW/2-1:0]};
+          r2_hdr = corrupt_types(s.hdr, 1);
+          r2_crc_ok = {2'b11, crc_draw(), crc_draw()};
+          enc_pending = s;
+          n_combined++;
+        end
+      end else if (have) begin
+        s = fwd_q.pop_front();
+        r2_valid = 1'b1;
+        r2_hdr = corrupt_types(s.hdr, 1);
+        r2_data = s.data;
+        if (chance(p_split)) begin
+          r2_part = 2'b01;
+          r2_crc_ok = {2'b11, 1'b1, crc_draw()};
+          r2_data[DataW-1:DataW/2] = {(DataW / 2) {1'b1}};
+          enc_open = 1'b1;
+          enc_pending = s;
+        end else begin
+          r2_part   = 2'b11;
+          r2_crc_ok = {2'b11, crc_draw(), crc_draw()};
+        end
+      end
+    end else if (have) begin
+      s = fwd_q.pop_front();
+      r2_valid = 1'b1;
+      r2_part = 2'b11;
+      r2_data = s.data;
+      if (fmt_is_68b()) begin
+        r2_hdr = corrupt_types(s.hdr, Lanes);
+        r2_crc_ok = {crc_draw(), crc_draw(), crc_draw(), crc_draw()};
+      end else begin
+        r2_hdr = corrupt_types(s.hdr, 1);
+        r2_hdr[63:16] = {$urandom, 16'(urand(65536))};
+        r2_crc_ok = {3'b111, crc_draw()};
+      end
+    end
+  endtask
+
+  // Reference receiver
+
+  task automatic ref_clear();
+    rf_expected = 8'd0;
+    rf_last = 8'd255;
+    rf_marker = 8'd0;
+    rf_done = 8'd255;
+    rf_episode = 1'b0;
+    rf_marker_valid = 1'b0;
+    rf_nak = 1'b0;
+    rf_force = 1'b0;
+    rf_open = 1'b0;
+    rf_open_act = ActDrop;
+    rf_open_stack = 1'b0;
+  endtask
+
+  function automatic bit type_legal(logic [15:0] h);
+    return h[1:0] == TypeNop || h[1:0] == TypePayload;
+  endfunction
+
+  task automatic rf_error();
+    if (!rf_episode) begin
+      rf_episode = 1'b1;
+      rf_started = 1'b1;
+    end
+  endtask
+
+  task automatic rf_partner(logic [15:0] h);
+    ex_credit_valid = 1'b1;
+    ex_credit_low   = h[15:13];
+    if (h[3] == NumAck) begin
+      ex_ack_valid = 1'b1;
+      ex_ack_num   = h[11:4];
+      ex_ack_nak   = h[12];
+    end
+  endtask
+
+  // Number a good payload header and decide its fate
+  task automatic rf_number(input logic [15:0] h, input bit group, input logic [3:0] pay,
+                           input logic [3:0] stacks, output int act, output logic [7:0] n);
+    bit expl;
+    bit refuse;
+    bit deliver;
+    logic [7:0] d;
+    act  = ActDrop;
+    expl = group || h[3] == NumSeq;
+    n    = expl ? h[11:4] : rf_last + 8'd1;
+    if (!expl && rf_episode) return;
+    rf_last = n;
+    d = n - rf_expected;
+    if (d >= 8'd128) begin
+      rf_dup = 1'b1;
+      n_dups++;
+      return;
+    end
+    if (d != 8'd0) begin
+      if (!rf_episode) begin
+        ex_gap = 1'b1;
+        n_gaps++;
+        rf_error();
+      end
+      return;
+    end
+    refuse  = 1'b0;
+    deliver = 1'b0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (pay[lane]) begin
+        if (stack_rx_open[stacks[lane]]) deliver = 1'b1;
+        else if (!stack_rx_consume[stacks[lane]]) refuse = 1'b1;
+      end
+    end
+    if (refuse) begin
+      ex_refuse = 1'b1;
+      n_refused++;
+      return;
+    end
+    act = deliver ? ActDeliver : ActConsume;
+  endtask
+
+  task automatic rf_accept(int act);
+    if (act == ActConsume) n_consumed++;
+    rf_expected = rf_expected + 8'd1;
+    rf_marker_valid = 1'b0;
+    rf_episode = 1'b0;
+  endtask
+
+  // Head of a 256B flit: header, first half
+  task automatic rf_head(input logic [15:0] h, input bit ok, output int act);
+    logic [7:0] n;
+    bit payload;
+    act = ActDrop;
+    payload = h[1:0] == TypePayload;
+    if (!ok || !type_legal(h)) begin
+      rf_error();
+      return;
+    end
+    ex_slot_valid[0]  = 1'b1;
+    ex_slot_kind[1:0] = payload ? `LK_KIND_PAYLOAD : `LK_KIND_ACKNOP;
+    ex_slot_stack[0]  = payload && h[2];
+    rf_partner(h);
+    if (!payload) begin
+      ex_full_valid = 1'b1;
+      ex_full = r2_data[31:16];
+      n_credit_full++;
+      return;
+    end
+    rf_number(h, 1'b0, 4'b0001, {4{h[2]}}, act, n);
+    if (act == ActDeliver && fmt_is_lat() && !(rf_marker_valid && rf_marker == n)) begin
+      ex_deliver[1:0] = 2'b11;
+      ex_lane_stack[1:0] = {2{h[2]}};
+      rf_marker_valid = 1'b1;
+      rf_marker = n;
+      n_releases++;
+      if (rf_episode) n_episode_releases++;
+    end
+  endtask
+
+  // Tail of a 256B flit: second half, or the whole STD flit
+  task automatic rf_tail(int act, bit ok, logic stack);
+    if (!ok) begin
+      if (act == ActDeliver && rf_marker_valid) n_tail_fail_after_release++;
+      rf_error();
+      return;
+    end
+    if (act == ActDrop) return;
+    if (act == ActDeliver) begin
+      if (fmt_is_lat()) begin
+        ex_deliver[3:2] = 2'b11;
+        ex_lane_stack[3:2] = {2{stack}};
+      end else begin
+        ex_deliver = 4'b1111;
+        ex_lane_stack = {4{stack}};
+      end
+    end
+    rf_accept(act);
+  endtask
+
+  task automatic rf_group();
+    bit all_good;
+    logic [3:0] pay;
+    logic [3:0] stacks;
+    int act;
+    logic [7:0] n;
+    all_good = 1'b1;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic [15:0] h;
+      h = r2_hdr[lane*16+:16];
+      pay[lane] = h[1:0] == TypePayload;
+      stacks[lane] = h[2];
+      if (r2_crc_ok[lane] && type_legal(h)) begin
+        ex_slot_valid[lane] = 1'b1;
+        ex_slot_kind[lane*2+:2] = pay[lane] ? `LK_KIND_PAYLOAD : `LK_KIND_ACKNOP;
+        ex_slot_stack[lane] = pay[lane] && h[2];
+      end else begin
+        all_good = 1'b0;
+      end
+    end
+    ex_lane_stack = stacks;
+    if (!all_good) begin
+      rf_error();
+      return;
+    end
+    rf_partner(r2_hdr[63:48]);
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (!pay[lane]) begin
+        ex_full_valid = 1'b1;
+        ex_full = r2_data[lane*LaneW+:16];
+      end
+    end
+    if (ex_full_valid) n_credit_full++;
+    if (pay == 4'b0000) return;
+    rf_number(r2_hdr[15:0], 1'b1, pay, stacks, act, n);
+    if (act == ActDrop) return;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      ex_deliver[lane] = pay[lane] && stack_rx_open[stacks[lane]];
+    end
+    rf_accept(act);
+  endtask
+
+  // Work out what the unit must do one cycle from now
+  task automatic ref_step();
+    bit nak_clear;
+    bit unit;
+    ex_deliver = 4'b0000;
+    ex_lane_stack = 4'b0000;
+    ex_slot_valid = 4'b0000;
+    ex_slot_kind = 8'd0;
+    ex_slot_stack = 4'b0000;
+    ex_ack_valid = 1'b0;
+    ex_ack_num = 8'd0;
+    ex_ack_nak = 1'b0;
+    ex_credit_valid = 1'b0;
+    ex_credit_low = 3'd0;
+    ex_full_valid = 1'b0;
+    ex_full = 16'd0;
+    ex_gap = 1'b0;
+    ex_refuse = 1'b0;
+    rf_started = 1'b0;
+    rf_dup = 1'b0;
+
+    // A NAK header counts only if it names the current ack, or no episode is open
+    nak_clear = tx_ack_done && tx_ack_done_nak && rf_nak &&
+        (!rf_episode || tx_ack_done_num == rf_expected - 8'd1);
+    unit = r2_valid && !raw_reset_seen;
+    ex_valid = unit;
+    ex_data = r2_data;
+
+    if (unit && !cfg_retry) begin
+      ex_deliver = 4'b1111;
+      ex_lane_stack = {4{(cfg_stack_en == 2'b10)}};
+      ex_slot_valid = 4'b0001;
+      ex_slot_kind[1:0] = `LK_KIND_PAYLOAD;
+      ex_slot_stack[0] = (cfg_stack_en == 2'b10);
+    end else if (unit && fmt_is_68b()) begin
+      rf_group();
+    end else if (unit && fmt_is_lat()) begin
+      bit was_open;
+      int act;
+      was_open = rf_open;
+      ex_lane_stack = {4{r2_hdr[2]}};
+      if (rf_open && r2_part[1]) begin
+        rf_tail(rf_open_act, r2_crc_ok[1], rf_open_stack);
+        ex_lane_stack[3:2] = {2{rf_open_stack}};
+        rf_open = 1'b0;
+      end
+      if (r2_part[0]) begin
+        rf_head(r2_hdr[15:0], r2_crc_ok[0], act);
+        if (r2_part[1] && !was_open) begin
+          rf_tail(act, r2_crc_ok[1], r2_hdr[2]);
+        end else begin
+          rf_open = 1'b1;
+          rf_open_act = act;
+          rf_open_stack = r2_hdr[2];
+        end
+      end
+    end else if (unit) begin
+      int act;
+      ex_lane_stack = {4{r2_hdr[2]}};
+      rf_head(r2_hdr[15:0], r2_crc_ok[0], act);
+      if (r2_crc_ok[0] && type_legal(r2_hdr[15:0])) rf_tail(act, 1'b1, r2_hdr[2]);
+    end
+
+    if (rf_started) n_episodes++;
+    rf_nak = rf_started || (rf_nak && !nak_clear);
+    ex_nak_sent = nak_clear;
+    if (nak_clear) n_naks_sent++;
+    rf_force = rf_dup || (rf_force && !tx_ack_done);
+    if (tx_ack_done) rf_done = tx_ack_done_num;
+    if (!raw_active || !fmt_is_lat()) rf_open = 1'b0;
+    if (raw_reset_seen) ref_clear();
+  endtask
+
+  // Checks of the outputs and the flit port order
+
+  task automatic check_outputs();
+    logic [7:0] exp_ack;
+    exp_ack = rf_expected - 8'd1;
+    if (r3_valid !== ex_valid) fail($sformatf("r3_valid %0b, expected %0b", r3_valid, ex_valid));
+    if (r3_lane_deliver !== (ex_valid ? ex_deliver : 4'b0000))
+      fail($sformatf("lanes delivered %b, expected %b", r3_lane_deliver, ex_deliver));
+    if (((r3_lane_stack ^ ex_lane_stack) & ex_deliver) != 4'b0000)
+      fail($sformatf("lane stacks %b, expected %b", r3_lane_stack, ex_lane_stack));
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (ex_deliver[lane] && r3_data[lane*LaneW+:LaneW] !== ex_data[lane*LaneW+:LaneW])
+        fail($sformatf("lane %0d data differs from R2", lane));
+    end
+    if (r3_slot_valid !== (ex_valid ? ex_slot_valid : 4'b0000))
+      fail($sformatf("slot valids %b, expected %b", r3_slot_valid, ex_slot_valid));
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (ex_slot_valid[lane] && (r3_slot_kind[lane*2+:2] !== ex_slot_kind[lane*2+:2] ||
+                                  r3_slot_stack[lane] !== ex_slot_stack[lane]))
+        fail($sformatf(
+             "slot %0d kind %0d stack %0b, expected %0d %0b",
+             lane,
+             r3_slot_kind[lane*2+:2],
+             r3_slot_stack[lane],
+             ex_slot_kind[lane*2+:2],
+             ex_slot_stack[lane]
+             ));
+    end
+    if (ack_num !== exp_ack) fail($sformatf("ack_num %0d, expected %0d", ack_num, exp_ack));
+    if (ack_nak !== rf_nak) fail($sformatf("ack_nak %0b, expected %0b", ack_nak, rf_nak));
+    if (ack_req !== ((exp_ack != rf_done) || rf_nak || rf_force))
+      fail($sformatf(
+           "ack_req %0b, expected ack %0d done %0d nak %0b dup %0b",
+           ack_req,
+           exp_ack,
+           rf_done,
+           rf_nak,
+           rf_force
+           ));
+    if (rx_ack_valid !== ex_ack_valid)
+      fail($sformatf("rx_ack_valid %0b, expected %0b", rx_ack_valid, ex_ack_valid));
+    else if (ex_ack_valid && (rx_ack_num !== ex_ack_num || rx_ack_nak !== ex_ack_nak))
+      fail($sformatf(
+           "partner ack %0d/%0b, expected %0d/%0b", rx_ack_num, rx_ack_nak, ex_ack_num, ex_ack_nak
+           ));
+    if (ex_ack_valid) n_partner_acks++;
+    if (rx_credit_valid !== ex_credit_valid)
+      fail($sformatf("rx_credit_valid %0b, expected %0b", rx_credit_valid, ex_credit_valid));
+    else if (ex_credit_valid && rx_credit_low !== ex_credit_low)
+      fail($sformatf("credit low %0d, expected %0d", rx_credit_low, ex_credit_low));
+    if (rx_credit_full_valid !== ex_full_valid)
+      fail($sformatf("rx_credit_full_valid %0b, expected %0b", rx_credit_full_valid, ex_full_valid
+           ));
+    else if (ex_full_valid && rx_credit_full !== ex_full)
+      fail($sformatf("credit full %0h, expected %0h", rx_credit_full, ex_full));
+    if (ce_seq_gap !== ex_gap) fail($sformatf("ce_seq_gap %0b, expected %0b", ce_seq_gap, ex_gap));
+    if (ue_closed_stack !== ex_refuse)
+      fail($sformatf("ue_closed_stack %0b, expected %0b", ue_closed_stack, ex_refuse));
+    if (ev_nak_sent !== ex_nak_sent)
+      fail($sformatf("ev_nak_sent %0b, expected %0b", ev_nak_sent, ex_nak_sent));
+  endtask
+
+  // Compare one delivered item with the next one its stack owes
+  task automatic take_item(logic stack, int unsigned id, logic [3:0] lanes);
+    item_t it;
+    if (expect_q[stack].size() == 0) begin
+      fail($sformatf("stack %0d got unit %0d lanes %b with nothing outstanding", stack, id, lanes));
+      return;
+    end
+    it = expect_q[stack].pop_front();
+    if (it.id != id || it.lanes != lanes)
+      fail($sformatf(
+           "stack %0d got unit %0d lanes %b, expected unit %0d lanes %b",
+           stack,
+           id,
+           lanes,
+           it.id,
+           it.lanes
+           ));
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic [LaneW-1:0] want;
+      logic [LaneW-1:0] got;
+      if (lanes[lane]) begin
+        want = lane_pattern(id, lane, stack);
+        got  = r3_data[lane*LaneW+:LaneW];
+        // The 256B image starts with the header, which a replay may change
+        if (lane == 0 && !fmt_is_68b() && cfg_retry) begin
+          want[15:0] = 16'd0;
+          got[15:0]  = 16'd0;
+        end
+        if (got !== want)
+          fail($sformatf("stack %0d unit %0d lane %0d data corrupt", stack, id, lane));
+      end
+    end
+    n_delivered++;
+  endtask
+
+  function automatic int unsigned lane_id(int lane);
+    return r3_data[lane*LaneW+32+:32];
+  endfunction
+
+  task automatic scoreboard();
+    logic [3:0] d;
+    if (!r3_valid) return;
+    d = r3_lane_deliver;
+    if (d == 4'b0000) return;
+    if (fmt_is_68b() && cfg_retry) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (d[lane]) take_item(r3_lane_stack[lane], lane_id(lane), 4'(1 << lane));
+      end
+    end else if (fmt_is_lat() && cfg_retry) begin
+      bit head_first;
+      head_first = d[1:0] == 2'b11 && d[3:2] == 2'b11 && lane_id(0) == lane_id(2);
+      if (head_first) take_item(r3_lane_stack[0], lane_id(0), 4'b0011);
+      if (d[3:2] == 2'b11) take_item(r3_lane_stack[2], lane_id(2), 4'b1100);
+      if (d[1:0] == 2'b11 && !head_first) take_item(r3_lane_stack[0], lane_id(0), 4'b0011);
+      if (r3_lane_stack[0] != r3_lane_stack[1] || r3_lane_stack[2] != r3_lane_stack[3])
+        fail("a half spans two stacks");
+    end else begin
+      if (d != 4'b1111) fail($sformatf("flit delivered on lanes %b", d));
+      if (r3_lane_stack != 4'b0000 && r3_lane_stack != 4'b1111) fail("a flit spans two stacks");
+      take_item(r3_lane_stack[0], lane_id(0), 4'b1111);
+    end
+  endtask
+
+  // Local transmitter ack headers, link events and the cycle loop
+
+  task automatic ack_cycle();
+    ack_hdr_t h;
+    tx_ack_done = 1'b0;
+    tx_ack_done_num = 8'(urand(256));
+    tx_ack_done_nak = 1'(urand(2));
+    if (!raw_active) return;
+    if (done_q.size() > 0 && done_q[0].due <= cycle) begin
+      h = done_q.pop_front();
+      tx_ack_done = 1'b1;
+      tx_ack_done_num = h.num;
+      tx_ack_done_nak = h.nak;
+      if (!(errors_on && chance(p_rev_loss))) begin
+        h.due = cycle + rev_latency;
+        rev_q.push_back(h);
+      end
+    end
+    if (chance(p_hdr) || (ack_req && chance(60))) begin
+      h.num = ack_num;
+      h.nak = ack_nak;
+      h.due = cycle + done_latency;
+      done_q.push_back(h);
+    end
+    while (rev_q.size() > 0 && rev_q[0].due <= cycle) begin
+      partner_take_ack(rev_q.pop_front());
+    end
+  endtask
+
+  task automatic link_cycle();
+    bit was_active;
+    bit down;
+    was_active = raw_active;
+    raw_reset_seen = ctl_raw_reset;
+    if (errors_on && pt_retrain > 0 && retrain_left == 0 && urand(10000) < pt_retrain)
+      retrain_request();
+    down = retrain_left > 0;
+    if (down) retrain_left--;
+    raw_active = ctl_link_up && !ctl_raw_reset && !down;
+    // Replay every unacknowledged unit once the link is back
+    if (!was_active && raw_active) begin
+      tx_explicit = 1'b1;
+      tx_timer = 0;
+      tx_count = 0;
+      rp_state = RpIdle;
+      if (tx_q.size() > 0) replay_start();
+    end
+    for (int stack = 0; stack < 2; stack++) begin
+      if (close_left[stack] > 0) begin
+        close_left[stack]--;
+      end else if (errors_on && !consume_set[stack] && urand(10000) < pt_close) begin
+        close_left[stack] = 50 + urand(300);
+      end
+      stack_rx_open[stack] = close_left[stack] == 0 && !consume_set[stack];
+      stack_rx_consume[stack] = consume_set[stack];
+    end
+    if (was_active && !raw_active) begin
+      rp_state = RpIdle;
+      if (rf_marker_valid) n_retrain_marker++;
+    end
+  endtask
+
+  // Clear the models while the unit is in reset
+  task automatic reset_models();
+    rst = 1'b1;
+    r2_valid = 1'b0;
+    tx_ack_done = 1'b0;
+    raw_active = 1'b0;
+    raw_reset_seen = 1'b0;
+    ref_clear();
+    partner_reset();
+    fwd_q.delete();
+    done_q.delete();
+    rev_q.delete();
+    expect_q[0].delete();
+    expect_q[1].delete();
+    enc_open = 1'b0;
+    retrain_left = 0;
+    retrain_first = 1'b0;
+    close_left[0] = 0;
+    close_left[1] = 0;
+    ex_valid = 1'b0;
+    ex_deliver = '0;
+    ex_slot_valid = '0;
+    ex_ack_valid = 1'b0;
+    ex_credit_valid = 1'b0;
+    ex_full_valid = 1'b0;
+    ex_gap = 1'b0;
+    ex_refuse = 1'b0;
+    ex_nak_sent = 1'b0;
+  endtask
+
+  // Run the models once per cycle; the sequence below only sets controls
+  always @(negedge clk) begin
+    bit allow;
+    cycle++;
+    if (cycle > CycleLimit) begin
+      $display("ERROR cycle %0d [%s]: cycle watchdog", cycle, phase_name);
+      $display("TEST FAILED (watchdog)");
+      $finish;
+    end
+    if (ctl_rst) begin
+      reset_models();
+    end else begin
+      rst = 1'b0;
+      check_outputs();
+      scoreboard();
+      link_cycle();
+      ack_cycle();
+      partner_cycle();
+      // The deformatter hands over at most one unit in the first cycle down
+      allow = raw_active || (retrain_first && chance(50));
+      if (!raw_active) retrain_first = 1'b0;
+      encode_cycle(allow);
+      // Everything in flight is lost while the link is down
+      if (!raw_active) begin
+        fwd_q.delete();
+        done_q.delete();
+        rev_q.delete();
+        enc_open = 1'b0;
+      end
+      // Retrain right after a first half left, to test the marker across it
+      if (fmt_is_lat() && errors_on && raw_active && r2_valid && r2_part == 2'b01 && chance(
+              p_retrain_half
+          ))
+        retrain_request();
+      ref_step();
+    end
+  end
+
+  // Phases
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic set_defaults();
+    p_send = 45;
+    p_nop = 20;
+    pm_crc = 0;
+    pm_reserved = 0;
+    pm_drop = 0;
+    p_split = 0;
+    p_realign = 0;
+    p_hdr = 20;
+    p_rev_loss = 0;
+    p_all_nop = 0;
+    pt_retrain = 0;
+    pt_close = 0;
+    p_retrain_half = 0;
+    fwd_latency = 4;
+    rev_latency = 12;
+    done_latency = 3;
+    replay_threshold = 160;
+    stack_mix = 2'b11;
+    consume_set = 2'b00;
+    errors_on = 1'b0;
+    new_traffic = 1'b0;
+  endtask
+
+  // Take the raw interface through RESET and bring it up in a format
+  task automatic link_reset(logic [2:0] fmt, logic retry, logic [1:0] stacks);
+    // The unit in R2 as the raw interface enters RESET must be dropped
+    inject_distance = 0;
+    inject_req = raw_active;
+    ctl_link_up = 1'b0;
+    ctl_raw_reset = 1'b1;
+    wait_cycles(3);
+    cfg_fmt = fmt;
+    cfg_retry = retry;
+    cfg_stack_en = stacks;
+    partner_reset();
+    enc_open = 1'b0;
+    wait_cycles(1);
+    ctl_raw_reset = 1'b0;
+    wait_cycles(2);
+    ctl_link_up = 1'b1;
+    wait_cycles(1);
+  endtask
+
+  // Anything still unacknowledged, in flight or owed to a flit port
+  function automatic bit busy();
+    return tx_q.size() > 0 || fwd_q.size() > 0 || rp_state != RpIdle || retrain_left > 0 ||
+        expect_q[0].size() > 0 || expect_q[1].size() > 0 || (enc_open && enc_pending.payload);
+  endfunction
+
+  task automatic drain();
+    int waited;
+    new_traffic = 1'b0;
+    errors_on = 1'b0;
+    waited = 0;
+    while (busy()) begin
+      wait_cycles(1);
+      waited++;
+      if (waited > DrainLimit) begin
+        $display("ERROR cycle %0d [%s]: watchdog, %0d unacked, %0d/%0d deliveries owed", cycle,
+                 phase_name, tx_q.size(), expect_q[0].size(), expect_q[1].size());
+        $display("TEST FAILED (watchdog)");
+        $finish;
+      end
+    end
+    wait_cycles(10);
+  endtask
+
+  task automatic run_phase(string name, int cycles);
+    int start_delivered;
+    int start_episodes;
+    phase_name = name;
+    start_delivered = n_delivered;
+    start_episodes = n_episodes;
+    $display("[%0d] phase %s: %0d cycles of traffic", cycle, name, cycles);
+    new_traffic = 1'b1;
+    errors_on   = 1'b1;
+    wait_cycles(cycles);
+    drain();
+    $display("[%0d] phase %s done: %0d deliveries, %0d episodes, %0d errors so far", cycle, name,
+             n_delivered - start_delivered, n_episodes - start_episodes, errors);
+  endtask
+
+  // Probe the duplicate and gap boundaries with numbers a partner with a
+  // 64-unit window never sends. Each probe starts outside an episode, and the
+  // outputs are compared with the reference in every cycle.
+  task automatic inject_boundaries();
+    int distance[4] = '{128, 255, 127, 1};
+    $display("[%0d] sequence boundaries: distances 128, 255, 127 and 1", cycle);
+    foreach (distance[k]) begin
+      int dups;
+      int gaps;
+      int episodes;
+      new_traffic = 1'b1;
+      while (rf_episode) wait_cycles(1);
+      drain();
+      dups = n_dups;
+      gaps = n_gaps;
+      episodes = n_episodes;
+      inject_distance = distance[k];
+      inject_req = 1'b1;
+      wait_cycles(2);
+      if (distance[k] >= 128 && (n_dups != dups + 1 || n_episodes != episodes))
+        fail($sformatf("distance %0d was not taken as a duplicate", distance[k]));
+      if (distance[k] < 128 && (n_gaps != gaps + 1 || n_episodes != episodes + 1))
+        fail($sformatf("distance %0d did not start an episode as a gap", distance[k]));
+      wait_cycles(60);
+    end
+  endtask
+
+  task automatic require(string what, int count);
+    string padded;
+    padded = what;
+    while (padded.len() < 40) padded = {padded, " "};
+    if (count == 0) fail($sformatf("scenario never happened: %s", what));
+    else $display("  %s %0d", padded, count);
+  endtask
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("tb_rxretry: receive retry stage");
+    phase_name = "reset";
+    set_defaults();
+    partner_ack = 8'd0;
+    partner_nak = 1'b0;
+    partner_credit = 16'd0;
+    reset_models();
+
+    // Reset, then check the outputs from the first cycle after it
+    ctl_rst = 1'b1;
+    wait_cycles(4);
+    ctl_rst = 1'b0;
+    link_reset(`LK_FMT_STD, 1'b1, 2'b11);
+
+    // Standard 256B format
+    set_defaults();
+    run_phase("std clean", 3000);
+    inject_boundaries();
+
+    set_defaults();
+    pm_crc = 15;
+    pm_drop = 10;
+    pm_reserved = 2;
+    p_rev_loss = 15;
+    replay_threshold = 90;
+    run_phase("std errors and duplicates", 8000);
+
+    set_defaults();
+    pm_crc = 40;
+    p_send = 70;
+    p_rev_loss = 5;
+    rev_latency = 30;
+    run_phase("std NAK during replay", 8000);
+
+    set_defaults();
+    pm_crc = 5;
+    pt_retrain = 20;
+    p_rev_loss = 10;
+    run_phase("std retrain", 8000);
+
+    set_defaults();
+    pt_close = 15;
+    pm_crc   = 3;
+    run_phase("std closed stacks", 8000);
+
+    link_reset(`LK_FMT_STD, 1'b1, 2'b11);
+    set_defaults();
+    consume_set = 2'b10;
+    pm_crc = 5;
+    run_phase("std stack 1 consumed", 4000);
+
+    // Latency-optimized halves
+    link_reset(`LK_FMT_LAT, 1'b1, 2'b11);
+    set_defaults();
+    p_split   = 30;
+    p_realign = 25;
+    run_phase("lat clean halves", 4000);
+
+    set_defaults();
+    p_split = 40;
+    p_realign = 20;
+    pm_crc = 20;
+    pm_drop = 5;
+    pm_reserved = 2;
+    p_rev_loss = 10;
+    p_retrain_half = 3;
+    pt_retrain = 5;
+    replay_threshold = 120;
+    run_phase("lat errors, halves and retrains", 12000);
+
+    set_defaults();
+    p_split = 40;
+    p_realign = 20;
+    pt_close = 15;
+    pm_crc = 5;
+    run_phase("lat closed stacks", 6000);
+
+    link_reset(`LK_FMT_LATSPARE, 1'b1, 2'b11);
+    set_defaults();
+    p_split = 50;
+    p_realign = 10;
+    pm_crc = 10;
+    consume_set = 2'b01;
+    run_phase("latspare stack 0 consumed", 4000);
+
+    // 68B groups
+    link_reset(`LK_FMT_68B, 1'b1, 2'b11);
+    set_defaults();
+    p_all_nop = 15;
+    run_phase("68b clean", 3000);
+
+    set_defaults();
+    p_all_nop = 15;
+    pm_crc = 10;
+    pm_drop = 10;
+    pm_reserved = 2;
+    p_rev_loss = 10;
+    pt_retrain = 5;
+    replay_threshold = 100;
+    run_phase("68b errors", 10000);
+
+    set_defaults();
+    p_all_nop = 10;
+    pt_close = 15;
+    pm_crc = 3;
+    run_phase("68b closed stacks", 6000);
+
+    link_reset(`LK_FMT_68B, 1'b1, 2'b11);
+    set_defaults();
+    p_all_nop = 10;
+    consume_set = 2'b10;
+    pm_crc = 5;
+    run_phase("68b stack 1 consumed", 4000);
+
+    // Raw format: single stack, no numbering, closed receivers ignored
+    link_reset(`LK_FMT_RAW, 1'b0, 2'b10);
+    set_defaults();
+    stack_mix = 2'b10;
+    pt_close  = 30;
+    run_phase("raw stack 1", 2000);
+
+    link_reset(`LK_FMT_RAW, 1'b0, 2'b01);
+    set_defaults();
+    stack_mix = 2'b01;
+    run_phase("raw stack 0", 1000);
+
+    // Reset in mid-traffic; the outputs are checked against cleared models
+    link_reset(`LK_FMT_STD, 1'b1, 2'b11);
+    set_defaults();
+    phase_name = "reset in traffic";
+    $display("[%0d] phase %s", cycle, phase_name);
+    new_traffic = 1'b1;
+    errors_on = 1'b1;
+    pm_crc = 10;
+    wait_cycles(500);
+    ctl_link_up = 1'b0;
+    ctl_rst = 1'b1;
+    wait_cycles(3);
+    ctl_rst = 1'b0;
+    new_traffic = 1'b0;
+    errors_on = 1'b0;
+    link_reset(`LK_FMT_STD, 1'b1, 2'b11);
+    set_defaults();
+    pm_crc = 10;
+    run_phase("std after reset", 3000);
+
+    $display("Scenarios:");
+    require("flits, halves and lanes delivered", n_delivered);
+    require("error episodes", n_episodes);
+    require("NAKs reported sent", n_naks_sent);
+    require("CRC failures injected", n_crc_errors);
+    require("reserved types injected", n_reserved);
+    require("slots dropped", n_drops);
+    require("duplicates", n_dups);
+    require("sequence gaps", n_gaps);
+    require("units refused for a closed stack", n_refused);
+    require("units consumed", n_consumed);
+    require("first halves released", n_releases);
+    require("first halves released in an episode", n_episode_releases);
+    require("second halves failed after release", n_tail_fail_after_release);
+    require("tail and next head in one unit", n_combined);
+    require("tails alone", n_lone_tails);
+    require("retrains", n_retrains);
+    require("retrains with a released first half", n_retrain_marker);
+    require("NAKs during a replay", n_nak_in_replay);
+    require("timer replays", n_timer_replays);
+    require("68B groups without payload", n_all_nop);
+    require("68B groups with two stacks", n_mixed_groups);
+    require("partner acks passed on", n_partner_acks);
+    require("full credit counts passed on", n_credit_full);
+    require("raw beats", n_raw_beats);
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule
