@@ -110,8 +110,8 @@ Raw interface
                                              LINKRESET, DISABLED or LINKERROR
    ``raw_phy_retrain_req``      in    1      Level. The PHY asks for a retrain
    ``raw_phy_ce``               in    1      Pulse. PHY correctable error, logged
-   ``raw_phy_ue``               in    1      Pulse. PHY uncorrectable error, logged, and the
-                                             adapter requests LINKERROR
+   ``raw_phy_ue``               in    1      Pulse. PHY uncorrectable error, logged. Outside
+                                             RESET the adapter requests LINKERROR
    ``raw_train_retry_ok``       in    1      Training result: retry is supported at the trained
                                              speed and width. Sampled when the exchange starts
    ============================ ===== ====== ==================================================

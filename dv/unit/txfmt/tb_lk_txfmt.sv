@@ -372,6 +372,7 @@ module tb_lk_txfmt;
       clear_stream();
       expect_done = 1'b0;
       ledger = 0;
+      m_nak_formed = 1'b0;
     end else begin
       // Check the done pulse promised last cycle
       if (tx_ack_done !== expect_done) begin

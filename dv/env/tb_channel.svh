@@ -1,0 +1,169 @@
+// Mainband channel, one direction
+
+typedef enum int {
+  READY_ALWAYS,
+  READY_15_OF_16,
+  READY_RANDOM,
+  READY_NEVER
+} ready_mode_e;
+
+typedef enum int {
+  HIT_BEAT,          // beat number since the last Active entry
+  HIT_NEXT_PAYLOAD,  // next beat whose byte 0 header says payload (256B formats, phase 0)
+  HIT_NEXT_NAK,      // next beat whose header carries a NAK
+  HIT_PAYLOAD_SEQ,   // next payload beat whose header carries explicit number n
+  HIT_NEXT_ANY,      // next beat taken
+  HIT_NOP_AFTER,     // first NOP beat after value payload beats since Active entry
+  HIT_NEXT_ACK       // next beat whose header carries numkind ACK
+} hit_kind_e;
+
+class tb_hit;
+  hit_kind_e kind;
+  int        value;
+  int        byte_pos;  // -1 picks a random byte
+endclass
+
+class tb_beat_rec;
+  beat_t data;
+  int    due;
+  bit    corrupted;
+endclass
+
+class tb_channel;
+  string             name;
+  virtual tb_side_if src;
+  virtual tb_side_if dst;
+  tb_phy             phy;
+
+  // Knobs
+  int                latency = 24;
+  ready_mode_e       ready_mode = READY_ALWAYS;
+  int                ready_pct = 80;
+  int                err_ppm;
+  tb_hit             hits[$];
+
+  // State
+  tb_beat_rec        line[$];
+  int                beats_since_active;
+  int                payload_beats;
+  int                taken;
+  int                delivered;
+  int                corrupted;
+  int                lost;
+  int                ready_cycles;
+  int                pattern;
+  bit                ready_now;
+
+  // Beat taken at the coming edge, for the stream monitor
+  beat_t             obs_beat;
+  int                obs_edge;
+  bit                obs_valid;
+
+  function new(string name, virtual tb_side_if src, virtual tb_side_if dst, tb_phy phy);
+    this.name = name;
+    this.src = src;
+    this.dst = dst;
+    this.phy = phy;
+  endfunction
+
+  function void add_hit(hit_kind_e kind, int value = 0, int byte_pos = -1);
+    tb_hit hit;
+    hit = new();
+    hit.kind = kind;
+    hit.value = value;
+    hit.byte_pos = byte_pos;
+    hits.push_back(hit);
+  endfunction
+
+  function void flush();
+    if (line.size() != 0) tb_log::info(name, $sformatf("%0d beats in flight lost", line.size()));
+    lost += line.size();
+    line.delete();
+  endfunction
+
+  // Drive ready and the delivered beat for the coming edge
+  task automatic drive();
+    if (phy.ev_leave_active || phy.ev_enter_reset) flush();
+    if (phy.ev_enter_active) begin
+      beats_since_active = 0;
+      payload_beats = 0;
+    end
+    pattern++;
+    if (!phy.is_active()) ready_now = 1'b0;
+    else begin
+      case (ready_mode)
+        READY_ALWAYS:   ready_now = 1'b1;
+        READY_15_OF_16: ready_now = (pattern % 16) != 15;
+        READY_RANDOM:   ready_now = ($urandom_range(99) < ready_pct);
+        default:        ready_now = 1'b0;
+      endcase
+    end
+    if (ready_now) ready_cycles++;
+    src.m_raw_ready = ready_now;
+    if (line.size() != 0 && line[0].due <= tb_log::cyc) begin
+      tb_beat_rec rec;
+      rec = line.pop_front();
+      dst.s_raw_valid = 1'b1;
+      dst.s_raw_data = rec.data;
+      delivered++;
+    end else begin
+      dst.s_raw_valid = 1'b0;
+      dst.s_raw_data = '0;
+    end
+  endtask
+
+  function bit hit_matches(tb_hit hit, beat_t beat);
+    hdr_t hdr;
+    hdr = beat[15:0];
+    case (hit.kind)
+      HIT_BEAT:         return beats_since_active == hit.value;
+      HIT_NEXT_PAYLOAD: return hdr.typ == `LK_TYPE_PAYLOAD;
+      HIT_NEXT_NAK:     return hdr.numkind == `LK_NUMKIND_ACK && hdr.nak;
+      HIT_PAYLOAD_SEQ:  return hdr.typ == `LK_TYPE_PAYLOAD && hdr.numkind == `LK_NUMKIND_SEQ &&
+                               hdr.num == hit.value[7:0];
+      HIT_NOP_AFTER:    return hdr.typ == `LK_TYPE_NOP && payload_beats >= hit.value;
+      HIT_NEXT_ACK:     return hdr.numkind == `LK_NUMKIND_ACK;
+      default:          return 1'b1;
+    endcase
+  endfunction
+
+  // Take the beat of the coming edge
+  task automatic sample();
+    tb_beat_rec rec;
+    obs_valid = 1'b0;
+    if (!(src.m_raw_valid === 1'b1 && ready_now)) return;
+    rec = new();
+    rec.data = src.m_raw_data;
+    rec.due = tb_log::cyc + latency;
+    obs_beat = rec.data;
+    obs_edge = tb_log::cyc;
+    if (rec.data[1:0] == `LK_TYPE_PAYLOAD) payload_beats++;
+    obs_valid = 1'b1;
+    taken++;
+
+    // Chosen hits first, then the random rate
+    for (int i = 0; i < hits.size(); i++) begin
+      if (hit_matches(hits[i], rec.data)) begin
+        int pos;
+        int bit_index;
+        pos = (hits[i].byte_pos < 0) ? $urandom_range(255) : hits[i].byte_pos;
+        bit_index = pos * 8 + $urandom_range(7);
+        rec.data[bit_index] ^= 1'b1;
+        rec.corrupted = 1'b1;
+        tb_log::info(name, $sformatf("corrupt beat %0d byte %0d (%s)", beats_since_active, pos,
+                                     hits[i].kind.name()));
+        hits.delete(i);
+        break;
+      end
+    end
+    if (!rec.corrupted && err_ppm > 0 && $urandom_range(999999) < err_ppm) begin
+      int bit_index;
+      bit_index = $urandom_range(2047);
+      rec.data[bit_index] ^= 1'b1;
+      rec.corrupted = 1'b1;
+    end
+    if (rec.corrupted) corrupted++;
+    beats_since_active++;
+    line.push_back(rec);
+  endtask
+endclass

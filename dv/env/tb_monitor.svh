@@ -1,0 +1,480 @@
+// Raw stream reference model, one direction
+
+class tb_monitor;
+  string        name;
+  int           src_side;
+  tb_monitor    rev;
+  tb_proto      src_proto[2];
+  tb_scoreboard dst_sb[2];
+
+  // Configuration
+  tb_link_cfg   cfg;
+  bit [1:0]     rx_limit;        // receiver's advertised 50% limits
+  bit           sender_retimer;
+  int           latency = 24;
+  bit           parity_on;
+  int           parity_n = 1;
+  bit           active;
+
+  // Stream parse
+  bit [7:0]     ub[272];
+  int           ub_len;
+  int           unit_len;
+  int           half_edge;
+  longint       data_count;
+  int           par_block_len;
+  int           par_got;
+  bit           par_pending;
+  bit [255:0]   par_acc;
+  bit [2047:0]  par_rx;
+  longint       offset;
+
+  // Slots
+  int           prev_slot;       // -1 NOP or none, else stack
+
+  // Numbering, per raw reset epoch
+  bit [7:0]     newest;
+  bit [7:0]     ack_view;
+  bit [7:0]     last_ack_num;
+  bit           have_ack;
+  int           sent_edge[int];
+  beat_t        store_data[256];
+  bit [7:0]     store_kinds[256];
+  bit [3:0]     store_stacks[256];
+  bit           store_sep[256];
+  bit           have_prev;
+  bit [7:0]     prev_num;
+  bit           expect_ack_kind;
+  bit           nop_since_payload;
+  int           nops_since_payload;
+  int           alt_pending;     // slots left for a replay to explain an early explicit number
+  bit [7:0]     alt_pending_num;
+  bit           in_replay;
+  bit           entry_phase;     // first replay after Active entry may carry units never sent before
+  int           ack_due[$];
+  bit [7:0]     ack_num_q[$];
+
+  // Counters
+  int           beats;
+  int           slots;
+  int           payload_slots;
+  int           new_units;
+  int           replayed_units;
+  int           nop_slots;
+  int           payload_lanes;
+  int           new_lanes;
+  int           crc_bad;
+  int           naks;
+  int           max_outstanding;
+  int           parity_blocks;
+  int           idle_partial;
+  bit           measure;
+  bit           trace;
+  int           m_beats;
+  int           m_slots;
+  int           m_payload_slots;
+  int           m_new_slots;
+  int           m_lanes;
+  int           m_new_lanes;
+  int           m_ready_cycles;
+
+  function new(string name, int src_side);
+    this.name = name;
+    this.src_side = src_side;
+    trace = $test$plusargs("trace_stream");
+    cfg = new();
+    link_reset();
+  endfunction
+
+  function void link_reset();
+    newest = 8'hFF;
+    ack_view = 8'hFF;
+    last_ack_num = 8'hFF;
+    have_ack = 1'b0;
+    sent_edge.delete();
+    ack_due.delete();
+    ack_num_q.delete();
+    have_prev = 1'b0;
+    in_replay = 1'b0;
+  endfunction
+
+  function void enter_active(bit par_on, int par_n);
+    active = 1'b1;
+    ub_len = 0;
+    data_count = 0;
+    offset = 0;
+    par_pending = 1'b0;
+    par_acc = '0;
+    parity_on = par_on;
+    parity_n = par_n;
+    par_block_len = 64 * par_n;
+    unit_len = (cfg.fmt == `LK_FMT_68B) ? 272 : 256;
+    prev_slot = -1;
+    have_prev = 1'b0;
+    expect_ack_kind = 1'b0;
+    nop_since_payload = 1'b0;
+    nops_since_payload = 0;
+    alt_pending = 0;
+    in_replay = 1'b0;
+    entry_phase = 1'b1;
+    if (par_on) tb_log::info(name, $sformatf("parity insertion expected, N=%0d", par_n));
+  endfunction
+
+  function void leave_active();
+    if (ub_len != 0) tb_log::info(name, $sformatf("%0d bytes of a partial unit dropped at Active exit", ub_len));
+    active = 1'b0;
+    ub_len = 0;
+  endfunction
+
+  // Ack or NAK sent by our receiver about the reverse stream
+  function void ack_in(bit [7:0] num, bit nak, int edge_seen);
+    bit [7:0] d;
+    d = num - last_ack_num;
+    if (nak) naks++;
+    if (nak && rev != null && rev.trace) tb_log::note(rev.name, $sformatf("NAK %0d in a header", num));
+    // Never ack a unit that had not arrived
+    if (num != 8'hFF || have_ack) begin
+      if (d >= 128) tb_log::error(name, $sformatf("ack %0d moves back from %0d", num, last_ack_num));
+      else if (d != 0) begin
+        if (!sent_edge.exists(num)) tb_log::error(name, $sformatf("ack %0d for a unit never sent", num));
+        else if (sent_edge[num] + latency > edge_seen)
+          tb_log::error(name, $sformatf("ack %0d at edge %0d before the unit could arrive", num, edge_seen));
+      end
+    end
+    if (d < 128 || !have_ack) last_ack_num = num;
+    have_ack = 1'b1;
+    ack_due.push_back(edge_seen + latency);
+    ack_num_q.push_back(num);
+  endfunction
+
+  function void advance_acks();
+    while (ack_due.size() != 0 && ack_due[0] <= tb_log::cyc) begin
+      bit [7:0] num;
+      void'(ack_due.pop_front());
+      num = ack_num_q.pop_front();
+      if (8'(num - ack_view) < 128) ack_view = num;
+    end
+  endfunction
+
+  // Slot rules of the negotiated mode
+  function void slot(int stack_or_nop);
+    slots++;
+    if (alt_pending > 0) begin
+      alt_pending--;
+      if (alt_pending == 0)
+        tb_log::error(name, $sformatf("unit %0d carries an explicit number where an ack is due, and no replay followed",
+                                      alt_pending_num));
+    end
+    if (measure) m_slots++;
+    if (stack_or_nop < 0) begin
+      nop_slots++;
+      prev_slot = -1;
+      return;
+    end
+    payload_slots++;
+    if (measure) m_payload_slots++;
+    if (!cfg.stack_en[stack_or_nop])
+      tb_log::error(name, $sformatf("payload slot for stack %0d, not negotiated", stack_or_nop));
+    case (cfg.mux)
+      `LK_MUX_STATIC:
+        if (prev_slot == stack_or_nop)
+          tb_log::error(name, $sformatf("static mode: stack %0d in adjacent slots", stack_or_nop));
+      `LK_MUX_DYNAMIC:
+        if (prev_slot == stack_or_nop && rx_limit[stack_or_nop])
+          tb_log::error(name, $sformatf("stack %0d limited to 50%% got adjacent slots", stack_or_nop));
+      default: ;
+    endcase
+    prev_slot = stack_or_nop;
+  endfunction
+
+  // Numbering of one payload unit; returns 1 for a new unit
+  function bit number_unit(bit explicit_num, bit [7:0] num_field, beat_t image, bit [7:0] kinds,
+                           bit [3:0] stacks, output bit [7:0] n);
+    bit is_new;
+    bit replay_start;
+    bit in_replay_before;
+    if (explicit_num) n = num_field;
+    else begin
+      if (!have_prev) begin
+        tb_log::error(name, "implicit number with no earlier payload in this Active period");
+        n = newest + 1;
+      end else n = prev_num + 1;
+      if (!expect_ack_kind) tb_log::error(name, $sformatf("unit %0d carries an ack where an explicit number is due", n));
+    end
+    is_new = (n == 8'(newest + 1));
+    advance_acks();
+    if (trace) tb_log::note(name, $sformatf("unit %0d %s%s nop_before %0d stacks %b tag %0d", n,
+                                          explicit_num ? "explicit" : "implicit", is_new ? " new" : " replay",
+                                          nop_since_payload, stacks, tag_index(image, (cfg.fmt == `LK_FMT_68B) ? 0 : 2)));
+    replay_start = explicit_num && (!have_prev || expect_ack_kind || n != 8'(prev_num + 1));
+    // A replay may skip units that were acknowledged while it ran
+    if (replay_start && have_prev && in_replay && !is_new && 8'(n - prev_num) < 64 &&
+        8'(ack_view - 8'(n - 1)) < 128)
+      replay_start = 1'b0;
+    // A replay start restarts the alternation before the units already in the pipeline have left, so an
+    // early explicit number is accepted when a replay follows within a few slots
+    if (explicit_num && expect_ack_kind && is_new && !nop_since_payload && alt_pending == 0) begin
+      alt_pending = 8;
+      alt_pending_num = n;
+    end
+    if (!is_new) begin
+      bit [7:0] back;
+      back = newest - n;
+      if (back >= 64) begin
+        tb_log::error(name, $sformatf("unit number %0d outside the window (newest %0d)", n, newest));
+        return 0;
+      end
+      if (replay_start && !nop_since_payload)
+        tb_log::error(name, $sformatf("replay from %0d without a leading NOP slot", n));
+      if (store_sep[n] && !nop_since_payload)
+        tb_log::error(name, $sformatf("replayed unit %0d lost its separator NOP", n));
+      if (((store_data[n] ^ image) != 0) || store_kinds[n] != kinds || store_stacks[n] != stacks)
+        tb_log::error(name, $sformatf("replayed unit %0d differs from the original", n));
+      in_replay = 1'b1;
+      alt_pending = 0;
+      if (replay_start && have_prev) entry_phase = 1'b0;
+      replayed_units++;
+    end else begin
+      bit [7:0] outstanding;
+      advance_acks();
+      if (have_prev && prev_num != newest && ack_view != newest)
+        tb_log::error(name, $sformatf("new unit %0d while replay stopped at %0d", n, prev_num));
+      if (in_replay && !nop_since_payload && !(entry_phase && n == 8'(prev_num + 1))) tb_log::error(name, $sformatf("no NOP slot between replay end and new unit %0d", n));
+      in_replay_before = in_replay;
+      in_replay = 1'b0;
+      if (nop_since_payload) entry_phase = 1'b0;
+      advance_acks();
+      outstanding = n - ack_view;
+      if (outstanding > max_outstanding) max_outstanding = outstanding;
+      if (outstanding > 64)
+        tb_log::error(name, $sformatf("unit %0d sent with %0d units unacknowledged", n, outstanding));
+      store_data[n] = image;
+      store_kinds[n] = kinds;
+      store_stacks[n] = stacks;
+      // The replay sequencer's own NOP after a replay is no separator of the next new unit
+      store_sep[n] = have_prev && (nops_since_payload > (in_replay_before ? 1 : 0));
+      sent_edge[n] = tb_log::cyc;
+      newest = n;
+      new_units++;
+    end
+    have_prev = 1'b1;
+    prev_num = n;
+    expect_ack_kind = explicit_num;
+    nop_since_payload = 1'b0;
+    nops_since_payload = 0;
+    return is_new;
+  endfunction
+
+  function void note_wire(int stack_id, beat_t image, int offset, bit is_new, int edge_half);
+    int idx;
+    idx = tag_index(image, offset);
+    if (is_new && src_proto[stack_id] != null) src_proto[stack_id].wire_seen(idx, tb_log::cyc);
+    if (dst_sb[stack_id] != null && dst_sb[stack_id].measure) begin
+      dst_sb[stack_id].arrival[idx] = tb_log::cyc + latency;
+      if (edge_half >= 0) dst_sb[stack_id].arrival_half[idx] = edge_half + latency;
+    end
+  endfunction
+
+  // Header checks common to every format
+  function void check_header(hdr_t hdr, string where);
+    if (hdr.typ != `LK_TYPE_NOP && hdr.typ != `LK_TYPE_PAYLOAD)
+      tb_log::error(name, $sformatf("%s: reserved flit type %0d", where, hdr.typ));
+    if (!sender_retimer && hdr.credit != 0)
+      tb_log::error(name, $sformatf("%s: credit field %0d from an adapter", where, hdr.credit));
+    if (hdr.typ == `LK_TYPE_NOP && hdr.stack_id != 0) tb_log::error(name, $sformatf("%s: NOP with stack 1", where));
+    if (hdr.numkind == `LK_NUMKIND_SEQ && hdr.nak) tb_log::error(name, $sformatf("%s: NAK bit on an explicit number", where));
+  endfunction
+
+  function beat_t ub_vec(int from, int len);
+    beat_t vec;
+    vec = '0;
+    for (int i = 0; i < len; i++) vec[i*8+:8] = ub[from+i];
+    return vec;
+  endfunction
+
+  // One 256-byte flit
+  function void unit_256();
+    beat_t  flit;
+    hdr_t   hdr;
+    bit     ok;
+    bit [7:0] n;
+    bit     is_new;
+    beat_t  body;
+    flit = ub_vec(0, 256);
+    hdr = flit[15:0];
+    if (cfg.fmt == `LK_FMT_STD) begin
+      ok = (tb_crc32(flit, 0, 252) == crc32_field(flit, 252));
+    end else begin
+      ok = (tb_crc32(flit, 0, 124) == crc32_field(flit, 124)) &&
+           (tb_crc32(flit, 128, 124) == crc32_field(flit, 252));
+      if (cfg.fmt == `LK_FMT_LAT && flit[250*8+:16] != 0)
+        tb_log::error(name, "reserved bytes 250-251 not zero");
+    end
+    if (!ok) begin
+      crc_bad++;
+      tb_log::error(name, $sformatf("CRC wrong on flit with header %h", hdr));
+      return;
+    end
+    check_header(hdr, "flit");
+    if (hdr.numkind == `LK_NUMKIND_ACK && rev != null) rev.ack_in(hdr.num, hdr.nak, tb_log::cyc);
+    body = flit & owned_mask(cfg.fmt);
+    if (hdr.typ == `LK_TYPE_NOP) begin
+      if (hdr.numkind != `LK_NUMKIND_ACK) tb_log::error(name, "NOP without ack");
+      if (sender_retimer) body[31:16] = '0;
+      if (body != 0) tb_log::error(name, "NOP body not zero");
+      nop_since_payload = 1'b1;
+      nops_since_payload++;
+      if (trace) tb_log::note(name, $sformatf("NOP ack %0d nak %0d", hdr.num, hdr.nak));
+      slot(-1);
+      return;
+    end
+    is_new = number_unit(hdr.numkind == `LK_NUMKIND_SEQ, hdr.num, body, 8'h02, {3'b000, hdr.stack_id}, n);
+    slot(hdr.stack_id);
+    if (is_new && measure) m_new_slots++;
+    note_wire(hdr.stack_id, body, 2, is_new, half_edge);
+  endfunction
+
+  // One 68B group
+  function void unit_68b();
+    hdr_t     hdr[4];
+    bit [7:0] kinds;
+    bit [3:0] stacks;
+    bit       ok;
+    beat_t    lanes;
+    int       npay;
+    bit [7:0] n;
+    bit       is_new;
+    ok = 1'b1;
+    kinds = '0;
+    stacks = '0;
+    lanes = '0;
+    npay = 0;
+    for (int f = 0; f < 4; f++) begin
+      beat_t fl;
+      fl = ub_vec(f * 68, 68);
+      hdr[f] = fl[15:0];
+      if (tb_crc16(fl, 0, 66) != crc16_field(fl, 66)) ok = 1'b0;
+      lanes[f*512+:512] = fl[16+:512];
+    end
+    if (!ok) begin
+      crc_bad++;
+      tb_log::error(name, "CRC-16 wrong in a 68B group");
+      return;
+    end
+    for (int f = 0; f < 4; f++) begin
+      check_header(hdr[f], $sformatf("68B flit %0d", f));
+      if (hdr[f].numkind != ((f % 2 == 0) ? `LK_NUMKIND_SEQ : `LK_NUMKIND_ACK))
+        tb_log::error(name, $sformatf("68B flit %0d has the wrong number kind", f));
+      if (hdr[f].typ == `LK_TYPE_PAYLOAD) begin
+        kinds[f*2+:2] = `LK_KIND_PAYLOAD;
+        stacks[f] = hdr[f].stack_id;
+        npay++;
+      end else if (lanes[f*512+:512] != 0) tb_log::error(name, $sformatf("68B NOP flit %0d payload not zero", f));
+    end
+    if (hdr[0].num != hdr[2].num) tb_log::error(name, "68B flits 0 and 2 carry different numbers");
+    if (rev != null) begin
+      rev.ack_in(hdr[1].num, hdr[1].nak, tb_log::cyc);
+      rev.ack_in(hdr[3].num, hdr[3].nak, tb_log::cyc);
+    end
+    if (npay == 0) begin
+      // After Active entry, numbers flushed before reaching the wire are already assigned
+      if (hdr[0].num != 8'(newest + 1) && !(entry_phase && 8'(hdr[0].num - newest - 1) < 64))
+        tb_log::error(name, $sformatf("NOP group numbered %0d, next unassigned is %0d", hdr[0].num, 8'(newest + 1)));
+      for (int f = 0; f < 4; f++) slot(-1);
+      nop_since_payload = 1'b1;
+      nops_since_payload++;
+      return;
+    end
+    // A group always carries its number, so alternation does not apply
+    expect_ack_kind = 1'b0;
+    is_new = number_unit(1'b1, hdr[0].num, lanes, kinds, stacks, n);
+    for (int f = 0; f < 4; f++) begin
+      if (hdr[f].typ == `LK_TYPE_PAYLOAD) begin
+        beat_t img;
+        slot(hdr[f].stack_id);
+        payload_lanes++;
+        if (measure) m_lanes++;
+        if (is_new) new_lanes++;
+        if (is_new && measure) m_new_lanes++;
+        img = '0;
+        img[511:0] = lanes[f*512+:512];
+        note_wire(hdr[f].stack_id, img, 0, is_new, -1);
+      end else slot(-1);
+    end
+    if (is_new && measure) m_new_slots += npay;
+  endfunction
+
+  // Check a parity block against the accumulation
+  function void parity_block();
+    parity_blocks++;
+    for (int k = 0; k < par_block_len; k++) begin
+      if (par_rx[k*8+:8] != {7'b0, par_acc[k]}) begin
+        tb_log::error(name, $sformatf("parity byte %0d is %h, expected %0d", k, par_rx[k*8+:8], par_acc[k]));
+        break;
+      end
+    end
+    par_acc = '0;
+  endfunction
+
+  // Raw beat taken at this edge
+  function void on_beat(beat_t beat);
+    beats++;
+    if (measure) m_beats++;
+    if (!active) begin
+      tb_log::error(name, "beat taken outside Active");
+      return;
+    end
+    if (!cfg.valid || cfg.fail) begin
+      tb_log::error(name, "beat sent before the exchange finished");
+      return;
+    end
+    if (cfg.fmt == `LK_FMT_RAW) begin
+      slot(cfg.stack_en[0] ? 0 : 1);
+      if (measure) m_new_slots++;
+      new_units++;
+      note_wire(cfg.stack_en[0] ? 0 : 1, beat, 0, 1'b1, -1);
+      return;
+    end
+    unit_len = (cfg.fmt == `LK_FMT_68B) ? 272 : 256;
+    for (int i = 0; i < 256; i++) begin
+      bit [7:0] b;
+      b = beat[i*8+:8];
+      offset++;
+      if (par_pending) begin
+        par_rx[par_got*8+:8] = b;
+        par_got++;
+        if (par_got == par_block_len) begin
+          par_pending = 1'b0;
+          parity_block();
+        end
+        continue;
+      end
+      if (parity_on) par_acc[data_count % par_block_len] ^= ^b;
+      data_count++;
+      if (parity_on && (data_count % (65536 * parity_n)) == 0) begin
+        par_pending = 1'b1;
+        par_got = 0;
+        par_rx = '0;
+      end
+      ub[ub_len] = b;
+      ub_len++;
+      if (ub_len == 128) half_edge = tb_log::cyc;
+      if (ub_len == unit_len) begin
+        if (unit_len == 272) unit_68b();
+        else unit_256();
+        ub_len = 0;
+      end
+    end
+  endfunction
+
+  // Raw cycle left empty by the transmitter
+  function void on_idle();
+    hdr_t hdr;
+    if (!active || ub_len < 2 || cfg.fmt == `LK_FMT_RAW) return;
+    hdr = {ub[1], ub[0]};
+    if (hdr.typ == `LK_TYPE_PAYLOAD) begin
+      idle_partial++;
+      tb_log::error(name, $sformatf("raw cycle left empty with a payload unit %0d bytes sent", ub_len));
+    end
+  endfunction
+endclass

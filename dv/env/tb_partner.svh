@@ -1,0 +1,1042 @@
+// Scripted partner adapter
+
+typedef enum int {
+  CAP_IDLE,
+  CAP_STALL,
+  CAP_WAIT_ADV,
+  CAP_WAIT_FIN,
+  CAP_DONE,
+  CAP_FAIL,
+  CAP_MUTE
+} cap_state_e;
+
+class tb_partner;
+  string             name;
+  int                side;
+  virtual tb_side_if in;
+  virtual tb_side_if out;
+
+  // Straps and script knobs
+  bit [11:0]         cap_en = 12'h3FE;
+  bit                dp;
+  bit                streaming;
+  bit                link_en = 1'b1;
+  bit                adv_override_en;
+  bit [23:0]         adv_override;
+  bit                fin_override_en;
+  bit [23:0]         fin_override;
+  bit                retimer;
+  bit [8:0]          credits;
+  int                drain_period = 1;
+  int                stall_count;
+  int                stall_period = 1024;
+  bit [5:0]          stall_opc = `LK_OPC_ADV_STALL;
+  sbmsg_t            inject_q[$];
+  bit                mute;
+  bit                ignore_lm;
+  bit                par_enable;
+  int                replay_threshold = 256;
+  bit                retrain_now;
+  int                ack_skew;
+  int                fault;        // testbench self-test only: 1 no replay NOP, 2 window 70, 3 drop a delivery,
+                                   // 4 bad CRC, 5 explicit on every flit, 6 NOP body not zero
+  int                fault_count;
+  bit                fin_dp_bit = 1;
+  bit                apply_on_fin;
+  tb_link_cfg        pending_res;
+  int                seq_bits = 8;
+
+  // Sampled inputs
+  bit                raw_taken;
+  bit                sb_taken;
+  bit                rx_valid;
+  beat_t             rx_data;
+  bit                sb_rx_valid;
+  sbmsg_t            sb_rx_data;
+  bit [3:0]          raw_sts;
+  bit [3:0]          prev_raw;
+  bit                tick_in;
+  bit                tick_prev;
+
+  // Capability exchange
+  cap_state_e        cap_state;
+  cap_state_e        cap_after_stall;
+  bit [23:0]         local_word;
+  bit [23:0]         partner_word;
+  tb_link_cfg        res;
+  int                cap_ticks;
+  int                stall_ticks;
+  int                stalls_sent;
+  bit                cfg_valid;
+  int                ticks;
+  bit                linkerror;
+
+  // Stacks
+  bit [3:0]          st_sts[2];
+  bit [1:0]          req_sent;
+  bit [1:0]          rx_req;
+  bit [1:0]          rx_open;
+  bit [1:0]          tx_open;
+  bit [1:0]          rsp_sent;
+  bit [1:0]          was_active;
+
+  // Sideband transmit
+  sbmsg_t            q_lm[$];
+  sbmsg_t            q_stall[$];
+  sbmsg_t            q_cap[$];
+  bit                sb_valid;
+  sbmsg_t            sb_msg;
+  int                sb_class;
+
+  // Transmit retry
+  beat_t             txq[2][$];
+  beat_t             rb_data[256];
+  bit                rb_stack[256];
+  bit                rb_sep[256];
+  bit [7:0]          next_seq;
+  bit [7:0]          ack_ptr;
+  bit                replay_active;
+  bit [7:0]          replay_ptr;
+  bit                replay_nop;
+  bit                sep_done;
+  bit                post_nop;
+  bit                explicit_next;
+  int                prev_slot;
+  bit                nops_since;
+  int                timer;
+  int                rcount;
+  bit                need_replay_all;
+  bit                retrain_req;
+  int                rr;
+
+  // Output beat and transmit gearbox
+  bit                ob_valid;
+  beat_t             ob_data;
+  bit [7:0]          gb[$];
+  longint            gb_pushed;
+  longint            gb_taken;
+  longint            unit_end[$];
+  bit [8:0]          unit_ack[$];     // {has ack, ack number}
+  bit                unit_nak[$];
+  beat_t             txl[2][$];       // 68B lanes waiting
+  beat_t             rb_lanes[256];
+  bit [3:0]          rb_kinds[256];
+  bit [3:0]          rb_lstacks[256];
+
+  // Parity per direction
+  bit                par_req_sent;
+  bit                par_nak_seen;
+  bit                par_acked;       // our request was acked
+  bit                par_rx_acked;    // we acked the partner's request
+  bit                par_tx_on;
+  bit                par_rx_on;
+  int                par_n = 1;
+  longint            tx_data_count;
+  bit [255:0]        tx_par_acc;
+  longint            rx_data_count;
+  bit [255:0]        rx_par_acc;
+  int                rx_par_left;
+  int                rx_par_pos;
+  bit [7:0]          rx_bytes[$];
+  int                parity_errors;
+
+  // Receive retry
+  bit [7:0]          expected;
+  bit [7:0]          last_num;
+  bit                episode;
+  bit                nak_pending;
+  bit                ack_force;
+  bit [7:0]          last_done_ack;
+
+  // Retimer buffer
+  int                rt_fill;
+  int                rt_returned;
+  int                rt_drain;
+  int                rt_max_fill;
+  int                rt_reported;
+  int                par_wait_ticks;
+
+  // Flit port receive
+  bit [1:0]          mf_valid;
+  beat_t             mf_data[2];
+  bit [3:0]          mf_lanes[2];
+
+  // Counters
+  int                crc_errors;
+  int                naks_sent;
+  int                replays;
+  int                refused;
+  int                sb_bad;
+  int                delivered;
+
+  function new(string name, int side, virtual tb_side_if in, virtual tb_side_if out);
+    this.name = name;
+    this.side = side;
+    this.in = in;
+    this.out = out;
+    res = new();
+    reset_all();
+  endfunction
+
+  function void reset_retry();
+    next_seq = 0;
+    ack_ptr = 8'hFF;
+    replay_active = 0;
+    replay_nop = 0;
+    post_nop = 0;
+    need_replay_all = 0;
+    timer = 0;
+    rcount = 0;
+    expected = 0;
+    last_num = 8'hFF;
+    episode = 0;
+    nak_pending = 0;
+    ack_force = 0;
+    last_done_ack = 8'hFF;
+    ob_valid = 0;
+    rt_fill = 0;
+    rt_returned = 0;
+    gearbox_clear();
+  endfunction
+
+  function void reset_all();
+    cap_state = CAP_IDLE;
+    cfg_valid = 0;
+    linkerror = 0;
+    apply_on_fin = 0;
+    st_sts[0] = `LK_ST_RESET;
+    st_sts[1] = `LK_ST_RESET;
+    req_sent = 0;
+    rx_req = 0;
+    rx_open = 0;
+    tx_open = 0;
+    rsp_sent = 0;
+    was_active = 0;
+    q_lm.delete();
+    q_stall.delete();
+    q_cap.delete();
+    sb_valid = 0;
+    txq[0].delete();
+    txq[1].delete();
+    txl[0].delete();
+    txl[1].delete();
+    par_acked = 0;
+    par_rx_acked = 0;
+    par_tx_on = 0;
+    par_rx_on = 0;
+    prev_raw = `LK_ST_RESET;
+    reset_retry();
+  endfunction
+
+  task automatic sample();
+    raw_taken = out.m_raw_valid && (in.m_raw_ready === 1'b1);
+    sb_taken = out.m_sb_valid && (in.m_sb_ready === 1'b1);
+    for (int s = 0; s < 2; s++) begin
+      if (in.s_flit_valid[s] === 1'b1 && out.s_flit_ready[s]) begin
+        if (cfg_valid && res.fmt == `LK_FMT_68B) begin
+          for (int l = 0; l < 4; l++)
+            if (in.s_flit_lane_valid[s][l]) txl[s].push_back({1536'b0, in.s_flit_data[s][l*512+:512]});
+        end else txq[s].push_back(in.s_flit_data[s]);
+      end
+    end
+    rx_valid = (in.s_raw_valid === 1'b1);
+    rx_data = in.s_raw_data;
+    sb_rx_valid = (in.s_sb_valid === 1'b1);
+    sb_rx_data = in.s_sb_data;
+    raw_sts = in.raw_state_sts;
+    tick_in = in.tick_toggle;
+  endtask
+
+  function void send_lm(bit [5:0] opc, bit stack_id, bit [3:0] state);
+    q_lm.push_back(sb_encode(opc, stack_id, {52'b0, state}));
+  endfunction
+
+  function bit [1:0] stack_en();
+    return cfg_valid ? res.stack_en : 2'b00;
+  endfunction
+
+  function void fail(string why);
+    tb_log::info(name, $sformatf("capability exchange fails: %s", why));
+    cap_state = CAP_FAIL;
+    linkerror = 1;
+  endfunction
+
+  function void apply(tb_link_cfg r);
+    res = r;
+    cfg_valid = 1;
+    cap_state = CAP_DONE;
+    tb_log::info(name, $sformatf("applies %s", r.show()));
+  endfunction
+
+  function void send_adv();
+    q_cap.push_back(sb_encode(`LK_OPC_ADV_CAP, 0, {32'b0, local_word}));
+  endfunction
+
+  // Capability exchange start on Active entry from reset
+  function void cap_start();
+    local_word = adv_override_en ? adv_override :
+                 tb_capref::local_word(cap_en, dp, streaming, in.raw_train_retry_ok);
+    if (retimer) begin
+      local_word[`LK_CAP_RETIMER] = 1'b1;
+      local_word[`LK_CAP_CREDITS] = credits;
+    end
+    cap_ticks = 0;
+    stalls_sent = 0;
+    stall_ticks = 0;
+    if (mute && stall_count == 0) cap_state = CAP_MUTE;
+    else if (streaming || dp) begin
+      if (stall_count > 0) begin
+        cap_state = CAP_STALL;
+        cap_after_stall = CAP_WAIT_ADV;
+      end else begin
+        send_adv();
+        cap_state = CAP_WAIT_ADV;
+      end
+    end else cap_state = CAP_WAIT_ADV;
+  endfunction
+
+  function void cap_rx(bit [5:0] opc, bit [23:0] word);
+    tb_link_cfg r;
+    if (opc == `LK_OPC_ADV_STALL || opc == `LK_OPC_FIN_STALL) begin
+      cap_ticks = 0;
+      return;
+    end
+    case (cap_state)
+      CAP_WAIT_ADV: if (opc == `LK_OPC_ADV_CAP) begin
+        partner_word = word;
+        r = tb_capref::resolve(local_word, word);
+        if (streaming) begin
+          if (r.fail) fail("resolution");
+          else apply(r);
+        end else if (dp) begin
+          if (r.fail) fail("resolution");
+          else begin
+            q_cap.push_back(sb_encode(`LK_OPC_FIN_CAP, 0,
+                                      {32'b0, fin_override_en ? fin_override : {1'b0, fin_dp_bit, 12'b0, tb_capref::fin_fields(r)}}));
+            pending_res = r;
+            apply_on_fin = 1;
+          end
+        end else begin
+          if (stall_count > 0) begin
+            cap_state = CAP_STALL;
+            cap_after_stall = CAP_WAIT_FIN;
+          end else begin
+            send_adv();
+            cap_state = CAP_WAIT_FIN;
+          end
+        end
+      end
+      CAP_WAIT_FIN: if (opc == `LK_OPC_FIN_CAP) begin
+        r = tb_capref::resolve(local_word, partner_word);
+        if (r.fail) fail("resolution");
+        else if (word[9:0] != tb_capref::fin_fields(r)) fail("finalize differs");
+        else apply(r);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void cap_tick();
+    if (cap_state == CAP_STALL) begin
+      stall_ticks++;
+      if (stall_ticks >= stall_period) begin
+        stall_ticks = 0;
+        if (stalls_sent < stall_count) begin
+          q_stall.push_back(sb_encode(stall_opc, 0, 56'b0));
+          stalls_sent++;
+        end else if (mute) cap_state = CAP_MUTE;
+        else begin
+          send_adv();
+          cap_state = cap_after_stall;
+        end
+      end
+    end
+    if (cap_state inside {CAP_WAIT_ADV, CAP_WAIT_FIN}) begin
+      cap_ticks++;
+      if (cap_ticks >= 8192) fail("timeout");
+    end
+  endfunction
+
+  // Sideband receive
+  function void sb_rx(sbmsg_t msg);
+    bit [5:0] opc;
+    bit       stack_id;
+    bit [3:0] state;
+    opc = msg[`LK_SB_OPC];
+    stack_id = msg[`LK_SB_STACK];
+    state = msg[10:7];
+    if ((^msg) != 1'b0 || !sb_opc_known(opc)) begin
+      sb_bad++;
+      return;
+    end
+    case (opc)
+      `LK_OPC_ADV_CAP, `LK_OPC_FIN_CAP, `LK_OPC_ADV_STALL, `LK_OPC_FIN_STALL: cap_rx(opc, msg[30:7]);
+      `LK_OPC_LM_REQ: if (!ignore_lm && state == `LK_ST_ACTIVE) rx_req[stack_id] = 1;
+      `LK_OPC_LM_RSP: if (state == `LK_ST_ACTIVE) tx_open[stack_id] = 1;
+      `LK_OPC_PAR_REQ: begin
+        send_lm(par_enable ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK, 0, 0);
+        par_rx_acked = par_enable;
+      end
+      `LK_OPC_PAR_ACK: par_acked = 1;
+      `LK_OPC_PAR_NAK: par_nak_seen = 1;
+      default: ;
+    endcase
+  endfunction
+
+  // Stack state machines
+  function void stacks_step();
+    for (int s = 0; s < 2; s++) begin
+      if (linkerror || raw_sts == `LK_ST_LINKERROR) begin
+        st_sts[s] = cfg_valid && stack_en()[s] ? `LK_ST_LINKERROR : `LK_ST_RESET;
+        continue;
+      end
+      if (!cfg_valid || !stack_en()[s]) begin
+        st_sts[s] = `LK_ST_RESET;
+        continue;
+      end
+      if (raw_sts == `LK_ST_RETRAIN) begin
+        if (st_sts[s] == `LK_ST_ACTIVE) begin
+          st_sts[s] = `LK_ST_RETRAIN;
+          tx_open[s] = 0;
+          req_sent[s] = 0;
+          rsp_sent[s] = 0;
+        end
+        continue;
+      end
+      if (raw_sts != `LK_ST_ACTIVE) continue;
+      if (!req_sent[s] && in.flit_state_req[s] == `LK_ST_ACTIVE) begin
+        send_lm(`LK_OPC_LM_REQ, s, `LK_ST_ACTIVE);
+        req_sent[s] = 1;
+      end
+      if (rx_req[s]) begin
+        if (rx_open[s] || in.flit_rx_active_ack[s] === 1'b1) begin
+          rx_open[s] = 1;
+          if (!rsp_sent[s]) begin
+            send_lm(`LK_OPC_LM_RSP, s, `LK_ST_ACTIVE);
+            rsp_sent[s] = 1;
+          end
+          rx_req[s] = 0;
+        end
+      end
+      if (rx_open[s] && tx_open[s] && rsp_sent[s]) st_sts[s] = `LK_ST_ACTIVE;
+    end
+  endfunction
+
+  function bit tx_may_send();
+    if (raw_sts != `LK_ST_ACTIVE || !cfg_valid) return 0;
+    for (int s = 0; s < 2; s++) if (st_sts[s] == `LK_ST_RETRAIN) return 0;
+    return 1;
+  endfunction
+
+  // Header of a NOP or payload flit with the live ack
+  function beat_t make_flit(bit nop, bit stack_id, bit explicit_num, bit [7:0] seq, beat_t body);
+    hdr_t  hdr;
+    beat_t flit;
+    hdr = '0;
+    hdr.typ = nop ? `LK_TYPE_NOP : `LK_TYPE_PAYLOAD;
+    hdr.stack_id = nop ? 1'b0 : stack_id;
+    hdr.numkind = explicit_num ? `LK_NUMKIND_SEQ : `LK_NUMKIND_ACK;
+    hdr.num = explicit_num ? seq : 8'(expected - 1 + ack_skew);
+    if (!explicit_num) ack_skew = 0;
+    hdr.nak = explicit_num ? 1'b0 : nak_pending;
+    if (retimer) hdr.credit = rt_returned[2:0];
+    flit = nop ? '0 : (body & owned_mask(res.fmt));
+    if (nop && retimer) flit[31:16] = rt_returned[15:0];
+    flit[15:0] = hdr;
+    if (res.fmt == `LK_FMT_STD) flit = put_crc32(flit, 0, 252, 252);
+    else if (res.fmt == `LK_FMT_RAW) return body;
+    else begin
+      flit = put_crc32(flit, 0, 124, 124);
+      flit = put_crc32(flit, 128, 124, 252);
+    end
+    if (fault == 4 && !nop && ($urandom_range(39) == 0)) flit[2000] ^= 1'b1;
+    if (fault == 6 && nop) begin
+      flit[100] = 1'b1;
+      flit = put_crc32(flit, 0, 252, 252);
+    end
+    return flit;
+  endfunction
+
+  function void ack_rx(bit [7:0] num, bit nak);
+    bit [7:0] d;
+    bit [7:0] span;
+    d = num - ack_ptr;
+    span = next_seq - ack_ptr - 1;
+    if (d > span) begin
+      tb_log::error(name, $sformatf("ack %0d outside the window (acked %0d, next %0d)", num, ack_ptr, next_seq));
+      return;
+    end
+    if (d != 0) begin
+      ack_ptr = num;
+      timer = 0;
+      rcount = 0;
+    end
+    if (nak) begin
+      start_replay(8'(num + 1));
+    end
+  endfunction
+
+  function void start_replay(bit [7:0] from);
+    if (rcount == 3) begin
+      rcount = 0;
+      retrain_req = 1;
+      return;
+    end
+    rcount++;
+    replays++;
+    replay_active = 1;
+    replay_ptr = from;
+    replay_nop = 1;
+    sep_done = 0;
+    timer = 0;
+    explicit_next = 1;
+  endfunction
+
+  // One received 256-byte flit
+  function void rx_flit(beat_t flit);
+    hdr_t     hdr;
+    bit       ok;
+    ok = (res.fmt == `LK_FMT_STD) ? (tb_crc32(flit, 0, 252) == crc32_field(flit, 252)) :
+         (tb_crc32(flit, 0, 124) == crc32_field(flit, 124) && tb_crc32(flit, 128, 124) == crc32_field(flit, 252));
+    retimer_take(16);
+    if (!ok) begin
+      rx_crc_bad();
+      return;
+    end
+    hdr = flit[15:0];
+    if (hdr.numkind == `LK_NUMKIND_ACK) ack_rx(hdr.num, hdr.nak);
+    if (hdr.typ != `LK_TYPE_PAYLOAD) return;
+    rx_unit(hdr.numkind == `LK_NUMKIND_SEQ, hdr.num, {3'b000, hdr.stack_id}, 4'b0001, flit);
+  endfunction
+
+  // One received 68B group
+  function void rx_group(bit [7:0] ub[272]);
+    hdr_t     hdr[4];
+    bit       ok;
+    beat_t    lanes;
+    bit [3:0] pay;
+    bit [3:0] stacks;
+    ok = 1;
+    pay = 0;
+    stacks = 0;
+    lanes = '0;
+    retimer_take(17);
+    for (int f = 0; f < 4; f++) begin
+      beat_t fl;
+      fl = '0;
+      for (int i = 0; i < 68; i++) fl[i*8+:8] = ub[f*68+i];
+      if (tb_crc16(fl, 0, 66) != crc16_field(fl, 66)) ok = 0;
+      hdr[f] = fl[15:0];
+      lanes[f*512+:512] = fl[16+:512];
+      pay[f] = (hdr[f].typ == `LK_TYPE_PAYLOAD);
+      stacks[f] = hdr[f].stack_id;
+    end
+    if (!ok) begin
+      rx_crc_bad();
+      return;
+    end
+    ack_rx(hdr[3].num, hdr[3].nak);
+    if (pay == 0) return;
+    rx_unit(1'b1, hdr[0].num, stacks, pay, lanes);
+  endfunction
+
+  function void rx_crc_bad();
+    crc_errors++;
+    if (!episode) begin
+      episode = 1;
+      nak_pending = 1;
+    end
+  endfunction
+
+  function void retimer_take(int chunks);
+    if (!retimer) return;
+    rt_fill++;
+    if (rt_fill > rt_max_fill) rt_max_fill = rt_fill;
+    if (rt_fill > credits) tb_log::error(name, $sformatf("retimer buffer overrun: %0d units with %0d credits", rt_fill, credits));
+  endfunction
+
+  // Sequence check of one CRC-good payload unit and its delivery
+  function void rx_unit(bit explicit_num, bit [7:0] num, bit [3:0] stacks, bit [3:0] lanes, beat_t data);
+    bit [7:0] n;
+    bit [7:0] d;
+    n = explicit_num ? num : 8'(last_num + 1);
+    if (episode) begin
+      if (!(explicit_num && n == expected)) return;
+      episode = 0;
+    end
+    d = n - expected;
+    if (d == 0) begin
+      for (int l = 0; l < 4; l++) begin
+        if (lanes[l] && !rx_open[stacks[l]]) begin
+          refused++;
+          return;
+        end
+      end
+      if (res.fmt == `LK_FMT_68B) begin
+        for (int k = 0; k < 2; k++) begin
+          bit [3:0] mine;
+          for (int l = 0; l < 4; l++) mine[l] = lanes[l] && stacks[l] == k;
+          if (mine != 0) begin
+            fault_count++;
+            mf_valid[k] = !(fault == 3 && fault_count % 50 == 0);
+            mf_data[k] = data;
+            mf_lanes[k] = mine;
+          end
+        end
+      end else begin
+        fault_count++;
+        mf_valid[stacks[0]] = !(fault == 3 && fault_count % 50 == 0);
+        mf_data[stacks[0]] = data;
+        mf_lanes[stacks[0]] = 4'b1111;
+      end
+      expected++;
+      last_num = n;
+      delivered++;
+    end else if (d >= 128) begin
+      ack_force = 1;
+      last_num = n;
+    end else begin
+      episode = 1;
+      nak_pending = 1;
+    end
+  endfunction
+
+  // Receive one raw beat: parity removal, then units
+  function void rx_beat(beat_t beat);
+    int ulen;
+    if (res.fmt == `LK_FMT_RAW) begin
+      int s;
+      s = res.stack_en[0] ? 0 : 1;
+      mf_valid[s] = 1;
+      mf_data[s] = beat;
+      mf_lanes[s] = 4'b1111;
+      delivered++;
+      return;
+    end
+    ulen = (res.fmt == `LK_FMT_68B) ? 272 : 256;
+    for (int i = 0; i < 256; i++) begin
+      bit [7:0] b;
+      b = beat[i*8+:8];
+      if (rx_par_left > 0) begin
+        if (b != {7'b0, rx_par_acc[rx_par_pos]}) parity_errors++;
+        rx_par_pos++;
+        rx_par_left--;
+        if (rx_par_left == 0) rx_par_acc = '0;
+        continue;
+      end
+      if (par_rx_on) begin
+        rx_par_acc[rx_data_count % (64 * par_n)] ^= ^b;
+        rx_data_count++;
+        if (rx_data_count % (65536 * par_n) == 0) begin
+          rx_par_left = 64 * par_n;
+          rx_par_pos = 0;
+        end
+      end
+      rx_bytes.push_back(b);
+      if (rx_bytes.size() == ulen) begin
+        if (ulen == 256) begin
+          beat_t flit;
+          for (int k = 0; k < 256; k++) flit[k*8+:8] = rx_bytes[k];
+          rx_flit(flit);
+        end else begin
+          bit [7:0] ub[272];
+          for (int k = 0; k < 272; k++) ub[k] = rx_bytes[k];
+          rx_group(ub);
+        end
+        rx_bytes.delete();
+      end
+    end
+  endfunction
+
+  // Gearbox: data bytes with parity insertion
+  function void gb_push_data(bit [7:0] b);
+    gb.push_back(b);
+    gb_pushed++;
+    if (!par_tx_on) return;
+    tx_par_acc[tx_data_count % (64 * par_n)] ^= ^b;
+    tx_data_count++;
+    if (tx_data_count % (65536 * par_n) == 0) begin
+      for (int k = 0; k < 64 * par_n; k++) begin
+        gb.push_back({7'b0, tx_par_acc[k]});
+        gb_pushed++;
+      end
+      tx_par_acc = '0;
+    end
+  endfunction
+
+  // Append one unit and note where its header's ack ends
+  function void gb_push_unit(bit [7:0] bytes[$], bit has_ack, bit [7:0] ack, bit nak);
+    foreach (bytes[i]) gb_push_data(bytes[i]);
+    unit_end.push_back(gb_pushed);
+    unit_ack.push_back({has_ack, ack});
+    unit_nak.push_back(nak);
+  endfunction
+
+  function void push_flit(beat_t flit);
+    bit [7:0] bytes[$];
+    hdr_t hdr;
+    hdr = flit[15:0];
+    for (int i = 0; i < 256; i++) bytes.push_back(flit[i*8+:8]);
+    gb_push_unit(bytes, hdr.numkind == `LK_NUMKIND_ACK, hdr.num, hdr.nak);
+  endfunction
+
+  // 68B group from four lanes, kinds one bit per lane
+  function void push_group(beat_t lanes, bit [3:0] pay, bit [3:0] stacks, bit [7:0] seq);
+    bit [7:0] bytes[$];
+    bit [7:0] ack;
+    ack = 8'(expected - 1 + ack_skew);
+    ack_skew = 0;
+    for (int f = 0; f < 4; f++) begin
+      hdr_t  hdr;
+      beat_t fl;
+      hdr = '0;
+      hdr.typ = pay[f] ? `LK_TYPE_PAYLOAD : `LK_TYPE_NOP;
+      hdr.stack_id = pay[f] ? stacks[f] : 1'b0;
+      hdr.numkind = (f % 2 == 0) ? `LK_NUMKIND_SEQ : `LK_NUMKIND_ACK;
+      hdr.num = (f % 2 == 0) ? seq : ack;
+      hdr.nak = (f % 2 == 0) ? 1'b0 : nak_pending;
+      if (retimer) hdr.credit = rt_returned[2:0];
+      fl = '0;
+      fl[15:0] = hdr;
+      if (pay[f]) fl[16+:512] = lanes[f*512+:512];
+      fl[66*8+:8] = tb_crc16(fl, 0, 66) >> 8;
+      fl[67*8+:8] = tb_crc16(fl, 0, 66);
+      for (int i = 0; i < 68; i++) bytes.push_back(fl[i*8+:8]);
+    end
+    gb_push_unit(bytes, 1'b1, ack, nak_pending);
+  endfunction
+
+  // One unit of any kind into the gearbox; returns 0 when nothing is due
+  function bit produce_unit(bit need_fill);
+    bit [7:0] unacked;
+    int       pick;
+    bit       ack_req;
+    unacked = next_seq - ack_ptr - 1;
+
+    if (replay_active) begin
+      if (replay_ptr == next_seq) begin
+        replay_active = 0;
+        post_nop = 1;
+      end else if ((replay_nop && fault != 1) || (rb_sep[replay_ptr] && !sep_done)) begin
+        replay_nop = 0;
+        sep_done = 1;
+        emit_nop();
+        return 1;
+      end else begin
+        if (res.fmt == `LK_FMT_68B) push_group(rb_lanes[replay_ptr], rb_kinds[replay_ptr], rb_lstacks[replay_ptr], replay_ptr);
+        else push_flit(make_flit(0, rb_stack[replay_ptr], explicit_next, replay_ptr, rb_data[replay_ptr]));
+        explicit_next = !explicit_next;
+        prev_slot = rb_stack[replay_ptr];
+        replay_ptr++;
+        sep_done = 0;
+        return 1;
+      end
+    end
+    if (post_nop) begin
+      post_nop = 0;
+      emit_nop();
+      return 1;
+    end
+
+    // New payload by the slot rules of the mode
+    pick = -1;
+    if (unacked < ((fault == 2) ? 70 : 64)) begin
+      bit [1:0] has;
+      for (int s = 0; s < 2; s++)
+        has[s] = ((res.fmt == `LK_FMT_68B) ? txl[s].size() != 0 : txq[s].size() != 0) &&
+                 st_sts[s] == `LK_ST_ACTIVE && res.stack_en[s];
+      case (res.mux)
+        `LK_MUX_SINGLE: pick = has[0] ? 0 : (has[1] ? 1 : -1);
+        `LK_MUX_STATIC: begin
+          if (has[0] && prev_slot != 0 && (!has[1] || rr == 0 || prev_slot == 1)) pick = 0;
+          else if (has[1] && prev_slot != 1) pick = 1;
+          else if (has != 0) pick = -2;
+        end
+        default: begin
+          bit [1:0] ok;
+          for (int s = 0; s < 2; s++) ok[s] = has[s] && !(prev_slot == s && res.stack_en == 2'b11 && partner_word[`LK_CAP_LIMIT0 + s]);
+          if (ok == 2'b11) pick = rr;
+          else if (ok[0]) pick = 0;
+          else if (ok[1]) pick = 1;
+          else if (has != 0) pick = -2;
+        end
+      endcase
+    end
+    if (pick >= 0 && res.fmt == `LK_FMT_68B) begin
+      beat_t    lanes;
+      bit [3:0] pay;
+      lanes = '0;
+      pay = '0;
+      for (int l = 0; l < 4 && txl[pick].size() != 0; l++) begin
+        beat_t lane;
+        lane = txl[pick].pop_front();
+        lanes[l*512+:512] = lane[511:0];
+        pay[l] = 1'b1;
+      end
+      rb_lanes[next_seq] = lanes;
+      rb_kinds[next_seq] = pay;
+      rb_lstacks[next_seq] = pick ? pay : 4'b0000;
+      rb_stack[next_seq] = pick;
+      rb_sep[next_seq] = nops_since;
+      push_group(lanes, pay, pick ? pay : 4'b0000, next_seq);
+      next_seq++;
+      prev_slot = pick;
+      nops_since = 0;
+      return 1;
+    end
+    if (pick >= 0) begin
+      beat_t body;
+      body = txq[pick].pop_front();
+      rb_data[next_seq] = body;
+      rb_stack[next_seq] = pick;
+      rb_sep[next_seq] = nops_since;
+      push_flit(make_flit(0, pick, explicit_next || fault == 5, next_seq, body));
+      explicit_next = !explicit_next;
+      next_seq++;
+      prev_slot = pick;
+      nops_since = 0;
+      rr = 1 - pick;
+      return 1;
+    end
+    ack_req = (8'(expected - 1) != last_done_ack) || nak_pending || ack_force;
+    // A retimer reports returned credits even when it has nothing else to send
+    if (retimer && rt_returned != rt_reported) begin
+      rt_reported = rt_returned;
+      ack_req = 1;
+    end
+    if (pick == -2 || ack_req || need_fill) begin
+      emit_nop();
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function void emit_nop();
+    if (res.fmt == `LK_FMT_68B) push_group('0, 4'b0000, 4'b0000, next_seq);
+    else push_flit(make_flit(1, 0, 0, 0, '0));
+    prev_slot = -1;
+    nops_since = 1;
+  endfunction
+
+  // Choose the next transmit beat
+  function void tx_step();
+    bit [7:0] unacked;
+    unacked = next_seq - ack_ptr - 1;
+    if (!tx_may_send()) return;
+
+    // Timer and count
+    if (unacked > 0) begin
+      timer++;
+      if (timer >= replay_threshold) start_replay(8'(ack_ptr + 1));
+    end
+    if (ob_valid) return;
+
+    if (need_replay_all) begin
+      need_replay_all = 0;
+      rcount = 0;
+      if (unacked > 0) begin
+        start_replay(8'(ack_ptr + 1));
+        rcount = 0;
+      end
+    end
+
+    // Fill the gearbox to one beat, completing any unit that is partly sent
+    while (gb.size() < 256) begin
+      if (!produce_unit(gb.size() != 0)) break;
+    end
+    if (gb.size() >= 256) begin
+      for (int i = 0; i < 256; i++) ob_data[i*8+:8] = gb.pop_front();
+      ob_valid = 1;
+    end
+  endfunction
+
+  // Acks of units whose last byte has left
+  function void beat_done();
+    gb_taken += 256;
+    while (unit_end.size() != 0 && unit_end[0] <= gb_taken) begin
+      bit [8:0] a;
+      bit       nk;
+      void'(unit_end.pop_front());
+      a = unit_ack.pop_front();
+      nk = unit_nak.pop_front();
+      if (a[8]) begin
+        last_done_ack = a[7:0];
+        if (nk) begin
+          nak_pending = 0;
+          naks_sent++;
+        end
+        ack_force = 0;
+      end
+    end
+  endfunction
+
+  function void gearbox_clear();
+    gb.delete();
+    unit_end.delete();
+    unit_ack.delete();
+    unit_nak.delete();
+    gb_pushed = 0;
+    gb_taken = 0;
+    tx_data_count = 0;
+    tx_par_acc = '0;
+    rx_bytes.delete();
+    rx_data_count = 0;
+    rx_par_acc = '0;
+    rx_par_left = 0;
+  endfunction
+
+  task automatic drive();
+    bit tick;
+    if (in.rst) begin
+      reset_all();
+      drive_outputs();
+      return;
+    end
+    tick = (tick_in != tick_prev);
+    tick_prev = tick_in;
+
+    // Beat and message handshakes of the last edge
+    if (raw_taken) begin
+      ob_valid = 0;
+      if (res.fmt != `LK_FMT_RAW) beat_done();
+    end
+    if (sb_taken) begin
+      sb_valid = 0;
+      // The DP applies its result once the finalize message has left
+      if (apply_on_fin && sb_msg[`LK_SB_OPC] == `LK_OPC_FIN_CAP) begin
+        apply_on_fin = 0;
+        apply(pending_res);
+      end
+      case (sb_class)
+        0: void'(q_lm.pop_front());
+        1: void'(q_stall.pop_front());
+        default: void'(q_cap.pop_front());
+      endcase
+    end
+
+    // Raw state changes
+    if (raw_sts == `LK_ST_RESET && prev_raw != `LK_ST_RESET) begin
+      cap_state = CAP_IDLE;
+      cfg_valid = 0;
+      linkerror = 0;
+      rx_open = 0;
+      tx_open = 0;
+      req_sent = 0;
+      rsp_sent = 0;
+      rx_req = 0;
+      reset_retry();
+    end
+    if (raw_sts == `LK_ST_RETRAIN && prev_raw != `LK_ST_RETRAIN) begin
+      par_req_sent = 0;
+      par_acked = 0;
+      par_nak_seen = 0;
+      par_wait_ticks = 0;
+      par_rx_acked = 0;
+      if (par_enable) begin
+        send_lm(`LK_OPC_PAR_REQ, 0, 0);
+        par_req_sent = 1;
+      end
+    end
+    if (raw_sts == `LK_ST_ACTIVE && prev_raw != `LK_ST_ACTIVE) begin
+      if (cap_state == CAP_IDLE) cap_start();
+      explicit_next = 1;
+      prev_slot = -1;
+      nops_since = 0;
+      gearbox_clear();
+      par_tx_on = par_acked;
+      par_rx_on = par_rx_acked;
+      if (next_seq != 8'(ack_ptr + 1)) need_replay_all = 1;
+    end
+    if (raw_sts != `LK_ST_ACTIVE && prev_raw == `LK_ST_ACTIVE) begin
+      ob_valid = 0;
+      replay_active = 0;
+      post_nop = 0;
+      gearbox_clear();
+      par_tx_on = 0;
+      par_rx_on = 0;
+    end
+    prev_raw = raw_sts;
+
+    if (tick && raw_sts == `LK_ST_ACTIVE) cap_tick();
+    if (tick && raw_sts == `LK_ST_RETRAIN && par_req_sent) par_wait_ticks++;
+    mf_valid = 0;
+    if (sb_rx_valid) sb_rx(sb_rx_data);
+    stacks_step();
+    if (rx_valid && raw_sts == `LK_ST_ACTIVE && cfg_valid) rx_beat(rx_data);
+
+    // Retimer drain returns credits
+    if (retimer && rt_fill > 0) begin
+      rt_drain++;
+      if (rt_drain >= drain_period) begin
+        rt_drain = 0;
+        rt_fill--;
+        rt_returned++;
+      end
+    end
+
+    if (cfg_valid && res.fmt == `LK_FMT_RAW) begin
+      int s;
+      s = res.stack_en[0] ? 0 : 1;
+      if (!ob_valid && tx_may_send() && txq[s].size() != 0 && st_sts[s] == `LK_ST_ACTIVE) begin
+        ob_data = txq[s].pop_front();
+        ob_valid = 1;
+      end
+    end else if (cfg_valid) tx_step();
+
+    // Sideband transmit by class priority
+    while (inject_q.size() != 0) q_lm.push_back(inject_q.pop_front());
+    if (!sb_valid) begin
+      if (q_lm.size() != 0) begin
+        sb_msg = q_lm[0];
+        sb_class = 0;
+        sb_valid = 1;
+      end else if (q_stall.size() != 0) begin
+        sb_msg = q_stall[0];
+        sb_class = 1;
+        sb_valid = 1;
+      end else if (q_cap.size() != 0) begin
+        sb_msg = q_cap[0];
+        sb_class = 2;
+        sb_valid = 1;
+      end
+    end
+    drive_outputs();
+  endtask
+
+  function bit [3:0] raw_request();
+    if (!link_en) return `LK_REQ_NOP;
+    if (linkerror) return `LK_REQ_NOP;
+    if (raw_sts == `LK_ST_ACTIVE && (retrain_now || retrain_req || in.raw_phy_retrain_req === 1'b1)) begin
+      retrain_now = 0;
+      retrain_req = 0;
+      return `LK_ST_RETRAIN;
+    end
+    if (raw_sts == `LK_ST_RETRAIN && par_req_sent && !par_acked && !par_nak_seen && par_wait_ticks < 8192)
+      return `LK_REQ_NOP;
+    return `LK_ST_ACTIVE;
+  endfunction
+
+  task automatic drive_outputs();
+    out.raw_state_req = in.rst ? `LK_REQ_NOP : raw_request();
+    out.raw_linkerror_req = linkerror;
+    out.m_raw_valid = ob_valid;
+    out.m_raw_data = ob_valid ? ob_data : '0;
+    out.m_sb_valid = sb_valid;
+    out.m_sb_data = sb_valid ? sb_msg : '0;
+    for (int s = 0; s < 2; s++) begin
+      out.s_flit_ready[s] = !in.rst && st_sts[s] == `LK_ST_ACTIVE && txq[s].size() < 8 && txl[s].size() < 28;
+      out.m_flit_valid[s] = mf_valid[s];
+      out.m_flit_data[s] = mf_valid[s] ? mf_data[s] : '0;
+      out.m_flit_lane_valid[s] = mf_valid[s] ? mf_lanes[s] : 4'b0000;
+      out.flit_state_sts[s] = st_sts[s];
+      out.flit_rx_active_req[s] = rx_req[s] || rx_open[s];
+      out.flit_pm_nak[s] = 1'b0;
+      out.flit_fmt[s] = res.fmt;
+      out.flit_mux[s] = res.mux;
+    end
+    out.prdata = '0;
+    out.pready = 1'b1;
+    out.pslverr = 1'b0;
+    out.irq = 1'b0;
+  endtask
+endclass

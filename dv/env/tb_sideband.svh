@@ -1,0 +1,200 @@
+// Sideband channel and message monitor
+
+class tb_sb_rec;
+  sbmsg_t msg;
+  int     due;
+endclass
+
+class tb_sbchan;
+  string             name;
+  int                src_side;
+  virtual tb_side_if src;
+  virtual tb_side_if dst;
+
+  // Knobs
+  int                delay = 16;
+  int                gap = 2;
+  int                ready_pct = 100;
+  int                corrupt_index = -1;   // message number to corrupt
+  int                corrupt_indices[$];
+  int                corrupted;
+  int                corrupt_bit = 0;
+  bit [5:0]          corrupt_opc;
+  bit                corrupt_opc_en;
+
+  // State
+  tb_sb_rec          line[$];
+  int                cooldown;
+  int                sent;
+  bit                ready_now;
+  int                last_due;
+
+  // Message taken at the coming edge
+  sbmsg_t            obs_msg;
+  bit                obs_valid;
+
+  function new(string name, int src_side, virtual tb_side_if src, virtual tb_side_if dst);
+    this.name = name;
+    this.src_side = src_side;
+    this.src = src;
+    this.dst = dst;
+  endfunction
+
+  task automatic drive();
+    if (cooldown > 0) cooldown--;
+    ready_now = (cooldown == 0) && ($urandom_range(99) < ready_pct);
+    src.m_sb_ready = ready_now;
+    if (line.size() != 0 && line[0].due <= tb_log::cyc) begin
+      tb_sb_rec rec;
+      rec = line.pop_front();
+      dst.s_sb_valid = 1'b1;
+      dst.s_sb_data = rec.msg;
+    end else begin
+      dst.s_sb_valid = 1'b0;
+      dst.s_sb_data = '0;
+    end
+  endtask
+
+  task automatic sample();
+    tb_sb_rec rec;
+    obs_valid = 1'b0;
+    if (!(src.m_sb_valid === 1'b1 && ready_now)) return;
+    rec = new();
+    rec.msg = src.m_sb_data;
+    obs_msg = rec.msg;
+    obs_valid = 1'b1;
+    if (sent == corrupt_index || (sent inside {corrupt_indices}) ||
+        (corrupt_opc_en && rec.msg[`LK_SB_OPC] == corrupt_opc)) begin
+      corrupted++;
+      rec.msg[corrupt_bit] ^= 1'b1;
+      corrupt_opc_en = 1'b0;
+      tb_log::info(name, $sformatf("corrupt message %0d bit %0d", sent, corrupt_bit));
+    end
+    sent++;
+    rec.due = tb_log::cyc + delay;
+    if (rec.due <= last_due) rec.due = last_due + 1;
+    last_due = rec.due;
+    line.push_back(rec);
+    cooldown = gap;
+  endtask
+endclass
+
+// Message decoder for both directions, with the capability prediction
+class tb_sbmon;
+  bit [23:0]  adv[2];
+  bit [1:0]   adv_seen;
+  int         adv_edge[2];
+  bit [23:0]  fin;
+  bit         fin_seen;
+  int         fin_side;
+  bit [23:0]  expect_word[2];
+  bit [1:0]   expect_word_en;
+  tb_link_cfg pred;
+  int         stalls[2];
+  int         last_stall_edge[2];
+  int         msgs[2];
+  int         par_req_seen[2];
+  bit [1:0]   par_req;
+  bit [1:0]   par_ack;
+  bit [1:0]   par_nak;
+  int         lm_req[2];
+  int         lm_rsp[2];
+  int         bad_msgs;
+  int         sb_delay;
+  bit [1:0]   expect_bad;
+
+  function new();
+    pred = new();
+  endfunction
+
+  // Forget the exchange when the raw interface resets
+  function void link_reset();
+    adv_seen = '0;
+    fin_seen = 1'b0;
+    pred = new();
+  endfunction
+
+  // Forget parity answers when the raw interface leaves Active
+  function void leave_active();
+    par_req = '0;
+    par_ack = '0;
+    par_nak = '0;
+  endfunction
+
+  function void observe(int side, sbmsg_t msg);
+    bit [5:0]  opc;
+    bit [55:0] payload;
+    string     who;
+    who = $sformatf("sbmon %s", side_name(side));
+    opc = msg[`LK_SB_OPC];
+    payload = msg[`LK_SB_PAYLOAD];
+    msgs[side]++;
+    tb_log::info(who, $sformatf("%s stack %0d payload %h", opc_name(opc), msg[`LK_SB_STACK], payload));
+    if (^msg != 1'b0) begin
+      bad_msgs++;
+      if (!expect_bad[side]) tb_log::error(who, $sformatf("message %h has odd parity", msg));
+      return;
+    end
+    if (!sb_opc_known(opc)) begin
+      bad_msgs++;
+      if (!expect_bad[side]) tb_log::error(who, $sformatf("unknown opcode in %h", msg));
+      return;
+    end
+    case (opc)
+      `LK_OPC_ADV_CAP: begin
+        if (payload[55:24] != 0) tb_log::error(who, "ADV_CAP unused payload bits not zero");
+        adv[side] = payload[23:0];
+        adv_seen[side] = 1'b1;
+        adv_edge[side] = tb_log::cyc;
+        if (expect_word_en[side] && payload[23:0] != expect_word[side])
+          tb_log::error(who, $sformatf("advertised %h, model expects %h", payload[23:0], expect_word[side]));
+        // The UP answers only after the DP advertisement reached it
+        if (!payload[`LK_CAP_STREAMING] && !payload[`LK_CAP_DP]) begin
+          if (!adv_seen[1-side] || adv_edge[1-side] + sb_delay > tb_log::cyc)
+            tb_log::error(who, "UP advertised before the DP advertisement arrived");
+        end
+        if (&adv_seen) begin
+          pred = tb_capref::resolve(adv[0], adv[1]);
+          tb_log::info("capref", $sformatf("predicted %s", pred.show()));
+        end
+      end
+      `LK_OPC_FIN_CAP: begin
+        if (payload[55:24] != 0) tb_log::error(who, "FIN_CAP unused payload bits not zero");
+        fin = payload[23:0];
+        fin_seen = 1'b1;
+        fin_side = side;
+        if (!(&adv_seen)) tb_log::error(who, "FIN_CAP before both advertisements");
+        else if (adv[side][`LK_CAP_STREAMING]) tb_log::error(who, "FIN_CAP in streaming mode");
+        else if (!adv[side][`LK_CAP_DP]) tb_log::error(who, "FIN_CAP from the UP");
+        else if (pred.fail) tb_log::error(who, "FIN_CAP sent for an exchange that must fail");
+        else if (fin[9:0] != tb_capref::fin_fields(pred))
+          tb_log::error(who, $sformatf("FIN_CAP fields %h, model predicts %h", fin[9:0], tb_capref::fin_fields(pred)));
+      end
+      `LK_OPC_ADV_STALL, `LK_OPC_FIN_STALL: begin
+        if (payload != 0) tb_log::error(who, "stall payload not zero");
+        stalls[side]++;
+        last_stall_edge[side] = tb_log::cyc;
+      end
+      `LK_OPC_LM_REQ: begin
+        if (payload[55:4] != 0) tb_log::error(who, "LM_REQ unused payload bits not zero");
+        lm_req[side]++;
+      end
+      `LK_OPC_LM_RSP: begin
+        if (payload[55:4] != 0) tb_log::error(who, "LM_RSP unused payload bits not zero");
+        lm_rsp[side]++;
+      end
+      `LK_OPC_PAR_REQ: begin
+        par_req[side] = 1'b1;
+        par_req_seen[side]++;
+      end
+      `LK_OPC_PAR_ACK: par_ack[side] = 1'b1;
+      `LK_OPC_PAR_NAK: par_nak[side] = 1'b1;
+      default: ;
+    endcase
+  endfunction
+
+  // Parity inserted by side on entering Active: its request was acked by the other side
+  function bit parity_on(int side);
+    return par_req[side] && par_ack[1-side];
+  endfunction
+endclass
