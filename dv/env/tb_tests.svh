@@ -1307,12 +1307,11 @@ function automatic tb_test make_test(tb_env env, string name);
       t = new(env, name);
       env.chan[0].ready_mode = READY_15_OF_16;
       env.chan[1].ready_mode = READY_15_OF_16;
-      t.count = 100000;
+      t.count = 5000;
       t.load = 100;
       t.perf_window = 4000;
       t.slot_target = 98.0;
       t.drain_limit = 200000;
-      t.count = 5000;
       return t;
     end
     "std_goodput_single": begin
