@@ -544,7 +544,29 @@ Transitions
    ============== ========== ==============================================================
 
    Retrain is requested by ``raw_phy_retrain_req``, by CTRL.retrain and by a replay count
-   rollover.
+   rollover. A retrain request is held until the raw interface leaves ACTIVE.
+
+Handshake rules
+   The adapter registers ``raw_state_sts`` once, so every reaction to a PHY status change starts
+   one cycle after it. ``raw_state_req`` is a registered level and is NOP when no transition is
+   wanted. ``raw_linkerror_req`` stays high until the raw interface reports LINKERROR and a stack
+   requests ACTIVE again, or until the raw interface is in RESET.
+
+   Each side has at most one link management request outstanding per stack, and every request
+   gets exactly one answer, in order. A request that the sender abandons (because the stack went
+   down meanwhile) is void: its answer is discarded. An ACTIVE request that arrives while the
+   stack enters LINKRESET or DISABLED is answered with LM_PMNAK carrying ACTIVE. The answer to an
+   L1, L2, LINKRESET or DISABLED request grants the higher of the two sides' requested states when
+   both asked for LINKRESET or DISABLED.
+
+   After a stack was taken down by the partner, the raw interface or LINKERROR, a request for
+   ACTIVE that the protocol layer kept asserted does not count. The protocol layer must return
+   to NOP and request ACTIVE again. After a PM-NAK the stack does not request the same power
+   state again until the protocol layer's request changes.
+
+   Before a power state request is sent, the stack's transmit side closes (its flit port ready
+   falls while the status stays ACTIVE) and the request waits until none of the stack's units is
+   unacknowledged.
 
 Errors
 ------
@@ -585,7 +607,8 @@ Offset      Name         Access  Fields (reset value)
 0x004       CTRL         RW      bit 0 dp (0), bit 1 streaming (0), bit 2 cap_hold (0),
                                  bit 3 link_en (1), bit 4 retrain (write 1 to request a
                                  retrain, reads 0)
-0x008       CAP_EN       RW      bits 11:0 in the capability word layout (0x3FE: every
+0x008       CAP_EN       RW      bits 11:0 in the capability word layout, bits 31:12 read
+                                 zero (0x3FE: every
                                  format but raw, retry, static, dynamic, both stacks, no
                                  limits)
 0x00C       PARITY       RW      bit 0 enable (0), bits 2:1 N code: 0 for N=1, 1 for N=2,
