@@ -158,7 +158,8 @@ model:
 	for file in $(MODELS); do \
 	  name=$$(basename $$file .m); out=$(BUILD)/model/$$name; \
 	  echo "model: $$name"; \
-	  if ! rumur --output $$out.c $$file > $$out.gen.log 2>&1; then \
+	  opts=$$(sed -n 's/^-- rumur options: //p' $$file); \
+	  if ! rumur $$opts --output $$out.c $$file > $$out.gen.log 2>&1; then \
 	    echo "  FAIL: rumur refused it ($$out.gen.log)"; failed=$$((failed + 1)); continue; fi; \
 	  if ! cc -std=gnu11 -O2 -mcx16 -o $$out $$out.c -lpthread > $$out.cc.log 2>&1; then \
 	    echo "  FAIL: C build failed ($$out.cc.log)"; failed=$$((failed + 1)); continue; fi; \

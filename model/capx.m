@@ -1,8 +1,9 @@
 -- Capability exchange, message level
+-- rumur options: --deadlock-detection stuck
 
 const
   TIMEOUT_TICKS : 8;    -- 8192 ticks, scaled by 1/1024
-  STALL_TICKS : 4;      -- 4096 ticks, scaled by 1/1024
+  STALL_TICKS : 2;      -- 2048 ticks, scaled by 1/1024
   CHAN_DEPTH : 3;       -- messages in flight per direction
   MAX_AGE : 1;          -- tick boundaries a message may cross before it is delivered
   MAX_SKEW : 1;         -- ticks between the two sides entering ACTIVE
