@@ -155,10 +155,11 @@ module lk_rxdemux (
     end
   end
 
-  assign m_flit0_valid = valid0_reg;
+  // Keep valid low in the first reset cycle, before the register clears
+  assign m_flit0_valid = valid0_reg && !rst;
   assign m_flit0_data = data_reg;
   assign m_flit0_lane_valid = lane0_reg;
-  assign m_flit1_valid = valid1_reg;
+  assign m_flit1_valid = valid1_reg && !rst;
   assign m_flit1_data = data_reg;
   assign m_flit1_lane_valid = lane1_reg;
   assign ue_slot_rule = ue_slot_rule_reg;

@@ -239,7 +239,8 @@ module lk_sb (
     end
   end
 
-  assign m_sb_valid = out_valid_reg;
+  // Keep valid low in the first reset cycle, before the register clears
+  assign m_sb_valid = out_valid_reg && !rst;
   assign m_sb_data  = out_data_reg;
 
   // Register the incoming message

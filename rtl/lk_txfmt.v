@@ -383,7 +383,8 @@ module lk_txfmt (
     end
   end
 
-  assign m_raw_valid = obuf_valid_reg;
+  // Keep valid low in the first reset cycle, before the register clears
+  assign m_raw_valid = obuf_valid_reg && !rst;
   assign m_raw_data  = obuf_data_reg[0];
 
   // Hold and fill requests
