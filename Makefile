@@ -203,8 +203,16 @@ synth:
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
 	$(synth_run)
 
+# Formal proofs, every task of formal/*.sby, two at a time
+FORMAL_DIR     := $(BUILD)/formal
+FORMAL_JOBS    ?= 2
+FORMAL_TIMEOUT ?= 300
+
+formal:
+	@formal/run.sh $(FORMAL_DIR) $(FORMAL_JOBS) $(FORMAL_TIMEOUT)
+
 # Targets not built yet
-coverage formal pnr:
+coverage pnr:
 	@echo "$@: not built yet, so this check fails"
 	@exit 1
 

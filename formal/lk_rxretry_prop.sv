@@ -1,0 +1,286 @@
+// Receive retry proof
+
+// The partner is modelled in standard 256B format with stack 0 open. It numbers its units,
+// alternates explicit numbers with acks, goes back to any unit not yet acknowledged, and a flit
+// may reach the receiver with a bad CRC or, with a good one, a reserved type.
+module lk_rxretry_prop (
+    input logic clk,
+    input logic rst,
+    input logic [2047:0] r2_data,
+    input logic [63:0] r2_hdr_free,
+    input logic [3:0] r2_crc_free,
+    input logic raw_reset_seen,
+    input logic raw_active,
+    input logic send,
+    input logic send_payload,
+    input logic send_good,
+    input logic [1:0] send_reserved,
+    input logic go_back,
+    input logic [7:0] go_back_to,
+    input logic [7:0] nop_num,
+    input logic header_build,
+    input logic header_done
+);
+
+  localparam [2:0] FMT_STD = 3'd1;
+  localparam [1:0] TYPE_NOP = 2'd0;
+  localparam [1:0] TYPE_PAYLOAD = 2'd1;
+  localparam [7:0] WIN_UNITS = 8'd64;
+
+  logic r2_valid;
+  logic [63:0] r2_hdr;
+  logic [3:0] r2_crc_ok;
+  logic tx_ack_done;
+  logic [7:0] tx_ack_done_num;
+  logic tx_ack_done_nak;
+  logic r3_valid;
+  logic [2047:0] r3_data;
+  logic [3:0] r3_lane_deliver;
+  logic [3:0] r3_lane_stack;
+  logic [3:0] r3_slot_valid;
+  logic [7:0] r3_slot_kind;
+  logic [3:0] r3_slot_stack;
+  logic [7:0] ack_num;
+  logic ack_nak;
+  logic ack_req;
+  logic rx_ack_valid;
+  logic [7:0] rx_ack_num;
+  logic rx_ack_nak;
+  logic rx_credit_valid;
+  logic [2:0] rx_credit_low;
+  logic rx_credit_full_valid;
+  logic [15:0] rx_credit_full;
+  logic ce_seq_gap;
+  logic ue_closed_stack;
+  logic ev_nak_sent;
+
+  lk_rxretry u_dut (
+      .clk                 (clk),
+      .rst                 (rst),
+      .r2_valid            (r2_valid),
+      .r2_data             (r2_data),
+      .r2_hdr              (r2_hdr),
+      .r2_crc_ok           (r2_crc_ok),
+      .r2_part             (2'b11),
+      .cfg_fmt             (FMT_STD),
+      .cfg_retry           (1'b1),
+      .cfg_stack_en        (2'b01),
+      .stack_rx_open       (2'b01),
+      .stack_rx_consume    (2'b00),
+      .raw_reset_seen      (raw_reset_seen),
+      .raw_active          (raw_active),
+      .tx_ack_done         (tx_ack_done),
+      .tx_ack_done_num     (tx_ack_done_num),
+      .tx_ack_done_nak     (tx_ack_done_nak),
+      .r3_valid            (r3_valid),
+      .r3_data             (r3_data),
+      .r3_lane_deliver     (r3_lane_deliver),
+      .r3_lane_stack       (r3_lane_stack),
+      .r3_slot_valid       (r3_slot_valid),
+      .r3_slot_kind        (r3_slot_kind),
+      .r3_slot_stack       (r3_slot_stack),
+      .ack_num             (ack_num),
+      .ack_nak             (ack_nak),
+      .ack_req             (ack_req),
+      .rx_ack_valid        (rx_ack_valid),
+      .rx_ack_num          (rx_ack_num),
+      .rx_ack_nak          (rx_ack_nak),
+      .rx_credit_valid     (rx_credit_valid),
+      .rx_credit_low       (rx_credit_low),
+      .rx_credit_full_valid(rx_credit_full_valid),
+      .rx_credit_full      (rx_credit_full),
+      .ce_seq_gap          (ce_seq_gap),
+      .ue_closed_stack     (ue_closed_stack),
+      .ev_nak_sent         (ev_nak_sent)
+  );
+
+  // Start in reset
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (rst);
+    if (raw_reset_seen) assume (!raw_active);
+  end
+
+  logic rst_q;
+
+  // Model the partner's transmitter
+  // Every unit up to the receiver's ack number is accepted, so the partner never needs to go
+  // back further than the unit after it, and never holds more than the window ahead of it.
+  logic clear;
+  logic [7:0] expected;
+  logic [7:0] new_q;
+  logic [7:0] ptr_q;
+  logic explicit_q;
+  logic active_q;
+  logic go_back_ok;
+  logic [7:0] ptr;
+  logic explicit;
+  logic flit;
+  logic payload;
+  logic good;
+  logic [7:0] number;
+  logic [15:0] header;
+
+  assign clear = rst || raw_reset_seen;
+  assign expected = ack_num + 8'd1;
+  assign go_back_ok = ((expected - go_back_to) <= (WIN_UNITS - (new_q - expected))) &&
+      ((new_q - go_back_to) <= WIN_UNITS);
+  assign ptr = go_back ? go_back_to : ptr_q;
+  assign explicit = go_back || explicit_q || !active_q;
+  assign flit = started && !clear && !rst_q && raw_active && send;
+  assign payload = flit && send_payload;
+  assign good = send_good;
+  assign number = (payload && explicit) ? ptr : nop_num;
+  assign header = {
+    3'd0,
+    1'b0,
+    number,
+    !(payload && explicit),
+    1'b0,
+    (send_reserved != 2'd0) ? {1'b1, send_reserved[0]} : (payload ? TYPE_PAYLOAD : TYPE_NOP)
+  };
+  assign r2_valid = flit;
+  assign r2_hdr = good ? {r2_hdr_free[63:16], header} : r2_hdr_free;
+  assign r2_crc_ok = {r2_crc_free[3:1], good};
+
+  always_comb begin
+    if (go_back) assume (go_back_ok);
+    if (payload && (ptr == new_q)) assume ((new_q - expected) < WIN_UNITS);
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      new_q      <= 8'd0;
+      ptr_q      <= 8'd0;
+      explicit_q <= 1'b1;
+      active_q   <= 1'b0;
+    end else begin
+      active_q <= raw_active;
+      if (payload) begin
+        ptr_q      <= ptr + 8'd1;
+        explicit_q <= !explicit;
+        if (ptr == new_q) new_q <= new_q + 8'd1;
+      end else begin
+        ptr_q      <= ptr;
+        explicit_q <= explicit;
+      end
+    end
+  end
+
+  // Model the headers the local transmitter sends
+  logic header_valid_q;
+  logic [7:0] header_num_q;
+  logic header_nak_q;
+
+  assign tx_ack_done = header_done && header_valid_q;
+  assign tx_ack_done_num = header_num_q;
+  assign tx_ack_done_nak = header_nak_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      header_valid_q <= 1'b0;
+    end else if (header_build) begin
+      header_valid_q <= 1'b1;
+      header_num_q   <= ack_num;
+      header_nak_q   <= ack_nak;
+    end else if (tx_ack_done) begin
+      header_valid_q <= 1'b0;
+    end
+  end
+
+  // Judge each flit by the specification's receive rules
+  // A flit with a good CRC carries its true number: an explicit one in the header, and an
+  // implicit one that follows the last good payload flit, which the receiver can only trust
+  // outside an episode.
+  logic episode_q;
+  logic [7:0] distance;
+  logic bad;
+  logic accept;
+  logic gap;
+  logic ends_episode;
+  logic cause;
+
+  assign distance = ptr - expected;
+  assign bad = flit && (!good || (send_reserved != 2'd0));
+  assign ends_episode = payload && good && explicit && (distance == 8'd0) &&
+      (send_reserved == 2'd0);
+  assign accept = payload && good && (send_reserved == 2'd0) && (distance == 8'd0) &&
+      (explicit || !episode_q);
+  assign gap = payload && good && (send_reserved == 2'd0) && !episode_q && (distance != 8'd0) &&
+      !distance[7];
+  assign cause = bad || gap;
+
+  always_ff @(posedge clk) begin
+    if (clear) episode_q <= 1'b0;
+    else if (cause) episode_q <= 1'b1;
+    else if (ends_episode) episode_q <= 1'b0;
+  end
+
+  // Count NAK requests in each episode
+  logic nak_q;
+  logic nak_asked_q;
+  logic nak_cleared_ok_q;
+  logic clear_q;
+  logic accept_q;
+  logic cause_q;
+  logic episode_was_q;
+  logic [7:0] ack_num_q;
+
+  always_ff @(posedge clk) begin
+    nak_q <= ack_nak;
+    rst_q <= rst;
+    clear_q <= clear;
+    accept_q <= accept && !clear;
+    cause_q <= cause && !clear;
+    episode_was_q <= episode_q;
+    ack_num_q <= ack_num;
+    nak_cleared_ok_q <= tx_ack_done && tx_ack_done_nak &&
+        (!episode_q || (tx_ack_done_num == ack_num));
+    if (clear || ends_episode) nak_asked_q <= 1'b0;
+    else if (ack_nak && episode_q) nak_asked_q <= 1'b1;
+  end
+
+  // Check the expected number, delivery and NAKs
+  always_ff @(posedge clk) begin
+    if (started && !rst && !clear_q) begin
+      assert (ack_num == (accept_q ? (ack_num_q + 8'd1) : ack_num_q));
+      assert ((r3_lane_deliver != 4'd0) == accept_q);
+      if (accept_q) assert (r3_lane_deliver == 4'b1111);
+      if (cause_q && !episode_was_q) assert (ack_nak);
+      if (ack_nak && !nak_q) assert (!nak_asked_q);
+      if (nak_q && !ack_nak && !cause_q) assert (nak_cleared_ok_q);
+    end
+  end
+
+  // Reach the interesting cases
+  always_ff @(posedge clk) begin
+    if (started && !rst && !clear) begin
+      cover (accept && !explicit);
+      cover (ends_episode && episode_q && nak_asked_q);
+      cover (payload && good && episode_q && !explicit);
+      cover (payload && good && distance[7] && !episode_q);
+      cover (flit && good && (send_reserved != 2'd0) && !episode_q);
+      cover (nak_q && !ack_nak);
+      cover (nak_asked_q);
+      cover (episode_q && ack_nak);
+    end
+  end
+
+  // Strengthen the induction
+  always_ff @(posedge clk) begin
+    if (started && !rst) begin
+      assert ((new_q - expected) <= WIN_UNITS);
+      assert ((new_q - ptr_q) <= WIN_UNITS);
+      assert (u_dut.expected_reg == expected);
+      assert (u_dut.episode_reg == episode_q);
+      assert (u_dut.expected_inc_reg == (expected + 8'd1));
+      if (!u_dut.episode_reg && !explicit_q && active_q) assert (u_dut.last_inc_reg == ptr_q);
+      if (nak_asked_q) assert (episode_q);
+      if (!rst_q) assert (u_dut.retry_reg && !u_dut.fmt_68b_reg && !u_dut.fmt_lat_reg);
+    end
+  end
+
+endmodule

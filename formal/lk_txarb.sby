@@ -1,0 +1,24 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -I. lk_txarb.v lk_txqueue.v lk_txcredit_free.sv lk_txarb_prop.sv --top lk_txarb_prop
+memory_map -rom-only
+prep -top lk_txarb_prop
+
+[files]
+../rtl/lk_defs.vh
+../rtl/lk_txarb.v
+../rtl/lk_txqueue.v
+lk_txcredit_free.sv
+lk_txarb_prop.sv

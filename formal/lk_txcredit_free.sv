@@ -1,0 +1,29 @@
+// Credit counter with a free credit_ok
+
+// The arbiter proof stands this in for lk_txcredit, so its slot and window rules are shown to
+// hold whatever the credit counter decides.
+module lk_txcredit (
+    input  logic        clk,
+    input  logic        rst,
+    input  logic        cfg_valid,
+    input  logic        cfg_retimer,
+    input  logic [ 8:0] cfg_credits,
+    input  logic        fmt_68b,
+    input  logic        word_to_t2,
+    input  logic        t1_valid_next,
+    input  logic        charge_valid,
+    input  logic [ 4:0] charge_chunks,
+    input  logic        rx_credit_valid,
+    input  logic [ 2:0] rx_credit_low,
+    input  logic        rx_credit_full_valid,
+    input  logic [15:0] rx_credit_full,
+    input  logic        refund_valid,
+    input  logic [ 8:0] refund_chunks,
+    output logic        credit_ok
+);
+
+  (* anyseq *) logic credit_free;
+
+  assign credit_ok = credit_free;
+
+endmodule

@@ -1,0 +1,239 @@
+// Retimer credit proof
+
+module lk_txcredit_prop (
+    input logic clk,
+    input logic rst,
+    input logic cfg_valid,
+    input logic cfg_retimer,
+    input logic [8:0] cfg_credits,
+    input logic fmt_68b,
+    input logic hold,
+    input logic replay_busy,
+    input logic want_issue,
+    input logic want_fill,
+    input logic want_replay,
+    input logic [8:0] refund,
+    input logic [2:0] free_credits,
+    input logic report_low,
+    input logic report_full
+);
+
+  localparam CHUNK_SHIFT = 4;
+  localparam RESERVE = 17;
+
+  logic credit_ok;
+  logic word_to_t2;
+  logic t1_valid_next;
+  logic charge_valid;
+  logic [4:0] charge_chunks;
+  logic rx_credit_valid;
+  logic [2:0] rx_credit_low;
+  logic rx_credit_full_valid;
+  logic [15:0] rx_credit_full;
+  logic refund_valid;
+  logic [8:0] refund_chunks;
+
+  lk_txcredit u_dut (
+      .clk                 (clk),
+      .rst                 (rst),
+      .cfg_valid           (cfg_valid),
+      .cfg_retimer         (cfg_retimer),
+      .cfg_credits         (cfg_credits),
+      .fmt_68b             (fmt_68b),
+      .word_to_t2          (word_to_t2),
+      .t1_valid_next       (t1_valid_next),
+      .charge_valid        (charge_valid),
+      .charge_chunks       (charge_chunks),
+      .rx_credit_valid     (rx_credit_valid),
+      .rx_credit_low       (rx_credit_low),
+      .rx_credit_full_valid(rx_credit_full_valid),
+      .rx_credit_full      (rx_credit_full),
+      .refund_valid        (refund_valid),
+      .refund_chunks       (refund_chunks),
+      .credit_ok           (credit_ok)
+  );
+
+  // Start in reset
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (rst);
+  end
+
+  // Keep the configuration of the last cycle
+  logic cfg_valid_q;
+  logic cfg_retimer_q;
+  logic [8:0] cfg_credits_q;
+  logic fmt_q;
+
+  always_ff @(posedge clk) begin
+    cfg_valid_q   <= cfg_valid && !rst;
+    cfg_retimer_q <= cfg_retimer;
+    cfg_credits_q <= cfg_credits;
+    fmt_q         <= fmt_68b;
+  end
+
+  // Hold the configuration while it is valid, and clear it while not
+  always_comb begin
+    if (!cfg_valid) begin
+      assume (!cfg_retimer);
+      assume (cfg_credits == 9'd0);
+    end
+    if (started && cfg_valid && cfg_valid_q) begin
+      assume (cfg_retimer == cfg_retimer_q);
+      assume (cfg_credits == cfg_credits_q);
+      assume (fmt_68b == fmt_q);
+    end
+  end
+
+  // Model the word pipeline in front of the counter
+  // A word enters T1 only with credit, except one FILL word after each credited word, which the
+  // reserve pays for. A replay word goes straight to T2, also only with credit. A word is
+  // charged in the cycle after it enters T2. No word issues in the cycle that the configuration
+  // arrives in, because the registered credit_ok of that cycle was computed before cfg_retimer
+  // rose.
+  logic live;
+  logic t1_q;
+  logic token_q;
+  logic charge_q;
+  logic issue_credited;
+  logic issue_fill;
+  logic emit_replay;
+  logic load_t2;
+  logic [4:0] cost;
+
+  assign live = started && !rst && cfg_valid && cfg_valid_q;
+  assign cost = fmt_68b ? 5'd17 : 5'd16;
+  assign issue_credited = live && !hold && !replay_busy && want_issue && credit_ok;
+  assign issue_fill = live && !hold && !replay_busy && want_fill && !issue_credited && token_q;
+  assign emit_replay = live && !hold && !t1_q && replay_busy && want_replay && credit_ok;
+  assign load_t2 = (!hold && t1_q) || emit_replay;
+  assign word_to_t2 = live && !hold && (t1_q || replay_busy);
+  assign t1_valid_next = live && (hold ? t1_q : (issue_credited || issue_fill));
+  assign charge_valid = charge_q;
+  assign charge_chunks = cost;
+
+  // Model the partner
+  // The debt is every charged chunk not yet refunded or returned in a report. Of it, the
+  // partner may free any part that was not refunded, a credit of 16 chunks at a time, and
+  // reports its cumulative count of freed credits in full or modulo 8.
+  logic [15:0] debt_q;
+  logic [15:0] unreported_q;
+  logic [15:0] freed_q;
+  logic [15:0] debt_next;
+  logic [15:0] initial_units;
+  logic [15:0] unreported_units;
+  logic report;
+
+  assign initial_units = {3'd0, cfg_credits, 4'd0};
+  assign unreported_units = unreported_q << CHUNK_SHIFT;
+  assign report = report_low || report_full;
+  assign refund_valid = live && (refund != 9'd0);
+  assign refund_chunks = refund;
+  assign rx_credit_valid = live && report_low;
+  assign rx_credit_low = freed_q[2:0];
+  assign rx_credit_full_valid = live && report_full;
+  assign rx_credit_full = freed_q;
+  assign debt_next = debt_q + (charge_valid ? {11'd0, cost} : 16'd0) - {7'd0, refund} -
+      ((live && report) ? unreported_units : 16'd0);
+
+  always_comb begin
+    if (started && !rst) begin
+      assume (({7'd0, refund} + unreported_units + {9'd0, free_credits, 4'd0}) <= debt_q);
+      if (report_low && !report_full) assume (unreported_q <= 16'd7);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || !cfg_valid) begin
+      t1_q         <= 1'b0;
+      token_q      <= 1'b0;
+      charge_q     <= 1'b0;
+      debt_q       <= 16'd0;
+      unreported_q <= 16'd0;
+      freed_q      <= 16'd0;
+    end else begin
+      t1_q         <= t1_valid_next;
+      token_q      <= issue_credited ? 1'b1 : (issue_fill ? 1'b0 : token_q);
+      charge_q     <= load_t2;
+      debt_q       <= debt_next;
+      unreported_q <= ((live && report) ? 16'd0 : unreported_q) + {13'd0, free_credits};
+      freed_q      <= freed_q + {13'd0, free_credits};
+    end
+  end
+
+  // Note a cycle with nothing owed and no word on the way
+  logic quiet_q;
+  logic quiet;
+
+  assign quiet = cfg_valid && cfg_valid_q && !t1_q && !t1_valid_next && !charge_q &&
+      !replay_busy && (debt_q == 16'd0);
+
+  always_ff @(posedge clk) quiet_q <= !rst && quiet;
+
+  // Check the count
+  logic loaded;
+  logic [15:0] need_one;
+
+  assign loaded   = cfg_valid && cfg_valid_q && cfg_retimer;
+  assign need_one = RESERVE + {11'd0, cost};
+
+  always_ff @(posedge clk) begin
+    if (started && !rst) begin
+      if (loaded) begin
+        assert (debt_q <= initial_units);
+        assert (!u_dut.sum_negative);
+        assert (!u_dut.sum_over);
+        assert ({3'd0, u_dut.units_reg} <= initial_units);
+        if (quiet_q && (initial_units >= need_one)) assert (credit_ok);
+      end
+      if (cfg_valid && cfg_valid_q && !cfg_retimer) assert (credit_ok);
+    end
+  end
+
+  // Strengthen the induction
+  // The counter and the partner's debt add up to the advertised credits. Words on the way are
+  // paid for, and while a FILL may still follow on the reserve, the reserve is still there too.
+  // While credit_ok is high, one more word and the reserve fit.
+  logic [15:0] pending;
+  logic [15:0] avail;
+
+  assign pending = (charge_q ? {11'd0, cost} : 16'd0) + (t1_q ? {11'd0, cost} : 16'd0);
+  assign avail   = initial_units - debt_q - pending;
+
+  always_ff @(posedge clk) begin
+    if (started && !rst) begin
+      assert (u_dut.config_seen_reg == cfg_valid_q);
+      assert (u_dut.returned_reg == (freed_q - unreported_q));
+      if (!cfg_valid_q) begin
+        assert (!t1_q && !token_q && !charge_q);
+        assert ((debt_q == 16'd0) && (unreported_q == 16'd0) && (freed_q == 16'd0));
+        assert ((u_dut.return_units_reg == 13'd0) && (u_dut.refund_units_reg == 9'd0));
+      end
+      if (loaded) begin
+        assert (({3'd0, u_dut.units_reg} + {3'd0, u_dut.return_units_reg} +
+                 {7'd0, u_dut.refund_units_reg} + debt_q) == initial_units);
+        assert (unreported_q <= {7'd0, cfg_credits});
+        assert (unreported_units <= debt_q);
+        assert ((pending + debt_q) <= initial_units);
+        if (token_q) assert (avail >= RESERVE);
+        if (credit_ok) assert (avail >= (RESERVE + {11'd0, cost}));
+      end
+    end
+  end
+
+  // Reach the interesting cases
+  always_ff @(posedge clk) begin
+    if (started && !rst && loaded) begin
+      cover (!credit_ok && (debt_q != 16'd0) && (cfg_credits == 9'd8));
+      cover (issue_fill && fmt_68b);
+      cover (emit_replay && (avail < (RESERVE + 16'd17 + 16'd17)));
+      cover (report_low && !report_full && (unreported_q == 16'd7));
+      cover (refund_valid && charge_valid);
+      cover (quiet_q && credit_ok && (freed_q == 16'd3));
+    end
+  end
+
+endmodule

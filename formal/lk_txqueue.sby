@@ -1,0 +1,22 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -I. lk_txqueue.v lk_txqueue_prop.sv --top lk_txqueue_prop
+memory_map -rom-only
+prep -top lk_txqueue_prop
+
+[files]
+../rtl/lk_defs.vh
+../rtl/lk_txqueue.v
+lk_txqueue_prop.sv
