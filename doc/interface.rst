@@ -367,20 +367,43 @@ Parity
 ------
 
 With parity on in a direction, the transmitter inserts 64 x N parity bytes after every
-256 x 256 x N bytes of stream data, with N of 1, 2 or 4 from the PARITY register. Data here means
-flit and group bytes. Bit 0 of parity byte k (k from 0 to 64N - 1) is the XOR of every bit of
-every data byte of the block whose offset in the block is congruent to k modulo 64N. Bits 7 to 1
-are zero. Both sides restart their counts whenever the raw interface enters ACTIVE. The receiver
-strips the parity bytes and compares them with its own accumulation. A mismatch is logged as a
-correctable error and changes nothing else.
+256 x 256 x N bytes of stream data, with N of 1, 2 or 4. Data here means flit and group bytes,
+NOPs and fill NOPs included. Bit 0 of parity byte k (k from 0 to 64N - 1) is the XOR of every bit
+of every data byte of the block whose offset in the block is congruent to k modulo 64N. Bits 7 to
+1 are zero. Both sides restart their counts whenever the raw interface enters ACTIVE, so the first
+block follows the first 65536N data bytes after ACTIVE entry.
 
-Parity is negotiated during RETRAIN only. To enable it, set PARITY.enable on both adapters and
-request a retrain. During the retrain each adapter with the enable set sends a parity feature
-request. The partner answers with an ack if its own enable is set, and with a NAK otherwise. A
-direction inserts parity only after its request was acked, and a receiver expects parity only
-after it acked. The adapter does not request the retrain exit until its request is answered or
-8192 ticks have passed, which counts as a NAK. Parity states clear when the raw interface leaves
-ACTIVE and are negotiated again in every retrain.
+Because 64N divides 256, a block always starts at a phase that is a multiple of 64N and never
+spans two beats, and the offset of a data byte in its block is congruent to its position in its
+raw beat modulo 64N. In the 256B formats a block always falls between two flits. In 68B format a
+block can fall inside a group, at any 16-byte boundary of it, and the rest of the group follows
+the block. Both gearboxes realign in 64-byte steps around each block.
+
+The receiver strips the parity bytes and compares them with its own accumulation. A mismatch in
+bit 0 of any parity byte, or a parity byte with any of bits 7 to 1 set, is logged as a correctable
+error (CE bit 4) and changes nothing else: the data, the retry state and the link state are not
+affected.
+
+Transmit latency with parity
+   A 68B group that is placed in the same gearbox step as a parity block can need three beats
+   and miss the transmit latency limit. In 68B format with parity on, the transmitter therefore
+   sends a payload group only where at least 272 data bytes remain before the next block. Where
+   fewer remain, it sends a group of four fill NOP flits, whether or not payload is waiting, so
+   the stream never rests at such a position. ``s_flitN_ready`` can be low for a few cycles
+   around each block, so that a beat that is taken never waits for that fill group. Replayed
+   groups and NOP groups can contain a block. In the 256B formats no such rule is needed,
+   because a flit and the block ahead of it always fit in two beats.
+
+Negotiation
+   Parity is negotiated during RETRAIN only. To enable it, set PARITY.enable on both adapters and
+   request a retrain. During the retrain each adapter with the enable set sends PAR_REQ, which
+   carries its PARITY N code. The partner answers PAR_ACK if its own enable is set, and PAR_NAK
+   otherwise. A direction inserts parity only after its request was acked, and a receiver
+   expects parity, with the N of the request it acked, only after it acked. The adapter does not
+   request the retrain exit until its request is answered or 8192 ticks have passed, which counts
+   as a NAK. Parity states clear whenever the raw interface leaves ACTIVE and are negotiated again
+   in every retrain. A PAR_REQ that arrives outside RETRAIN is answered with PAR_NAK. STATE bits
+   12 and 13 show the states.
 
 Sideband messages
 -----------------
@@ -406,7 +429,7 @@ Opcode  Name         Payload
 0x08    LM_REQ       Bits 3:0 the requested stack state
 0x09    LM_RSP       Bits 3:0 the granted stack state
 0x0A    LM_PMNAK     Bits 3:0 the refused power state
-0x10    PAR_REQ      None
+0x10    PAR_REQ      Bits 1:0 the sender's PARITY N code
 0x11    PAR_ACK      None
 0x12    PAR_NAK      None
 ======= ============ =========================================================================

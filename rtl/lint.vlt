@@ -12,3 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lk_adapter.v" -match "*'par_en'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lk_adapter.v" -match "*'par_n'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lk_adapter.v" -match "*'par_tx_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lk_adapter.v" -match "*'rx_par_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lk_adapter.v" -match "*'par_tx_n'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lk_adapter.v" -match "*'par_rx_n'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lk_adapter.v" -match "*'par_tx_req_n'*"

@@ -250,18 +250,33 @@ module lk_adapter (
     wire [`LK_ERR_W-1:0]    ce_set;
     wire [`LK_ERR_W-1:0]    ue_set;
 
+    // Parity between the gearboxes and lk_parity
+    wire [`LK_PAR_N_W-1:0]  par_tx_n;
+    wire [`LK_PAR_N_W-1:0]  par_rx_n;
+    wire [`LK_PAR_N_W-1:0]  par_tx_req_n;
+    wire [`LK_PAR_N_W-1:0]  rx_par_n;
+    wire                    rx_par_beat_valid;
+    wire [`LK_DATA_W-1:0]   rx_par_beat;
+    wire                    rx_par_block;
+    wire [`LK_PHASE_W-1:0]  rx_par_block_chunk;
+    wire                    ce_parity;
+
     // Parity is not built yet: no parity bytes on either direction
     assign par_done     = 1'b1;
     assign par_tx_valid = 1'b0;
     assign par_tx_opc   = `LK_OPC_PAR_REQ;
+    assign par_tx_req_n = `LK_PAR_N1;
     assign par_tx_en    = 1'b0;
     assign par_rx_en    = 1'b0;
+    assign par_tx_n     = `LK_PAR_N1;
+    assign par_rx_n     = `LK_PAR_N1;
+    assign ce_parity    = 1'b0;
 
     assign ce_set = {
         1'b0,
         raw_phy_ce,
         ce_sb,
-        1'b0,
+        ce_parity,
         ce_replay_roll,
         ce_replay_timeout,
         ce_seq_gap,
