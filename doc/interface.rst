@@ -27,9 +27,10 @@ than once per microsecond to shorten runs.
 While ``rst`` is high and in the first cycle after it falls, ``s_flit0_ready``,
 ``s_flit1_ready``, ``m_raw_valid``, ``m_flit0_valid``, ``m_flit1_valid`` and ``m_sb_valid`` are
 low and ``raw_state_req`` is NOP. No port accepts a transfer while the logic behind it is in
-reset. Received raw beats and sideband messages are ignored during reset. ``s_apb_pready`` is high
-in every APB access phase, and an APB access in the first cycle after reset ends completes
-normally. Reset clears every register to its reset value, the negotiated configuration, the retry
+reset. Received raw beats and sideband messages are ignored during reset. ``s_apb_pready`` is low
+while ``rst`` is high, so an APB access during reset waits in its access phase until reset ends.
+Outside reset ``s_apb_pready`` is high in every access phase, and an access whose setup phase is
+the first cycle after reset ends completes normally. Reset clears every register to its reset value, the negotiated configuration, the retry
 state and the replay buffer's bookkeeping (the RAM contents are not cleared and are never read
 before being written). There is one clock domain, so a reset of the adapter is a reset of all of
 it. The link partner sees the effect through the PHY, which must take the raw interface through
