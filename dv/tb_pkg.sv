@@ -13,4 +13,7 @@ package tb_pkg;
   `include "tb_partner.svh"
   `include "tb_env.svh"
   `include "tb_tests.svh"
+  `include "tb_tests_parity.svh"
+  `include "tb_tests_link.svh"
+  `include "tb_test_factory.svh"
 endpackage
