@@ -1,17 +1,23 @@
 // One-port RAM wrapper
 
-module lk_ram_1p #(
-    parameter DEPTH  = 64,
-    parameter WIDTH  = 2048,
-    parameter ADDR_W = 6
-) (
-    input  wire              clk,
-    input  wire              ce,
-    input  wire              we,
-    input  wire [ADDR_W-1:0] addr,
-    input  wire [ WIDTH-1:0] wdata,
-    output wire [ WIDTH-1:0] rdata
+module lk_ram_1p (
+    clk,
+    ce,
+    we,
+    addr,
+    wdata,
+    rdata
 );
+  parameter DEPTH = 64;
+  parameter WIDTH = 2048;
+  parameter ADDR_W = 6;
+
+  input wire clk;
+  input wire ce;
+  input wire we;
+  input wire [ADDR_W-1:0] addr;
+  input wire [WIDTH-1:0] wdata;
+  output wire [WIDTH-1:0] rdata;
 
   // Macro geometry
   localparam MACRO_DEPTH = 64;

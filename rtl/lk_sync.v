@@ -1,11 +1,15 @@
 // Two-flop synchronizer
 
 module lk_sync (
-    input  wire clk,
-    input  wire rst,
-    input  wire d,
-    output wire q
+    clk,
+    rst,
+    d,
+    q
 );
+  input wire clk;
+  input wire rst;
+  input wire d;
+  output wire q;
 
   reg meta_reg;
   reg sync_reg;
