@@ -1,5 +1,7 @@
 // Mainband channel, one direction
 
+typedef class tb_monitor;
+
 typedef enum int {
   READY_ALWAYS,
   READY_15_OF_16,
@@ -14,13 +16,16 @@ typedef enum int {
   HIT_PAYLOAD_SEQ,   // next payload beat whose header carries explicit number n
   HIT_NEXT_ANY,      // next beat taken
   HIT_NOP_AFTER,     // first NOP beat after value payload beats since Active entry
-  HIT_NEXT_ACK       // next beat whose header carries numkind ACK
+  HIT_NEXT_ACK,      // next beat whose header carries numkind ACK
+  HIT_STREAM         // next beat with a target the stream monitor locates (value picks it, byte_pos its argument)
 } hit_kind_e;
 
 class tb_hit;
   hit_kind_e kind;
   int        value;
   int        byte_pos;  // -1 picks a random byte
+  int        bit_lo = 0;
+  int        bit_hi = 7;
 endclass
 
 class tb_beat_rec;
@@ -34,6 +39,7 @@ class tb_channel;
   virtual tb_side_if src;
   virtual tb_side_if dst;
   tb_phy             phy;
+  tb_monitor         mon;        // needed by HIT_STREAM only
 
   // Knobs
   int                latency = 24;
@@ -66,12 +72,14 @@ class tb_channel;
     this.phy = phy;
   endfunction
 
-  function void add_hit(hit_kind_e kind, int value = 0, int byte_pos = -1);
+  function void add_hit(hit_kind_e kind, int value = 0, int byte_pos = -1, int bit_lo = 0, int bit_hi = 7);
     tb_hit hit;
     hit = new();
     hit.kind = kind;
     hit.value = value;
     hit.byte_pos = byte_pos;
+    hit.bit_lo = bit_lo;
+    hit.bit_hi = bit_hi;
     hits.push_back(hit);
   endfunction
 
@@ -143,15 +151,19 @@ class tb_channel;
 
     // Chosen hits first, then the random rate
     for (int i = 0; i < hits.size(); i++) begin
-      if (hit_matches(hits[i], rec.data)) begin
-        int pos;
-        int bit_index;
+      int pos;
+      pos = -1;
+      if (hits[i].kind == HIT_STREAM) begin
+        if (mon != null) pos = mon.locate(rec.data, hits[i].value, hits[i].byte_pos);
+      end else if (hit_matches(hits[i], rec.data))
         pos = (hits[i].byte_pos < 0) ? $urandom_range(255) : hits[i].byte_pos;
-        bit_index = pos * 8 + $urandom_range(7);
+      if (pos >= 0) begin
+        int bit_index;
+        bit_index = pos * 8 + $urandom_range(hits[i].bit_hi, hits[i].bit_lo);
         rec.data[bit_index] ^= 1'b1;
         rec.corrupted = 1'b1;
-        tb_log::info(name, $sformatf("corrupt beat %0d byte %0d (%s)", beats_since_active, pos,
-                                     hits[i].kind.name()));
+        tb_log::info(name, $sformatf("corrupt beat %0d byte %0d bit %0d (%s %0d)", beats_since_active, pos,
+                                     bit_index % 8, hits[i].kind.name(), hits[i].value));
         hits.delete(i);
         break;
       end

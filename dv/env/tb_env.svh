@@ -35,7 +35,7 @@ class tb_side_cfg;
   endfunction
 
   function int par_n();
-    return (par_code == `LK_PAR_N2) ? 2 : ((par_code == `LK_PAR_N4) ? 4 : 1);
+    return (par_code == `LK_PAR_N1) ? 1 : ((par_code == `LK_PAR_N2) ? 2 : 4);
   endfunction
 endclass
 
@@ -173,11 +173,7 @@ class tb_env;
     if (phy.ev_enter_active) begin
       active_tick = ticks;
       take_prediction();
-      for (int d = 0; d < 2; d++) begin
-        int n;
-        n = use_partner[d] ? 1 : scfg[d].par_n();
-        mon[d].enter_active(sbmon.parity_on(d), n);
-      end
+      for (int d = 0; d < 2; d++) mon[d].enter_active(sbmon.parity_on(d), sbmon.parity_n(d));
       sbmon.leave_active();
     end
   endfunction
@@ -268,6 +264,7 @@ class tb_env;
         partner[s].dp = scfg[s].dp;
         partner[s].streaming = scfg[s].streaming;
         partner[s].par_enable = scfg[s].par_enable;
+        partner[s].par_code = scfg[s].par_code;
         partner[s].replay_threshold = scfg[s].replay_threshold;
         if (partner[s].adv_override_en || partner[s].retimer) sbmon.expect_word_en[s] = 1'b0;
       end
@@ -373,8 +370,9 @@ class tb_env;
       end
       apb[s].read_check(REG_RESULT, tb_capref::result_reg(cfg, sbmon.adv[1 - s]), 32'h800F_FFFF,
                         $sformatf("RESULT %s", side_name(s)));
-      apb[s].read_check(REG_STATE, {18'b0, 2'b00, vif[s].flit_state_sts[1], vif[s].flit_state_sts[0],
-                                    vif[s].raw_state_sts}, 32'h0000_3FFF, $sformatf("STATE %s", side_name(s)));
+      apb[s].read_check(REG_STATE, {18'b0, mon[1 - s].parity_on, mon[s].parity_on, vif[s].flit_state_sts[1],
+                                    vif[s].flit_state_sts[0], vif[s].raw_state_sts}, 32'h0000_3FFF,
+                        $sformatf("STATE %s", side_name(s)));
     end
   endtask
 

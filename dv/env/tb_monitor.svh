@@ -21,10 +21,15 @@ class tb_monitor;
   int           ub_len;
   int           unit_len;
   int           half_edge;
+  int           flit_edge[4];
+  int           unit_phase;
+  longint       unit_left;       // data bytes before the next block at the unit's first byte
   longint       data_count;
+  longint       block_data;      // data bytes between two blocks
   int           par_block_len;
   int           par_got;
   bit           par_pending;
+  longint       par_offset;
   bit [255:0]   par_acc;
   bit [2047:0]  par_rx;
   longint       offset;
@@ -67,6 +72,13 @@ class tb_monitor;
   int           naks;
   int           max_outstanding;
   int           parity_blocks;
+  int           parity_bad_blocks;
+  int           blocks_in_units;   // blocks placed inside a 68B group
+  int           near_block_groups; // 68B NOP or replayed groups that contain a block
+  int           near_block_idles;
+  int           idles_off_phase;   // empty raw cycles at a nonzero phase after a block
+  int           split_flits;       // 256B payload flits that start at a nonzero phase
+  int           phase_units[16];   // new payload units by start phase, while measuring
   int           idle_partial;
   bit           measure;
   bit           trace;
@@ -108,6 +120,7 @@ class tb_monitor;
     parity_on = par_on;
     parity_n = par_n;
     par_block_len = 64 * par_n;
+    block_data = 65536 * par_n;
     unit_len = (cfg.fmt == `LK_FMT_68B) ? 272 : 256;
     prev_slot = -1;
     have_prev = 1'b0;
@@ -117,7 +130,7 @@ class tb_monitor;
     alt_pending = 0;
     in_replay = 1'b0;
     entry_phase = 1'b1;
-    if (par_on) tb_log::info(name, $sformatf("parity insertion expected, N=%0d", par_n));
+    if (par_on) tb_log::note(name, $sformatf("parity insertion expected, N=%0d", par_n));
   endfunction
 
   function void leave_active();
@@ -265,12 +278,14 @@ class tb_monitor;
     return is_new;
   endfunction
 
-  function void note_wire(int stack_id, beat_t image, int offset, bit is_new, int edge_half);
+  // Latencies count from the beat that carries the last byte of the flit, in 68B of each 68B flit
+  function void note_wire(int stack_id, beat_t image, int offset, bit is_new, int edge_half, int edge_last);
     int idx;
     idx = tag_index(image, offset);
-    if (is_new && src_proto[stack_id] != null) src_proto[stack_id].wire_seen(idx, tb_log::cyc);
+    if (is_new && src_proto[stack_id] != null) src_proto[stack_id].wire_seen(idx, edge_last);
+    if (is_new && measure) phase_units[unit_phase / 16]++;
     if (dst_sb[stack_id] != null && dst_sb[stack_id].measure) begin
-      dst_sb[stack_id].arrival[idx] = tb_log::cyc + latency;
+      dst_sb[stack_id].arrival[idx] = edge_last + latency;
       if (edge_half >= 0) dst_sb[stack_id].arrival_half[idx] = edge_half + latency;
     end
   endfunction
@@ -331,7 +346,8 @@ class tb_monitor;
     is_new = number_unit(hdr.numkind == `LK_NUMKIND_SEQ, hdr.num, body, 8'h02, {3'b000, hdr.stack_id}, n);
     slot(hdr.stack_id);
     if (is_new && measure) m_new_slots++;
-    note_wire(hdr.stack_id, body, 2, is_new, half_edge);
+    if (unit_phase != 0) split_flits++;
+    note_wire(hdr.stack_id, body, 2, is_new, half_edge, tb_log::cyc);
   endfunction
 
   // One 68B group
@@ -376,6 +392,7 @@ class tb_monitor;
       rev.ack_in(hdr[1].num, hdr[1].nak, tb_log::cyc);
       rev.ack_in(hdr[3].num, hdr[3].nak, tb_log::cyc);
     end
+    if (parity_on && unit_left < `LK_68B_GROUP_BYTES) near_block_groups++;
     if (npay == 0) begin
       // After Active entry, numbers flushed before reaching the wire are already assigned
       if (hdr[0].num != 8'(newest + 1) && !(entry_phase && 8'(hdr[0].num - newest - 1) < 64))
@@ -388,6 +405,11 @@ class tb_monitor;
     // A group always carries its number, so alternation does not apply
     expect_ack_kind = 1'b0;
     is_new = number_unit(1'b1, hdr[0].num, lanes, kinds, stacks, n);
+
+    // A new payload group never contains a parity block; replays may
+    if (is_new && parity_on && unit_left < `LK_68B_GROUP_BYTES)
+      tb_log::error(name, $sformatf("new payload group %0d placed %0d data bytes before a parity block (data byte %0d)",
+                                    n, unit_left, data_count - `LK_68B_GROUP_BYTES));
     for (int f = 0; f < 4; f++) begin
       if (hdr[f].typ == `LK_TYPE_PAYLOAD) begin
         beat_t img;
@@ -398,22 +420,105 @@ class tb_monitor;
         if (is_new && measure) m_new_lanes++;
         img = '0;
         img[511:0] = lanes[f*512+:512];
-        note_wire(hdr[f].stack_id, img, 0, is_new, -1);
+        note_wire(hdr[f].stack_id, img, 0, is_new, -1, flit_edge[f]);
       end else slot(-1);
     end
     if (is_new && measure) m_new_slots += npay;
   endfunction
 
-  // Check a parity block against the accumulation
+  // Check a parity block against the accumulation. A block in the wrong place shows up here first,
+  // so the report gives the stream position of the block.
   function void parity_block();
     parity_blocks++;
     for (int k = 0; k < par_block_len; k++) begin
       if (par_rx[k*8+:8] != {7'b0, par_acc[k]}) begin
-        tb_log::error(name, $sformatf("parity byte %0d is %h, expected %0d", k, par_rx[k*8+:8], par_acc[k]));
+        parity_bad_blocks++;
+        tb_log::error(name, $sformatf("parity block %0d at stream byte %0d (phase %0d, after %0d data bytes): byte %0d is %h, expected %0d",
+                                      parity_blocks, par_offset, par_offset % 256, data_count, k, par_rx[k*8+:8],
+                                      par_acc[k]));
         break;
       end
     end
+    if (trace) tb_log::note(name, $sformatf("parity block %0d at stream byte %0d", parity_blocks, par_offset));
     par_acc = '0;
+  endfunction
+
+  // Phase of the unit in progress, or of the next one; whole beats leave the stream offset at phase 0
+  function int stream_phase();
+    return (ub_len > 0) ? unit_phase : int'(offset % 256);
+  endfunction
+
+  // Data bytes left before the next parity block. A position where a block is owed counts as zero,
+  // because a unit placed there carries the block in front of it.
+  function longint left_before_block();
+    if (!parity_on) return 64'h7FFF_FFFF;
+    if (data_count > 0 && data_count % block_data == 0) return 0;
+    return block_data - (data_count % block_data);
+  endfunction
+
+  // Byte of the coming beat that holds a chosen target, or -1; the beat is parsed without a state change
+  //   0: parity byte arg (any when arg < 0)
+  //   1: first half of a payload flit (256B formats)
+  //   2: second half of a payload flit whose first half came in an earlier beat
+  //   3: byte of a payload 68B group
+  //   4: data byte next to a parity block
+  function int locate(beat_t beat, int what, int arg);
+    longint count;
+    bit     pending;
+    int     got;
+    int     len;
+    int     ulen;
+    bit     carried;
+    bit [7:0] h0;
+    bit [7:0] h1;
+    int     hits[$];
+    if (!active || cfg.fmt == `LK_FMT_RAW || !cfg.valid) return -1;
+    count = data_count;
+    pending = par_pending;
+    got = par_got;
+    len = ub_len;
+    carried = (ub_len >= 128);
+    ulen = (cfg.fmt == `LK_FMT_68B) ? 272 : 256;
+    h0 = ub[0];
+    h1 = ub[1];
+    for (int i = 0; i < 256; i++) begin
+      bit [7:0] b;
+      hdr_t     hdr;
+      b = beat[i*8+:8];
+      if (pending) begin
+        if (what == 0 && (arg < 0 || arg == got)) hits.push_back(i);
+        if (what == 4 && (got == 0 || got == par_block_len - 1)) begin
+          if (got == 0 && i > 0) hits.push_back(i - 1);
+          if (got == par_block_len - 1 && i < 255) hits.push_back(i + 1);
+        end
+        got++;
+        if (got == par_block_len) pending = 1'b0;
+        continue;
+      end
+      if (parity_on) begin
+        count++;
+        if (count % block_data == 0) begin
+          pending = 1'b1;
+          got = 0;
+        end
+      end
+      if (len == 0) h0 = b;
+      if (len == 1) h1 = b;
+      hdr = {h1, h0};
+      // Flit 0 of a 68B group stands for the group
+      if (len >= 2 && hdr.typ == `LK_TYPE_PAYLOAD) begin
+        if (what == 1 && ulen == 256 && len < 124) hits.push_back(i);
+        if (what == 2 && ulen == 256 && carried && len >= 130 && len < 250) hits.push_back(i);
+        if (what == 3 && ulen == 272 && len < 66) hits.push_back(i);
+      end
+      len++;
+      if (len == ulen) begin
+        len = 0;
+        carried = 1'b0;
+      end
+    end
+    if (hits.size() == 0) return -1;
+    return hits[$urandom_range(hits.size() - 1)];
   endfunction
 
   // Raw beat taken at this edge
@@ -432,7 +537,7 @@ class tb_monitor;
       slot(cfg.stack_en[0] ? 0 : 1);
       if (measure) m_new_slots++;
       new_units++;
-      note_wire(cfg.stack_en[0] ? 0 : 1, beat, 0, 1'b1, -1);
+      note_wire(cfg.stack_en[0] ? 0 : 1, beat, 0, 1'b1, -1, tb_log::cyc);
       return;
     end
     unit_len = (cfg.fmt == `LK_FMT_68B) ? 272 : 256;
@@ -441,6 +546,10 @@ class tb_monitor;
       b = beat[i*8+:8];
       offset++;
       if (par_pending) begin
+        if (par_got == 0) begin
+          par_offset = offset - 1;
+          if (ub_len != 0) blocks_in_units++;
+        end
         par_rx[par_got*8+:8] = b;
         par_got++;
         if (par_got == par_block_len) begin
@@ -449,9 +558,13 @@ class tb_monitor;
         end
         continue;
       end
+      if (ub_len == 0) begin
+        unit_phase = (offset - 1) % 256;
+        unit_left = left_before_block();
+      end
       if (parity_on) par_acc[data_count % par_block_len] ^= ^b;
       data_count++;
-      if (parity_on && (data_count % (65536 * parity_n)) == 0) begin
+      if (parity_on && (data_count % block_data) == 0) begin
         par_pending = 1'b1;
         par_got = 0;
         par_rx = '0;
@@ -459,6 +572,7 @@ class tb_monitor;
       ub[ub_len] = b;
       ub_len++;
       if (ub_len == 128) half_edge = tb_log::cyc;
+      if (unit_len == 272 && ub_len % 68 == 0) flit_edge[ub_len / 68 - 1] = tb_log::cyc;
       if (ub_len == unit_len) begin
         if (unit_len == 272) unit_68b();
         else unit_256();
@@ -470,7 +584,18 @@ class tb_monitor;
   // Raw cycle left empty by the transmitter
   function void on_idle();
     hdr_t hdr;
-    if (!active || ub_len < 2 || cfg.fmt == `LK_FMT_RAW) return;
+    if (!active || cfg.fmt == `LK_FMT_RAW) return;
+    if (parity_blocks > 0 && stream_phase() != 0) idles_off_phase++;
+
+    // In 68B with parity the stream never rests where a group would contain the block. A retimer
+    // receiver without credit is exempt because the transmitter cannot send the fill group.
+    if (cfg.fmt == `LK_FMT_68B && parity_on && ub_len == 0 && left_before_block() < `LK_68B_GROUP_BYTES) begin
+      near_block_idles++;
+      if (rev == null || !rev.sender_retimer)
+        tb_log::error(name, $sformatf("raw cycle left empty %0d data bytes before a parity block in 68B",
+                                      left_before_block()));
+    end
+    if (ub_len < 2) return;
     hdr = {ub[1], ub[0]};
     if (hdr.typ == `LK_TYPE_PAYLOAD) begin
       idle_partial++;

@@ -35,6 +35,8 @@ class tb_partner;
   bit                mute;
   bit                ignore_lm;
   bit                par_enable;
+  bit [1:0]          par_code;
+  bit                par_no_request;  // answers requests but sends none of its own
   int                replay_threshold = 256;
   bit                retrain_now;
   int                ack_skew;
@@ -130,7 +132,9 @@ class tb_partner;
   bit                par_rx_acked;    // we acked the partner's request
   bit                par_tx_on;
   bit                par_rx_on;
-  int                par_n = 1;
+  int                par_tx_n = 1;
+  int                par_rx_n = 1;
+  int                par_rx_n_next = 1;
   longint            tx_data_count;
   bit [255:0]        tx_par_acc;
   longint            rx_data_count;
@@ -374,8 +378,11 @@ class tb_partner;
       `LK_OPC_LM_REQ: if (!ignore_lm && state == `LK_ST_ACTIVE) rx_req[stack_id] = 1;
       `LK_OPC_LM_RSP: if (state == `LK_ST_ACTIVE) tx_open[stack_id] = 1;
       `LK_OPC_PAR_REQ: begin
-        send_lm(par_enable ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK, 0, 0);
-        par_rx_acked = par_enable;
+        bit grant;
+        grant = par_enable && raw_sts == `LK_ST_RETRAIN;
+        send_lm(grant ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK, 0, 0);
+        par_rx_acked = grant;
+        par_rx_n_next = code_n(msg[8:7]);
       end
       `LK_OPC_PAR_ACK: par_acked = 1;
       `LK_OPC_PAR_NAK: par_nak_seen = 1;
@@ -426,6 +433,18 @@ class tb_partner;
     if (raw_sts != `LK_ST_ACTIVE || !cfg_valid) return 0;
     for (int s = 0; s < 2; s++) if (st_sts[s] == `LK_ST_RETRAIN) return 0;
     return 1;
+  endfunction
+
+  function int code_n(bit [1:0] code);
+    return (code == `LK_PAR_N1) ? 1 : ((code == `LK_PAR_N2) ? 2 : 4);
+  endfunction
+
+  // Data bytes left before the next transmit parity block, or a large number without parity
+  function longint tx_left_before_block();
+    longint size;
+    if (!par_tx_on) return 64'h7FFF_FFFF;
+    size = 65536 * par_tx_n;
+    return size - (tx_data_count % size);
   endfunction
 
   // Header of a NOP or payload flit with the live ack
@@ -625,10 +644,10 @@ class tb_partner;
         continue;
       end
       if (par_rx_on) begin
-        rx_par_acc[rx_data_count % (64 * par_n)] ^= ^b;
+        rx_par_acc[rx_data_count % (64 * par_rx_n)] ^= ^b;
         rx_data_count++;
-        if (rx_data_count % (65536 * par_n) == 0) begin
-          rx_par_left = 64 * par_n;
+        if (rx_data_count % (65536 * par_rx_n) == 0) begin
+          rx_par_left = 64 * par_rx_n;
           rx_par_pos = 0;
         end
       end
@@ -653,10 +672,10 @@ class tb_partner;
     gb.push_back(b);
     gb_pushed++;
     if (!par_tx_on) return;
-    tx_par_acc[tx_data_count % (64 * par_n)] ^= ^b;
+    tx_par_acc[tx_data_count % (64 * par_tx_n)] ^= ^b;
     tx_data_count++;
-    if (tx_data_count % (65536 * par_n) == 0) begin
-      for (int k = 0; k < 64 * par_n; k++) begin
+    if (tx_data_count % (65536 * par_tx_n) == 0) begin
+      for (int k = 0; k < 64 * par_tx_n; k++) begin
         gb.push_back({7'b0, tx_par_acc[k]});
         gb_pushed++;
       end
@@ -712,6 +731,12 @@ class tb_partner;
     int       pick;
     bit       ack_req;
     unacked = next_seq - ack_ptr - 1;
+
+    // In 68B with parity a group that would contain the block is a NOP group
+    if (res.fmt == `LK_FMT_68B && tx_left_before_block() < `LK_68B_GROUP_BYTES) begin
+      emit_nop();
+      return 1;
+    end
 
     if (replay_active) begin
       if (replay_ptr == next_seq) begin
@@ -932,9 +957,10 @@ class tb_partner;
       par_nak_seen = 0;
       par_wait_ticks = 0;
       par_rx_acked = 0;
-      if (par_enable) begin
-        send_lm(`LK_OPC_PAR_REQ, 0, 0);
+      if (par_enable && !par_no_request) begin
+        send_lm(`LK_OPC_PAR_REQ, 0, {2'b00, par_code});
         par_req_sent = 1;
+        par_tx_n = code_n(par_code);
       end
     end
     if (raw_sts == `LK_ST_ACTIVE && prev_raw != `LK_ST_ACTIVE) begin
@@ -945,6 +971,7 @@ class tb_partner;
       gearbox_clear();
       par_tx_on = par_acked;
       par_rx_on = par_rx_acked;
+      par_rx_n = par_rx_n_next;
       if (next_seq != 8'(ack_ptr + 1)) need_replay_all = 1;
     end
     if (raw_sts != `LK_ST_ACTIVE && prev_raw == `LK_ST_ACTIVE) begin

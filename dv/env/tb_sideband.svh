@@ -97,6 +97,9 @@ class tb_sbmon;
   bit [1:0]   par_req;
   bit [1:0]   par_ack;
   bit [1:0]   par_nak;
+  bit [1:0]   par_code[2];
+  int         par_ack_seen[2];
+  int         par_nak_seen[2];
   int         lm_req[2];
   int         lm_rsp[2];
   int         bad_msgs;
@@ -184,11 +187,22 @@ class tb_sbmon;
         lm_rsp[side]++;
       end
       `LK_OPC_PAR_REQ: begin
+        if (payload[55:2] != 0) tb_log::error(who, "PAR_REQ unused payload bits not zero");
+        if (msg[`LK_SB_STACK]) tb_log::error(who, "PAR_REQ with the stack bit set");
         par_req[side] = 1'b1;
+        par_code[side] = payload[1:0];
         par_req_seen[side]++;
       end
-      `LK_OPC_PAR_ACK: par_ack[side] = 1'b1;
-      `LK_OPC_PAR_NAK: par_nak[side] = 1'b1;
+      `LK_OPC_PAR_ACK, `LK_OPC_PAR_NAK: begin
+        if (payload != 0) tb_log::error(who, $sformatf("%s payload not zero", opc_name(opc)));
+        if (opc == `LK_OPC_PAR_ACK) begin
+          par_ack[side] = 1'b1;
+          par_ack_seen[side]++;
+        end else begin
+          par_nak[side] = 1'b1;
+          par_nak_seen[side]++;
+        end
+      end
       default: ;
     endcase
   endfunction
@@ -196,5 +210,14 @@ class tb_sbmon;
   // Parity inserted by side on entering Active: its request was acked by the other side
   function bit parity_on(int side);
     return par_req[side] && par_ack[1-side];
+  endfunction
+
+  // Block size factor N of the request that side sent; code 3 acts as N=4
+  function int parity_n(int side);
+    case (par_code[side])
+      `LK_PAR_N1: return 1;
+      `LK_PAR_N2: return 2;
+      default:    return 4;
+    endcase
   endfunction
 endclass

@@ -190,8 +190,7 @@ function automatic tb_test make_test(tb_env env, string name);
     "static_random", "dynamic_random", "dynamic_limit50", "perf_std_dynamic", "goodput_std_dynamic",
     "window_stalled_acks_two_stack", "static_nak_one_idle", "dynamic_nak_limit50",
     "fmt_lat_random", "fmt_latspare_random", "fmt_68b_random", "lat_second_half_error", "perf_68b",
-    "one_way_68b", "parity_std", "parity_68b_n4", "latency_lat", "latency_68b", "latency_parity",
-    "retrain_lat_halves", "parity_68b_retrain": begin
+    "one_way_68b", "latency_lat", "latency_68b": begin
       test_traffic v;
       v = later_traffic(env, name);
       return v;
@@ -211,18 +210,11 @@ function automatic tb_test make_test(tb_env env, string name);
       set_caps(env, 12'h3A2);
       return q;
     end
-    "retimer_credits", "retimer_credits_68b", "retimer_credits_parity": begin
+    "retimer_credits", "retimer_credits_68b": begin
       test_retimer q;
       q = new(env, name);
       q.count = 600;
       if (name == "retimer_credits_68b") set_caps(env, 12'h130);
-      if (name == "retimer_credits_parity") begin
-        env.scfg[0].par_enable = 1'b1;
-        env.scfg[0].par_code = `LK_PAR_N1;
-        env.scfg[1].par_enable = 1'b1;
-        q.parity_retrain = 1'b1;
-        q.count = 2000;
-      end
       return q;
     end
     "case_capx_hold_release_late", "case_capx_hold_self_timeout", "case_capx_lost_stall_one",

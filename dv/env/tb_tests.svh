@@ -73,7 +73,6 @@ class test_traffic extends tb_test;
   int          lanes_68b;
   bit          check_latency;
   int          drain_limit = 60000;
-  bit          parity_retrain;
   bit          expect_no_replay;
   int          mid_retrains;
 
@@ -84,15 +83,6 @@ class test_traffic extends tb_test;
   virtual task body();
     start_reset();
     bring_up();
-    if (parity_retrain) begin
-      tb_log::note(name, "requesting a retrain to negotiate parity");
-      env.phy.force_retrain = 1'b1;
-      env.cycles(20);
-      env.wait_link_up(40000);
-      for (int d = 0; d < 2; d++)
-        if (env.scfg[d].par_enable && env.scfg[1 - d].par_enable && !env.mon[d].parity_on)
-          tb_log::error(name, $sformatf("%s: parity not negotiated although both sides enable it", env.mon[d].name));
-    end
     for (int s = 0; s < 2; s++)
       for (int k = 0; k < 2; k++) begin
         env.proto[s][k].lanes_68b = lanes_68b;
@@ -116,11 +106,6 @@ class test_traffic extends tb_test;
     env.cycles(200);
     env.report_figures(name, check_latency);
     check_targets();
-    if (parity_retrain)
-      for (int d = 0; d < 2; d++)
-        if (env.mon[d].parity_on && env.mon[d].data_count / 256 > 65536 * env.mon[d].parity_n / 256 &&
-            env.mon[d].parity_blocks == 0)
-          tb_log::error(name, $sformatf("%s: no parity block checked", env.mon[d].name));
     if (expect_no_replay) begin
       bit [31:0] data;
       for (int s = 0; s < 2; s++) begin
@@ -814,14 +799,8 @@ class test_retimer extends test_traffic;
     env.partner[1].retimer = 1'b1;
     env.partner[1].credits = 8;
     env.partner[1].drain_period = 6;
-    if (parity_retrain) env.partner[1].par_enable = 1'b1;
     start_reset();
     bring_up();
-    if (parity_retrain) begin
-      env.phy.force_retrain = 1'b1;
-      env.cycles(20);
-      env.wait_link_up(40000);
-    end
     env.start_traffic(0, 0, count, 100);
     env.start_traffic(1, 0, count / 4, 50);
     env.cycles(600);
@@ -1213,47 +1192,12 @@ function automatic test_traffic later_traffic(tb_env env, string name);
       t.load = 100;
       t.expect_no_replay = 1'b1;
     end
-    "parity_std", "parity_68b_n4": begin
-      set_caps(env, name == "parity_std" ? 12'h122 : 12'h130);
-      t.stacks = 2'b01;
-      for (int s = 0; s < 2; s++) begin
-        env.scfg[s].par_enable = 1'b1;
-        env.scfg[s].par_code = (name == "parity_std") ? `LK_PAR_N1 : `LK_PAR_N4;
-      end
-      t.parity_retrain = 1'b1;
-      t.count = (name == "parity_std") ? 1200 : 6000;
-      t.load = 100;
-      t.lanes_68b = 0;
-      t.drain_limit = 100000;
-    end
-    "retrain_lat_halves", "parity_68b_retrain": begin
-      set_caps(env, name == "retrain_lat_halves" ? 12'h124 : 12'h130);
-      t.stacks = 2'b01;
-      for (int s = 0; s < 2; s++) begin
-        env.scfg[s].par_enable = 1'b1;
-        env.scfg[s].par_code = (name == "retrain_lat_halves") ? `LK_PAR_N2 : `LK_PAR_N1;
-      end
-      t.parity_retrain = 1'b1;
-      t.mid_retrains = 3;
-      t.count = 3000;
-      t.load = 100;
-      t.drain_limit = 100000;
-    end
-    "latency_lat", "latency_68b", "latency_parity": begin
-      set_caps(env, name == "latency_lat" ? 12'h124 : (name == "latency_68b" ? 12'h130 : 12'h122));
+    "latency_lat", "latency_68b": begin
+      set_caps(env, name == "latency_lat" ? 12'h124 : 12'h130);
       t.stacks = 2'b01;
       t.count = 80;
       t.load = 3;
       t.check_latency = 1'b1;
-      if (name == "latency_parity") begin
-        for (int s = 0; s < 2; s++) begin
-          env.scfg[s].par_enable = 1'b1;
-          env.scfg[s].par_code = `LK_PAR_N1;
-        end
-        t.parity_retrain = 1'b1;
-        t.count = 400;
-        t.load = 40;
-      end
     end
     default: ;
   endcase

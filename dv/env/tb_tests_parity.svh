@@ -1,6 +1,975 @@
 // Parity tests
 
+function automatic int parity_code_n(bit [1:0] code);
+  return (code == `LK_PAR_N1) ? 1 : ((code == `LK_PAR_N2) ? 2 : 4);
+endfunction
+
+function automatic void set_parity(tb_env env, bit enable_a, bit [1:0] code_a, bit enable_b, bit [1:0] code_b);
+  env.scfg[0].par_enable = enable_a;
+  env.scfg[0].par_code = code_a;
+  env.scfg[1].par_enable = enable_b;
+  env.scfg[1].par_code = code_b;
+endfunction
+
+// Traffic with parity negotiated in a retrain after bring-up
+class test_parity extends test_traffic;
+  int       err_ppm;
+  int       block_hits;        // corruptions of data bytes next to a block, per direction
+  int       min_blocks = 1;
+  bit       need_inside;       // 68B: a block must fall inside a group
+  bit [1:0] expect_on;
+  bit       expect_given;      // the test states expect_on instead of deriving it from the enables
+  bit       corrupting;        // parity bytes may be hit, so CE bit 4 is not checked
+  int       req_before[2];
+  int       ack_before[2];
+  int       nak_before[2];
+
+  function new(tb_env env, string name);
+    super.new(env, name);
+    stacks = 2'b01;
+    count = 1500;
+    load = 100;
+    drain_limit = 150000;
+    env.chan[0].mon = env.mon[0];
+    env.chan[1].mon = env.mon[1];
+  endfunction
+
+  // Parity register of one side, or the partner's own knobs
+  task automatic program_parity(int s, bit enable, bit [1:0] code);
+    env.scfg[s].par_enable = enable;
+    env.scfg[s].par_code = code;
+    if (env.use_partner[s]) begin
+      env.partner[s].par_enable = enable;
+      env.partner[s].par_code = code;
+    end else env.apb[s].write(REG_PARITY, {29'b0, code, enable});
+  endtask
+
+  // A side requests when its enable is set, and the partner acks when its own enable is set
+  function bit requests(int s);
+    return env.scfg[s].par_enable && !(env.use_partner[s] && env.partner[s].par_no_request);
+  endfunction
+
+  function bit [1:0] derived_on();
+    bit [1:0] on;
+    for (int d = 0; d < 2; d++) on[d] = requests(d) && env.scfg[1 - d].par_enable;
+    return on;
+  endfunction
+
+  // Retrain, then check the messages and the parity states
+  task automatic negotiate(int limit = 40000);
+    int retrains;
+    for (int s = 0; s < 2; s++) begin
+      req_before[s] = env.sbmon.par_req_seen[s];
+      ack_before[s] = env.sbmon.par_ack_seen[s];
+      nak_before[s] = env.sbmon.par_nak_seen[s];
+    end
+    if (!expect_given) expect_on = derived_on();
+    tb_log::note(name, $sformatf("retrain to negotiate parity: A enable %0d code %0d, B enable %0d code %0d",
+                                 env.scfg[0].par_enable, env.scfg[0].par_code, env.scfg[1].par_enable,
+                                 env.scfg[1].par_code));
+    retrains = env.phy.retrains;
+    env.phy.force_retrain = 1'b1;
+    env.cycles(20);
+    expect_true(env.phy.retrains == retrains + 1, "no retrain for the parity negotiation");
+    env.wait_link_up(limit);
+    if (!expect_given) check_messages();
+    check_states();
+  endtask
+
+  // One PAR_REQ per enabled side, answered by PAR_ACK or PAR_NAK from the enable of the other
+  task automatic check_messages();
+    for (int s = 0; s < 2; s++) begin
+      int req;
+      int ack;
+      int nak;
+      req = env.sbmon.par_req_seen[s] - req_before[s];
+      ack = env.sbmon.par_ack_seen[1 - s] - ack_before[1 - s];
+      nak = env.sbmon.par_nak_seen[1 - s] - nak_before[1 - s];
+      expect_true(req == requests(s), $sformatf("%s sent %0d PAR_REQ in the retrain, expected %0d", side_name(s),
+                                                req, requests(s)));
+      if (requests(s) && req == 1) begin
+        expect_true(env.sbmon.par_code[s] == env.scfg[s].par_code,
+                    $sformatf("%s PAR_REQ carries N code %0d, PARITY holds %0d", side_name(s), env.sbmon.par_code[s],
+                              env.scfg[s].par_code));
+        expect_true(ack == env.scfg[1 - s].par_enable && nak == !env.scfg[1 - s].par_enable,
+                    $sformatf("%s answered %0d PAR_ACK and %0d PAR_NAK with its enable %0d", side_name(1 - s), ack,
+                              nak, env.scfg[1 - s].par_enable));
+      end
+      if (!requests(s))
+        expect_true(ack == 0 && nak == 0, $sformatf("%s answered a request that was not sent", side_name(1 - s)));
+    end
+  endtask
+
+  // Parity states of both directions, and STATE bits 12 and 13
+  task automatic check_states();
+    for (int d = 0; d < 2; d++) begin
+      if (env.mon[d].parity_on != expect_on[d])
+        tb_log::error(name, $sformatf("%s: parity %s, the negotiation gives %s", env.mon[d].name,
+                                      env.mon[d].parity_on ? "on" : "off", expect_on[d] ? "on" : "off"));
+      else if (expect_on[d] && env.mon[d].parity_n != parity_code_n(env.scfg[d].par_code))
+        tb_log::error(name, $sformatf("%s: blocks expected with N=%0d, requester's code %0d", env.mon[d].name,
+                                      env.mon[d].parity_n, env.scfg[d].par_code));
+      tb_log::note(name, $sformatf("%s: parity %s, N=%0d", env.mon[d].name, env.mon[d].parity_on ? "on" : "off",
+                                   env.mon[d].parity_n));
+    end
+    for (int s = 0; s < 2; s++) begin
+      bit [31:0] data;
+      if (env.use_partner[s]) continue;
+      env.apb[s].read(REG_STATE, data);
+      if (data[12] != expect_on[s] || data[13] != expect_on[1 - s])
+        tb_log::error(name, $sformatf("%s STATE bit 12 (insert) %0d, bit 13 (expect) %0d, expected %0d and %0d",
+                                      side_name(s), data[12], data[13], expect_on[s], expect_on[1 - s]));
+    end
+  endtask
+
+  function void start_all(int n, int pct);
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++)
+        if (stacks[k] && env.cfg.stack_en[k]) env.start_traffic(s, k, n, pct);
+  endfunction
+
+  // Every direction with parity on carried checked blocks
+  task automatic require_blocks();
+    for (int d = 0; d < 2; d++) begin
+      tb_monitor m;
+      m = env.mon[d];
+      tb_log::note(name, $sformatf("%s: %0d parity blocks checked, %0d inside 68B groups, %0d groups next to a block, %0d data bytes since Active",
+                                   m.name, m.parity_blocks, m.blocks_in_units, m.near_block_groups, m.data_count));
+      if (!expect_on[d]) continue;
+      if (m.parity_blocks < min_blocks)
+        tb_log::error(name, $sformatf("%s: %0d parity blocks seen, test needs %0d", m.name, m.parity_blocks,
+                                      min_blocks));
+      if (need_inside && m.blocks_in_units == 0)
+        tb_log::error(name, $sformatf("%s: no block fell inside a 68B group, so the case was not reached", m.name));
+    end
+  endtask
+
+  // No parity mismatch logged on a link where no parity byte was hit
+  task automatic check_parity_log();
+    for (int s = 0; s < 2; s++) begin
+      if (env.use_partner[s]) continue;
+      if (corrupting) begin
+        tb_log::note(name, $sformatf("%s CE bit 4 not checked, random corruption may hit parity bytes", side_name(s)));
+        continue;
+      end
+      log_bit_expect(s, REG_CE_LOG, `LK_CE_PARITY, 1'b0, "parity mismatch log on a clean link");
+    end
+  endtask
+
+  task automatic stop_errors();
+    for (int d = 0; d < 2; d++) begin
+      env.chan[d].err_ppm = 0;
+      env.chan[d].hits.delete();
+    end
+  endtask
+
+  virtual task body();
+    start_reset();
+    bring_up();
+    negotiate();
+    start_all(count, load);
+    corrupting = (err_ppm != 0);
+    for (int d = 0; d < 2; d++) begin
+      env.chan[d].err_ppm = err_ppm;
+      for (int i = 0; i < block_hits; i++) env.chan[d].add_hit(HIT_STREAM, 4);
+    end
+    for (int r = 0; r < mid_retrains; r++) begin
+      env.cycles(500 + $urandom_range(1500));
+      tb_log::note(name, "retrain in mid-traffic");
+      negotiate();
+    end
+    env.wait_delivered(drain_limit);
+    stop_errors();
+    env.cycles(200);
+    require_blocks();
+    check_parity_log();
+  endtask
+endclass
+
+// Largest transmit and receive latency over N, phase and format
+class test_parity_latency extends test_parity;
+  int       all_tx;
+  int       all_rx;
+  int       all_half;
+  int       all_flits;
+  int       configs;
+  int       margin = 4096;
+
+  function new(tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  function void clear_figures();
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) begin
+        env.proto[s][k].tx_lat_max = 0;
+        env.proto[s][k].tx_lat_n = 0;
+        env.proto[s][k].tx_lat_sum = 0;
+        env.sb[s][k].rx_lat_max = 0;
+        env.sb[s][k].rx_lat_n = 0;
+        env.sb[s][k].rx_lat_sum = 0;
+        env.sb[s][k].rx_lat_half_max = 0;
+      end
+    for (int d = 0; d < 2; d++)
+      for (int p = 0; p < 16; p++) env.mon[d].phase_units[p] = 0;
+  endfunction
+
+  // Load one side until its stream is a margin before the target
+  task automatic run_loaded(int d, longint target);
+    int n;
+    env.proto[d][0].load_pct = 100;
+    env.proto[d][0].to_send = env.proto[d][0].sent + 1000000;
+    n = 0;
+    while (env.mon[d].data_count < target - margin && n < 100000) begin
+      env.cycles(1);
+      n++;
+    end
+    env.proto[d][0].withdraw();
+    if (env.mon[d].data_count >= target - margin / 2)
+      tb_log::note(name, $sformatf("%s: loaded traffic ran to %0d bytes, past %0d", env.mon[d].name,
+                                   env.mon[d].data_count, target - margin / 2));
+  endtask
+
+  // Sparse traffic from one side only, measured, until its stream passes the target by a margin
+  task automatic run_sparse(int d, longint target);
+    int n;
+    env.cycles(200);
+    env.set_measure(1'b1);
+    env.proto[d][0].load_pct = 3;
+    env.proto[d][0].to_send = env.proto[d][0].sent + 1000000;
+    n = 0;
+    while ((env.mon[d].data_count < target + margin || n < 600) && n < 60000) begin
+      env.cycles(1);
+      n++;
+    end
+    env.proto[d][0].withdraw();
+    env.cycles(60);
+    env.set_measure(1'b0);
+    if (env.mon[d].data_count < target + margin)
+      tb_log::error(name, $sformatf("%s: sparse traffic did not pass data byte %0d", env.mon[d].name, target + margin));
+  endtask
+
+  function bit phases_done(int d, int step, output string missing);
+    missing = "";
+    for (int p = 0; p < 256; p += step)
+      if (env.mon[d].phase_units[p / 16] == 0) missing = {missing, $sformatf(" %0d", p)};
+    return missing == "";
+  endfunction
+
+  task automatic run_config(bit [11:0] cap, bit [1:0] code);
+    int       n;
+    int       step;
+    int       crossings;
+    longint   block;
+    int       tx;
+    int       rx;
+    int       half;
+    int       flits;
+    string    missing;
+    string    fmt;
+    env.phy.link_go = 1'b0;
+    env.rst_count[0] = 8;
+    env.rst_count[1] = 8;
+    env.cycles(12);
+    set_caps(env, cap);
+    set_parity(env, 1'b1, code, 1'b1, code);
+    clear_figures();
+    env.configure();
+    env.wait_link_up(30000);
+    env.check_result();
+    negotiate();
+    n = parity_code_n(code);
+    block = 65536 * n;
+    fmt = fmt_name(env.cfg.fmt);
+    step = (env.cfg.fmt == `LK_FMT_68B) ? 16 : 64 * n;
+    crossings = (env.cfg.fmt == `LK_FMT_68B) ? 4 : ((n == 1) ? 4 : 2);
+
+    // Each direction alone, so its transmitter owes no acks while it is measured
+    for (int d = 0; d < 2; d++) begin
+      for (int b = 0; b < crossings; b++) begin
+        longint target;
+        target = (env.mon[d].data_count / block + 1) * block;
+        run_loaded(d, target);
+        env.cycles(100);
+        run_sparse(d, target);
+      end
+      for (int w = 0; w < 20 && !phases_done(d, step, missing); w++) run_sparse(d, env.mon[d].data_count);
+      if (!phases_done(d, step, missing))
+        tb_log::error(name, $sformatf("%s N=%0d %s: no flit measured at phases%s (flits by phase/16 %p)", fmt, n,
+                                      env.mon[d].name, missing, env.mon[d].phase_units));
+    end
+    env.wait_delivered(drain_limit);
+    require_blocks();
+    check_parity_log();
+
+    // Figures of this configuration
+    tx = 0;
+    rx = 0;
+    half = 0;
+    flits = 0;
+    for (int s = 0; s < 2; s++) begin
+      if (env.proto[s][0].tx_lat_max > tx) tx = env.proto[s][0].tx_lat_max;
+      if (env.sb[s][0].rx_lat_max > rx) rx = env.sb[s][0].rx_lat_max;
+      if (env.sb[s][0].rx_lat_half_max > half) half = env.sb[s][0].rx_lat_half_max;
+      flits += env.proto[s][0].tx_lat_n;
+      if (env.proto[s][0].tx_lat_n == 0 || env.sb[s][0].rx_lat_n == 0)
+        tb_log::error(name, $sformatf("%s N=%0d: no latency sample from side %s", fmt, n, side_name(s)));
+    end
+    tb_log::note("measure", $sformatf("%s %s N=%0d: transmit max %0d, receive max %0d, first half max %0d cycles over %0d flits, %0d and %0d blocks",
+                                      name, fmt, n, tx, rx, half, flits, env.mon[0].parity_blocks,
+                                      env.mon[1].parity_blocks));
+    if (tx > 5) tb_log::error(name, $sformatf("%s N=%0d: transmit latency %0d above 5", fmt, n, tx));
+    if (rx > 7) tb_log::error(name, $sformatf("%s N=%0d: receive latency %0d above 7", fmt, n, rx));
+    if (half > 5) tb_log::error(name, $sformatf("%s N=%0d: first-half receive latency %0d above 5", fmt, n, half));
+    if (tx > all_tx) all_tx = tx;
+    if (rx > all_rx) all_rx = rx;
+    if (env.cfg.fmt inside {`LK_FMT_LAT, `LK_FMT_LATSPARE} && half > all_half) all_half = half;
+    all_flits += flits;
+    configs++;
+  endtask
+
+  virtual task body();
+    bit [11:0] caps[4];
+    bit [1:0]  codes[3];
+    caps = '{12'h122, 12'h124, 12'h128, 12'h130};
+    codes = '{`LK_PAR_N1, `LK_PAR_N2, `LK_PAR_N4};
+    env.max_cycles = 3000000;
+    min_blocks = 2;
+    start_reset();
+    foreach (caps[f])
+      foreach (codes[c]) begin
+        run_config(caps[f], codes[c]);
+        for (int d = 0; d < 2; d++) begin
+          env.mon[d].parity_blocks = 0;
+          env.mon[d].blocks_in_units = 0;
+          env.mon[d].near_block_groups = 0;
+        end
+        if (tb_log::errors >= tb_log::max_errors) break;
+      end
+    tb_log::note("measure", $sformatf("latency_parity: transmit latency max %0d cycles (limit 5), receive latency max %0d cycles (limit 7), latency-optimized first half max %0d cycles (limit 5), %0d flits in %0d configurations",
+                                      all_tx, all_rx, all_half, all_flits, configs));
+    expect_true(configs == 12, $sformatf("%0d of 12 configurations ran", configs));
+  endtask
+endclass
+
+// Retimer partner pacing a parity stream: credits run out at nonzero phases
+class test_parity_retimer extends test_parity;
+  function new(tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    int n;
+    int idles;
+    env.set_partner(1, 1'b1);
+    env.partner[1].retimer = 1'b1;
+    env.partner[1].credits = 8;
+    env.partner[1].drain_period = 6;
+    set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
+    start_reset();
+    bring_up();
+    negotiate();
+    env.start_traffic(0, 0, count, 100);
+    env.start_traffic(1, 0, count / 4, 50);
+
+    // Wait for the first block, so the phase is no longer zero
+    n = 0;
+    while (env.mon[0].parity_blocks == 0 && n < 40000) begin
+      env.cycles(1);
+      n++;
+    end
+    idles = env.mon[0].idles_off_phase;
+    env.cycles(600);
+    env.chan[0].add_hit(HIT_STREAM, (env.cfg.fmt == `LK_FMT_68B) ? 3 : 1);
+    env.cycles(600);
+    negotiate();
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+    tb_log::note(name, $sformatf("retimer buffer peak %0d of %0d credits, %0d idle cycles at a nonzero phase after a block",
+                                 env.partner[1].rt_max_fill, env.partner[1].credits, env.mon[0].idles_off_phase));
+    expect_true(env.partner[1].rt_max_fill >= env.partner[1].credits, "the credits never ran out");
+    expect_true(env.mon[0].idles_off_phase > 0, "A never left the stream resting at a nonzero phase after a block");
+    expect_true(env.chan[0].corrupted > 0, "no flit was corrupted");
+    require_blocks();
+  endtask
+endclass
+
+// Corrupted parity bytes: logged and reported, with no other effect
+class test_parity_byte_error extends test_parity;
+  function new(tb_env env, string name);
+    super.new(env, name);
+    count = 2500;
+  endfunction
+
+  // Hit one parity byte of the next block in direction d, in bits lo to hi
+  task automatic hit_block(int d, int lo, int hi);
+    int n;
+    int hits_then;
+    hits_then = env.chan[d].corrupted;
+    env.chan[d].add_hit(HIT_STREAM, 0, $urandom_range(63), lo, hi);
+    n = 0;
+    while (env.chan[d].corrupted == hits_then && n < 20000) begin
+      env.cycles(1);
+      n++;
+    end
+    expect_true(env.chan[d].corrupted > hits_then, $sformatf("%s: no parity byte was hit", env.chan[d].name));
+    env.cycles(env.chan[d].latency + 40);
+  endtask
+
+  // Counters and logs that a parity mismatch must leave alone
+  task automatic read_quiet(output bit [31:0] values[2][3]);
+    for (int s = 0; s < 2; s++) begin
+      env.apb[s].read(REG_REPLAY_CNT, values[s][0]);
+      env.apb[s].read(REG_NAK_CNT, values[s][1]);
+      env.apb[s].read(REG_CE_LOG, values[s][2]);
+    end
+  endtask
+
+  virtual task body();
+    bit [31:0] quiet_then[2][3];
+    bit [31:0] quiet_now[2][3];
+    int        retrains;
+    int        replayed;
+    set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
+    start_reset();
+    bring_up();
+    negotiate();
+    env.apb[1].write(REG_CE_IRQ_EN, 32'h1 << `LK_CE_PARITY);
+    start_all(count, load);
+    corrupting = 1'b1;
+    read_quiet(quiet_then);
+    retrains = env.phy.retrains;
+    replayed = env.mon[0].replayed_units + env.mon[1].replayed_units;
+
+    tb_log::note(name, "bit 0 of a parity byte from A to B");
+    expect_true(env.vif[1].irq === 1'b0, "B irq high before the mismatch");
+    hit_block(0, 0, 0);
+    log_bit_expect(1, REG_CE_LOG, `LK_CE_PARITY, 1'b1, "parity mismatch log");
+    expect_true(env.vif[1].irq === 1'b1, "B irq low with CE bit 4 set and enabled");
+    env.apb[1].write(REG_CE_LOG, 32'h1 << `LK_CE_PARITY);
+    env.cycles(3);
+    log_bit_expect(1, REG_CE_LOG, `LK_CE_PARITY, 1'b0, "parity mismatch log after clearing");
+    expect_true(env.vif[1].irq === 1'b0, "B irq still high after the log was cleared");
+
+    tb_log::note(name, "bits 7 to 1 of a parity byte from B to A, with A's interrupt not enabled");
+    hit_block(1, 1, 7);
+    log_bit_expect(0, REG_CE_LOG, `LK_CE_PARITY, 1'b1, "parity log for a nonzero upper bit");
+    expect_true(env.vif[0].irq === 1'b0, "A irq high with CE bit 4 not enabled");
+    env.apb[0].write(REG_CE_IRQ_EN, 32'h1 << `LK_CE_PARITY);
+    env.cycles(3);
+    expect_true(env.vif[0].irq === 1'b1, "A irq low after CE bit 4 was enabled");
+
+    // No replay, NAK, retrain or other log
+    read_quiet(quiet_now);
+    for (int s = 0; s < 2; s++) begin
+      expect_true(quiet_now[s][0] == quiet_then[s][0], $sformatf("%s REPLAY_CNT moved from %0d to %0d", side_name(s),
+                                                          quiet_then[s][0], quiet_now[s][0]));
+      expect_true(quiet_now[s][1] == quiet_then[s][1], $sformatf("%s NAK_CNT moved from %0d to %0d", side_name(s),
+                                                          quiet_then[s][1], quiet_now[s][1]));
+      expect_true((quiet_now[s][2] & ~(32'h1 << `LK_CE_PARITY)) == (quiet_then[s][2] & ~(32'h1 << `LK_CE_PARITY)),
+                  $sformatf("%s CE_LOG %h after a parity mismatch, %h before", side_name(s), quiet_now[s][2],
+                            quiet_then[s][2]));
+    end
+    expect_true(env.phy.retrains == retrains, "a parity mismatch caused a retrain");
+    expect_true(env.mon[0].replayed_units + env.mon[1].replayed_units == replayed,
+                "a parity mismatch caused a replay on the wire");
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+    require_blocks();
+  endtask
+endclass
+
+// Negotiation outcomes: refused, one side enabled, mixed N, a lost request, a request outside RETRAIN
+class test_parity_negotiation extends test_parity;
+  int scenario;   // 0 scripted partner, 1 two adapters
+  int blocks_seen[2];
+
+  function new(tb_env env, string name, int scenario);
+    super.new(env, name);
+    this.scenario = scenario;
+    count = 1200;
+  endfunction
+
+  // Traffic both ways, enough that each side's own N would have placed a block
+  task automatic round_traffic();
+    longint need[2];
+    start_all(count, load);
+    env.wait_delivered(drain_limit);
+    env.cycles(100);
+    for (int d = 0; d < 2; d++) begin
+      need[d] = 65536 * parity_code_n(env.scfg[d].par_code);
+      expect_true(env.mon[d].data_count >= need[d],
+                  $sformatf("%s carried %0d data bytes, fewer than one block period (%0d)", env.mon[d].name,
+                            env.mon[d].data_count, need[d]));
+      if (expect_on[d])
+        expect_true(env.mon[d].parity_blocks > blocks_seen[d],
+                    $sformatf("%s: no parity block in this round", env.mon[d].name));
+      else
+        expect_true(env.mon[d].parity_blocks == blocks_seen[d],
+                    $sformatf("%s: parity blocks checked with parity off", env.mon[d].name));
+      blocks_seen[d] = env.mon[d].parity_blocks;
+    end
+  endtask
+
+  task automatic round(string what, bit enable_a, bit [1:0] code_a, bit enable_b, bit [1:0] code_b);
+    tb_log::note(name, what);
+    program_parity(0, enable_a, code_a);
+    program_parity(1, enable_b, code_b);
+    negotiate();
+    round_traffic();
+  endtask
+
+  virtual task body();
+    env.max_cycles = 1000000;
+    if (scenario == 0) begin
+      env.set_partner(1, 1'b1);
+      env.scfg[0].dp = 1'b1;
+      env.scfg[1].dp = 1'b0;
+    end
+    start_reset();
+    bring_up();
+    if (scenario == 0) begin
+      round("A enabled, partner not: the partner answers PAR_NAK", 1'b1, `LK_PAR_N1, 1'b0, `LK_PAR_N1);
+      round("partner enabled with code 2, A not: A answers PAR_NAK", 1'b0, `LK_PAR_N1, 1'b1, `LK_PAR_N4);
+      round("both enabled, A N=2, partner N=1", 1'b1, `LK_PAR_N2, 1'b1, `LK_PAR_N1);
+      begin
+        int n;
+        int naks;
+        tb_log::note(name, "PAR_REQ from the partner while Active");
+        naks = env.sbmon.par_nak_seen[0];
+        env.partner[1].inject_q.push_back(sb_encode(`LK_OPC_PAR_REQ, 0, 56'h0));
+        n = 0;
+        while (env.sbmon.par_nak_seen[0] == naks && n < 2000) begin
+          env.cycles(1);
+          n++;
+        end
+        expect_true(env.sbmon.par_nak_seen[0] == naks + 1, "A did not answer a PAR_REQ outside RETRAIN with PAR_NAK");
+        check_states();
+        round_traffic();
+      end
+    end else begin
+      round("A enabled, B not", 1'b1, `LK_PAR_N2, 1'b0, `LK_PAR_N1);
+      round("B enabled, A not", 1'b0, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
+      round("both enabled, A code 0 (N=1), B code 3 (acts as N=4)", 1'b1, `LK_PAR_N1, 1'b1, 2'd3);
+      read_expect(1, REG_PARITY, 32'h7, 32'h7, "PARITY with code 3");
+      begin
+        int start_tick;
+        tb_log::note(name, "both enabled, B's PAR_REQ lost on the sideband: parity from A to B only");
+        program_parity(0, 1'b1, `LK_PAR_N1);
+        program_parity(1, 1'b1, `LK_PAR_N2);
+        env.sbc[1].corrupt_opc = `LK_OPC_PAR_REQ;
+        env.sbc[1].corrupt_opc_en = 1'b1;
+        env.sbc[1].corrupt_bit = 20;
+        expect_given = 1'b1;
+        expect_on = 2'b01;
+        start_tick = env.ticks;
+        negotiate(80000);
+        tb_log::note(name, $sformatf("retrain took %0d ticks", env.active_tick - start_tick));
+        expect_true(env.active_tick - start_tick >= 8192,
+                    $sformatf("B left RETRAIN %0d ticks after its unanswered request, before 8192",
+                              env.active_tick - start_tick));
+        expect_true(env.sbc[1].corrupted == 1, "B's PAR_REQ was not corrupted");
+        log_bit_expect(0, REG_CE_LOG, `LK_CE_SB, 1'b1, "sideband error log for the lost request");
+        round_traffic();
+        expect_given = 1'b0;
+      end
+    end
+    check_parity_log();
+  endtask
+endclass
+
+// Block positions restart at every Active entry
+class test_parity_origin extends test_parity;
+  function new(tb_env env, string name);
+    super.new(env, name);
+    count = 5000;
+  endfunction
+
+  // Retrain when the A to B stream is between lo and hi bytes into its block period
+  task automatic retrain_at(longint lo, longint hi);
+    int n;
+    int blocks[2];
+    n = 0;
+    while (!(env.mon[0].data_count % 65536 >= lo && env.mon[0].data_count % 65536 < hi &&
+             env.mon[0].data_count >= 65536) && n < 40000) begin
+      env.cycles(1);
+      n++;
+    end
+    tb_log::note(name, $sformatf("retrain %0d data bytes into the block period", env.mon[0].data_count % 65536));
+    expect_true(n < 40000, "the retrain position was not reached");
+    negotiate();
+    for (int d = 0; d < 2; d++) blocks[d] = env.mon[d].parity_blocks;
+    n = 0;
+    while ((env.mon[0].parity_blocks == blocks[0] || env.mon[1].parity_blocks == blocks[1]) && n < 40000) begin
+      env.cycles(1);
+      n++;
+    end
+    for (int d = 0; d < 2; d++)
+      expect_true(env.mon[d].parity_blocks > blocks[d], $sformatf("%s: no block after the retrain", env.mon[d].name));
+  endtask
+
+  virtual task body();
+    set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
+    start_reset();
+    bring_up();
+    negotiate();
+    start_all(count, load);
+    retrain_at(40000, 48000);
+    retrain_at(256, 4096);
+    retrain_at(62000, 65000);
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+    require_blocks();
+    check_parity_log();
+  endtask
+endclass
+
+// Ack-carrying NOPs at phases 64, 128 and 192 on a one-way link
+class test_parity_ack_nop extends test_parity;
+  function new(tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bit [31:0] data;
+    env.scfg[0].replay_threshold = 9'h080;
+    env.scfg[1].replay_threshold = 9'h080;
+    set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
+    start_reset();
+    bring_up();
+    negotiate();
+    for (int k = 1; k <= 3; k++) begin
+      int n;
+      int phase;
+
+      // Both ways until the B to A stream has passed k blocks
+      env.start_traffic(0, 0, 100000, 100);
+      env.start_traffic(1, 0, 100000, 100);
+      n = 0;
+      while (env.mon[1].parity_blocks < k && n < 60000) begin
+        env.cycles(1);
+        n++;
+      end
+      for (int s = 0; s < 2; s++) env.proto[s][0].withdraw();
+      env.wait_delivered(drain_limit);
+      env.cycles(300);
+      phase = env.mon[1].stream_phase();
+      tb_log::note(name, $sformatf("B to A stream at phase %0d after %0d blocks", phase, env.mon[1].parity_blocks));
+      expect_true(phase == 64 * k, $sformatf("B to A phase %0d after %0d blocks, expected %0d", phase, k, 64 * k));
+      env.apb[0].write(REG_REPLAY_CNT, 32'h0);
+      env.apb[0].write(REG_CE_LOG, 32'h1 << `LK_CE_REPLAY_TIMEOUT);
+
+      // Short bursts from A alone, each followed by a gap longer than the replay threshold
+      for (int burst = 0; burst < 8; burst++) begin
+        env.start_traffic(0, 0, 1 + $urandom_range(4), 100);
+        env.wait_delivered(drain_limit);
+        env.cycles(600);
+      end
+      env.apb[0].read(REG_REPLAY_CNT, data);
+      expect_true(data == 0, $sformatf("phase %0d: A started %0d replays, so an ack was not completed", phase, data));
+      log_bit_expect(0, REG_CE_LOG, `LK_CE_REPLAY_TIMEOUT, 1'b0, "replay timeout log at A");
+      expect_true(env.phy.retrains == 1, $sformatf("%0d retrains, only the negotiation expected", env.phy.retrains));
+    end
+    require_blocks();
+    check_parity_log();
+  endtask
+endclass
+
+// Latency-optimized halves of two flits in one beat at phase 128
+class test_parity_lat_split extends test_parity;
+  int joined;       // receive port beats that finish one flit and begin the next
+  int split_half;   // receive port beats with a first half alone
+
+  function new(tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Count port beats as the scoreboard will judge them; the scoreboard state still precedes this beat
+  task automatic watch_port();
+    forever begin
+      @(negedge env.vif[1].clk);
+      if (env.vif[1].m_flit_valid[0] === 1'b1) begin
+        if (env.vif[1].m_flit_lane_valid[0] == 4'b1111 && env.sb[0][0].half_open) joined++;
+        if (env.vif[1].m_flit_lane_valid[0] == 4'b0011) split_half++;
+      end
+    end
+  endtask
+
+  virtual task body();
+    fork
+      watch_port();
+    join_none
+    super.body();
+    tb_log::note(name, $sformatf("A to B: %0d flits started at a nonzero phase, B port beats joining two flits %0d, first halves alone %0d",
+                                 env.mon[0].split_flits, joined, split_half));
+    expect_true(env.mon[0].split_flits > 0, "no flit started at phase 128, so the case was not reached");
+    expect_true(joined > 0, "no receive port beat carried halves of two flits");
+  endtask
+endclass
+
+// First halves released around error episodes, with every flit split across two beats
+class test_parity_lat_episode extends test_parity;
+  function new(tb_env env, string name);
+    super.new(env, name);
+    count = 1500;
+  endfunction
+
+  // Arm a corruption of the next target in A to B, send a burst from A and wait for its hit
+  task automatic burst_hit(int what, int flits, output int hit_edge);
+    int n;
+    int hits_then;
+    hits_then = env.chan[0].corrupted;
+    env.chan[0].add_hit(HIT_STREAM, what);
+    env.start_traffic(0, 0, flits, 100);
+    n = 0;
+    while (env.chan[0].corrupted == hits_then && n < 3000) begin
+      env.cycles(1);
+      n++;
+    end
+    hit_edge = (env.chan[0].corrupted > hits_then) ? tb_log::cyc : -1;
+    if (hit_edge < 0) begin
+      env.chan[0].hits.delete();
+      tb_log::error(name, $sformatf("target %0d never seen in the A to B stream", what));
+    end
+  endtask
+
+  virtual task body();
+    bit [31:0] data;
+    int        replays;
+    env.scfg[0].replay_threshold = 9'h1FF;
+    env.scfg[1].replay_threshold = 9'h1FF;
+    set_parity(env, 1'b1, `LK_PAR_N2, 1'b1, `LK_PAR_N2);
+    start_reset();
+    bring_up();
+    negotiate();
+    corrupting = 1'b1;
+
+    // Both ways until the A to B stream sits at phase 128 after its first block
+    env.start_traffic(0, 0, 100000, 100);
+    env.start_traffic(1, 0, 100000, 100);
+    while (env.mon[0].parity_blocks == 0 && env.mon[0].data_count < 200000) env.cycles(1);
+    for (int s = 0; s < 2; s++) env.proto[s][0].withdraw();
+    env.wait_delivered(drain_limit);
+    tb_log::note(name, $sformatf("A to B at phase %0d after %0d blocks", env.mon[0].stream_phase(),
+                                 env.mon[0].parity_blocks));
+
+    for (int i = 0; i < 4; i++) begin
+      int hit_edge;
+      int naks;
+      int n;
+
+      // First half of the first flit of a burst: the episode's replayed flits arrive split
+      tb_log::note(name, "first-half failure at the head of a burst");
+      burst_hit(1, 6, hit_edge);
+      env.wait_delivered(drain_limit);
+      env.cycles(200);
+
+      // Second half of a lone flit after its first half was released: only a NAK recovers it early
+      tb_log::note(name, "second-half failure of a lone flit");
+      env.apb[0].write(REG_CE_LOG, 32'h1 << `LK_CE_REPLAY_TIMEOUT);
+      env.apb[0].read(REG_REPLAY_CNT, data);
+      replays = data;
+      naks = env.mon[0].naks;
+      burst_hit(2, 1, hit_edge);
+      n = 0;
+      while (env.mon[0].naks == naks && n < 400) begin
+        env.cycles(1);
+        n++;
+      end
+      if (hit_edge >= 0) begin
+        expect_true(env.mon[0].naks > naks, "no NAK within 400 cycles of a second-half CRC failure");
+        tb_log::note(name, $sformatf("NAK header %0d cycles after the corrupted beat was sent", n));
+      end
+      env.wait_delivered(drain_limit);
+      env.cycles(200);
+      log_bit_expect(0, REG_CE_LOG, `LK_CE_REPLAY_TIMEOUT, 1'b0, "replay timeout log at A");
+      env.apb[0].read(REG_REPLAY_CNT, data);
+      expect_true(data == replays + 1, $sformatf("A started %0d replays for one second-half failure", data - replays));
+    end
+
+    // Random errors both ways at phase 128 and beyond
+    start_all(count, load);
+    env.chan[0].err_ppm = 2000;
+    env.chan[1].err_ppm = 2000;
+    env.wait_delivered(drain_limit);
+    stop_errors();
+    env.cycles(200);
+    require_blocks();
+  endtask
+endclass
+
+// Retrains that cut a flit between its released first half and its second half
+class test_parity_lat_retrain extends test_parity;
+  function new(tb_env env, string name);
+    super.new(env, name);
+    count = 3000;
+  endfunction
+
+  virtual task body();
+    int cut;
+    set_parity(env, 1'b1, `LK_PAR_N2, 1'b1, `LK_PAR_N2);
+    start_reset();
+    bring_up();
+    negotiate();
+    start_all(count, load);
+    cut = 0;
+    for (int r = 0; r < 4; r++) begin
+      int n;
+
+      // Retrain while the stream is at phase 128, between its first and second block
+      n = 0;
+      while (!(env.mon[0].data_count > 131072 + 1024 && env.mon[0].data_count < 2 * 131072 - 8192) && n < 20000) begin
+        env.cycles(1);
+        n++;
+      end
+      env.cycles($urandom_range(100));
+      tb_log::note(name, $sformatf("retrain in mid-traffic at phase %0d", env.mon[0].stream_phase()));
+      fork
+        negotiate();
+        begin
+          env.cycles(12);
+          if (env.sb[0][0].half_open) cut++;
+        end
+      join
+    end
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+    tb_log::note(name, $sformatf("%0d of 4 retrains found a first half released and its second half pending", cut));
+    expect_true(cut > 0, "no retrain came between the halves of a flit");
+    require_blocks();
+    check_parity_log();
+  endtask
+endclass
+
 // Build a parity test by name, or return null
 function automatic tb_test make_parity_test(tb_env env, string name);
-  return null;
+  test_parity t;
+  case (name)
+    "parity_std": begin
+      t = new(env, name);
+      set_caps(env, 12'h122);
+      set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
+      env.chan[0].ready_mode = READY_RANDOM;
+      env.chan[1].ready_mode = READY_15_OF_16;
+      t.min_blocks = 3;
+      return t;
+    end
+    "parity_std_errors": begin
+      t = new(env, name);
+      set_caps(env, 12'h122);
+      set_parity(env, 1'b1, `LK_PAR_N2, 1'b1, `LK_PAR_N2);
+      env.chan[0].ready_mode = READY_RANDOM;
+      t.err_ppm = 2000;
+      t.block_hits = 2;
+      t.count = 2500;
+      return t;
+    end
+    "parity_lat_random": begin
+      t = new(env, name);
+      set_caps(env, 12'h3A4);
+      set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
+      env.chan[1].ready_mode = READY_RANDOM;
+      t.stacks = 2'b11;
+      t.err_ppm = 2000;
+      t.block_hits = 2;
+      return t;
+    end
+    "parity_latspare_random": begin
+      t = new(env, name);
+      set_caps(env, 12'h368);
+      set_parity(env, 1'b1, `LK_PAR_N4, 1'b1, `LK_PAR_N1);
+      env.chan[0].ready_mode = READY_RANDOM;
+      t.stacks = 2'b11;
+      t.count = 2500;
+      t.err_ppm = 2000;
+      t.block_hits = 1;
+      return t;
+    end
+    "parity_68b_n4": begin
+      t = new(env, name);
+      set_caps(env, 12'h130);
+      set_parity(env, 1'b1, `LK_PAR_N4, 1'b1, `LK_PAR_N4);
+      t.count = 6000;
+      t.need_inside = 1'b1;
+      return t;
+    end
+    "parity_68b_random": begin
+      t = new(env, name);
+      set_caps(env, 12'h3B0);
+      set_parity(env, 1'b1, `LK_PAR_N2, 1'b1, `LK_PAR_N2);
+      env.chan[0].ready_mode = READY_RANDOM;
+      env.chan[1].ready_mode = READY_15_OF_16;
+      t.stacks = 2'b11;
+      t.count = 3000;
+      t.err_ppm = 2000;
+      t.block_hits = 2;
+      t.need_inside = 1'b1;
+      return t;
+    end
+    "parity_68b_retrain": begin
+      t = new(env, name);
+      set_caps(env, 12'h130);
+      set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
+      t.count = 5000;
+      t.mid_retrains = 3;
+      t.err_ppm = 2000;
+      t.block_hits = 3;
+      t.need_inside = 1'b1;
+      return t;
+    end
+    "latency_parity": begin
+      test_parity_latency q;
+      q = new(env, name);
+      return q;
+    end
+    "retimer_credits_parity", "retimer_credits_parity_68b": begin
+      test_parity_retimer q;
+      q = new(env, name);
+      q.count = 2000;
+      if (name == "retimer_credits_parity_68b") set_caps(env, 12'h130);
+      return q;
+    end
+    "parity_byte_error": begin
+      test_parity_byte_error q;
+      q = new(env, name);
+      return q;
+    end
+    "parity_partner_nak", "parity_one_side": begin
+      test_parity_negotiation q;
+      q = new(env, name, name == "parity_one_side");
+      return q;
+    end
+    "parity_retrain_origin": begin
+      test_parity_origin q;
+      q = new(env, name);
+      return q;
+    end
+    "parity_ack_nop_phase": begin
+      test_parity_ack_nop q;
+      q = new(env, name);
+      return q;
+    end
+    "parity_lat_split": begin
+      test_parity_lat_split q;
+      q = new(env, name);
+      set_caps(env, 12'h124);
+      set_parity(env, 1'b1, `LK_PAR_N2, 1'b1, `LK_PAR_N2);
+      env.chan[0].ready_mode = READY_15_OF_16;
+      q.count = 2500;
+      return q;
+    end
+    "parity_lat_episode": begin
+      test_parity_lat_episode q;
+      q = new(env, name);
+      set_caps(env, 12'h124);
+      return q;
+    end
+    "retrain_lat_halves": begin
+      test_parity_lat_retrain q;
+      q = new(env, name);
+      set_caps(env, 12'h124);
+      return q;
+    end
+    default: return null;
+  endcase
 endfunction
