@@ -264,7 +264,9 @@ Retimer credits
    When the partner advertised itself as a retimer, the transmitter paces the stream by the
    partner's credit count (9 bits, one credit per 256 stream bytes, advertised in the capability
    word). Every flit or group sent costs its size in credits (a group costs 17/16 of a credit),
-   including replays, NOPs and fill NOPs. Parity bytes cost nothing. Credits return through the
+   including replays, NOPs and fill NOPs. A credit stands for 256 data bytes, and parity bytes
+   cost nothing, so a retimer partner must hold 64 x N bytes beyond its advertised credits when
+   parity is on. Credits return through the
    3-bit header field and the 16-bit count in NOP bodies. Beats that were flushed when the raw
    interface left ACTIVE are refunded. Without credit the transmitter leaves raw cycles empty.
    A retimer partner must send a NOP with its full count at least once for every four credits
@@ -388,23 +390,33 @@ affected.
 Transmit latency with parity
    A 68B group that is placed in the same gearbox step as a parity block can need three beats
    and miss the transmit latency limit. In 68B format with parity on, the transmitter therefore
-   sends a payload group only where at least 272 data bytes remain before the next block. Where
-   fewer remain, it sends a group of four fill NOP flits, whether or not payload is waiting, so
-   the stream never rests at such a position. ``s_flitN_ready`` can be low for a few cycles
-   around each block, so that a beat that is taken never waits for that fill group. Replayed
-   groups and NOP groups can contain a block. In the 256B formats no such rule is needed,
-   because a flit and the block ahead of it always fit in two beats.
+   sends a payload group only where at least 272 data bytes remain before the next block. A
+   block that is due at the current position counts as no data bytes remaining. Where fewer
+   remain, it sends a NOP group (four fill NOP flits, or an ack-carrying group when an ack is
+   owed) whether or not payload is waiting, and that group carries the block. While fewer than
+   544 data bytes remain and no payload group is sent, it also sends NOP groups, so the stream
+   never rests there, and ``s_flitN_ready`` is low. This adds at most two NOP groups per block.
+   Credit pacing can hold the stream at such a position, and the ready stays low there.
+   Replayed groups and NOP groups can contain a block. In the 256B formats no such rule is
+   needed, because a flit and the block ahead of it always fit in two beats.
 
 Negotiation
    Parity is negotiated during RETRAIN only. To enable it, set PARITY.enable on both adapters and
    request a retrain. During the retrain each adapter with the enable set sends PAR_REQ, which
-   carries its PARITY N code. The partner answers PAR_ACK if its own enable is set, and PAR_NAK
-   otherwise. A direction inserts parity only after its request was acked, and a receiver
-   expects parity, with the N of the request it acked, only after it acked. The adapter does not
-   request the retrain exit until its request is answered or 8192 ticks have passed, which counts
-   as a NAK. Parity states clear whenever the raw interface leaves ACTIVE and are negotiated again
-   in every retrain. A PAR_REQ that arrives outside RETRAIN is answered with PAR_NAK. STATE bits
-   12 and 13 show the states.
+   carries its PARITY N code (code 3 is sent as 2). The partner answers every PAR_REQ, with
+   PAR_ACK if its own enable is set and PAR_NAK otherwise. A direction inserts parity only after
+   its request was acked, and a receiver expects parity, with the N of the request it acked,
+   only after it acked. The requester sends PAR_REQ again every 2048 ticks until it gets an
+   answer, because a lost answer would leave the two sides disagreeing. The adapter does not
+   request the retrain exit until its request is answered. When 8192 ticks pass without an
+   answer, it requests LINKERROR and logs a handshake timeout (UE bit 2).
+
+   Parity states clear when the raw interface enters RETRAIN and whenever it is in a state other
+   than ACTIVE or RETRAIN, so each retrain negotiates them again. A PAR_REQ that arrives while
+   the raw interface is still ACTIVE (the partner's PHY entered RETRAIN first) is held and
+   answered when RETRAIN is entered. One that arrives in any other state is answered with
+   PAR_NAK. An answer that arrives while no request is outstanding is ignored. STATE bits 12 and
+   13 show the states.
 
 Sideband messages
 -----------------
@@ -673,13 +685,19 @@ Latency and throughput
 ----------------------
 
 Transmit latency is measured from the cycle in which the flit port takes a beat to the cycle in
-which the raw beat carrying the flit's last byte is valid on ``m_raw_data``, on an idle link with
-``m_raw_ready`` high. It is at most 5 cycles in every format and phase, parity on or off. The
-first byte leaves 4 cycles after the handshake.
+which the raw beat carrying the flit's last byte is valid on ``m_raw_data``, on an idle link. The
+link is idle when, in the cycle the beat is taken, every earlier flit, group and NOP has entered
+the output buffer (a fill NOP tail may wait in the gearbox), the output buffer is empty and
+``m_raw_ready`` stays high. The latency is at most 5 cycles in every format and phase, parity on
+or off, for every 256-byte flit and every 64-byte flit of a 68B group. The first byte leaves 4
+cycles after the handshake, or 5 when a parity block fills the rest of the first beat.
 
 Receive latency is measured from the cycle in which ``s_raw_valid`` carries the raw beat holding
 the flit's last byte to the cycle in which the flit is valid on the flit port. It is at most 7
-cycles, and at most 5 for a latency-optimized first half.
+cycles, and at most 5 for a latency-optimized first half. In 68B format a flit is delivered with
+its group, so its latency is measured from the beat that holds the last byte of the group. When
+the beats of a group arrive back to back, every 68B flit also reaches the port at most 7 cycles
+after the beat holding its own last byte, with or without a parity block inside the group.
 
 The payload-slot fraction is the share of raw beats accepted by the PHY that carry payload
 flits. The goodput is the same share counting only flits delivered for the first time.
