@@ -22,6 +22,9 @@ class tb_monitor;
   int           unit_len;
   int           half_edge;
   int           flit_edge[4];
+  int           first_edge[4];     // beat of the first byte of the unit, or of each 68B flit
+  bit           first_late_ok[4];  // a block filled the rest of the beat ahead of that first byte
+  bit           after_block;
   int           unit_phase;
   longint       unit_left;       // data bytes before the next block at the unit's first byte
   longint       data_count;
@@ -77,6 +80,8 @@ class tb_monitor;
   int           near_block_groups; // 68B NOP or replayed groups that contain a block
   int           near_block_idles;
   int           idles_off_phase;   // empty raw cycles at a nonzero phase after a block
+  int           first_lat_max;     // first byte after the flit port handshake, while measuring
+  int           first_lat_over;
   int           split_flits;       // 256B payload flits that start at a nonzero phase
   int           phase_units[16];   // new payload units by start phase, while measuring
   int           idle_partial;
@@ -117,6 +122,7 @@ class tb_monitor;
     offset = 0;
     par_pending = 1'b0;
     par_acc = '0;
+    after_block = 1'b0;
     parity_on = par_on;
     parity_n = par_n;
     par_block_len = 64 * par_n;
@@ -278,15 +284,37 @@ class tb_monitor;
     return is_new;
   endfunction
 
-  // Latencies count from the beat that carries the last byte of the flit, in 68B of each 68B flit
-  function void note_wire(int stack_id, beat_t image, int offset, bit is_new, int edge_half, int edge_last);
+  // Transmit latency counts to the beat with the last byte of the flit (of each 68B flit), receive
+  // latency from the beat with the last byte of the flit or 68B group
+  function void note_wire(int stack_id, beat_t image, int offset, bit is_new, int edge_half, int edge_last,
+                          int edge_rx, int part);
     int idx;
     idx = tag_index(image, offset);
+    if (is_new && measure) begin
+      phase_units[unit_phase / 16]++;
+      note_first_byte(stack_id, idx, part);
+    end
     if (is_new && src_proto[stack_id] != null) src_proto[stack_id].wire_seen(idx, edge_last);
-    if (is_new && measure) phase_units[unit_phase / 16]++;
     if (dst_sb[stack_id] != null && dst_sb[stack_id].measure) begin
-      dst_sb[stack_id].arrival[idx] = edge_last + latency;
+      dst_sb[stack_id].arrival[idx] = edge_rx + latency;
       if (edge_half >= 0) dst_sb[stack_id].arrival_half[idx] = edge_half + latency;
+    end
+  endfunction
+
+  // First byte 4 cycles after the handshake, 5 when a block filled the rest of that beat
+  function void note_first_byte(int stack_id, int idx, int part);
+    int lat;
+    if (src_proto[stack_id] == null) return;
+    foreach (src_proto[stack_id].queue_idx[i]) begin
+      if (src_proto[stack_id].queue_idx[i] != idx) continue;
+      lat = first_edge[part] - src_proto[stack_id].queue_lat[i];
+      if (lat > first_lat_max) first_lat_max = lat;
+      if (lat > (first_late_ok[part] ? 5 : 4)) begin
+        first_lat_over++;
+        if (first_lat_over <= 3)
+          tb_log::note(name, $sformatf("first byte of #%0d left %0d cycles after the handshake", idx, lat));
+      end
+      return;
     end
   endfunction
 
@@ -347,7 +375,7 @@ class tb_monitor;
     slot(hdr.stack_id);
     if (is_new && measure) m_new_slots++;
     if (unit_phase != 0) split_flits++;
-    note_wire(hdr.stack_id, body, 2, is_new, half_edge, tb_log::cyc);
+    note_wire(hdr.stack_id, body, 2, is_new, half_edge, tb_log::cyc, tb_log::cyc, 0);
   endfunction
 
   // One 68B group
@@ -420,7 +448,7 @@ class tb_monitor;
         if (is_new && measure) m_new_lanes++;
         img = '0;
         img[511:0] = lanes[f*512+:512];
-        note_wire(hdr[f].stack_id, img, 0, is_new, -1, flit_edge[f]);
+        note_wire(hdr[f].stack_id, img, 0, is_new, -1, flit_edge[f], tb_log::cyc, f);
       end else slot(-1);
     end
     if (is_new && measure) m_new_slots += npay;
@@ -537,7 +565,7 @@ class tb_monitor;
       slot(cfg.stack_en[0] ? 0 : 1);
       if (measure) m_new_slots++;
       new_units++;
-      note_wire(cfg.stack_en[0] ? 0 : 1, beat, 0, 1'b1, -1, tb_log::cyc);
+      note_wire(cfg.stack_en[0] ? 0 : 1, beat, 0, 1'b1, -1, tb_log::cyc, tb_log::cyc, 0);
       return;
     end
     unit_len = (cfg.fmt == `LK_FMT_68B) ? 272 : 256;
@@ -550,6 +578,7 @@ class tb_monitor;
           par_offset = offset - 1;
           if (ub_len != 0) blocks_in_units++;
         end
+        after_block = 1'b1;
         par_rx[par_got*8+:8] = b;
         par_got++;
         if (par_got == par_block_len) begin
@@ -562,6 +591,11 @@ class tb_monitor;
         unit_phase = (offset - 1) % 256;
         unit_left = left_before_block();
       end
+      if (ub_len % ((unit_len == 272) ? 68 : 256) == 0) begin
+        first_edge[ub_len / 68] = tb_log::cyc;
+        first_late_ok[ub_len / 68] = after_block && (offset - 1) % 256 == 0;
+      end
+      after_block = 1'b0;
       if (parity_on) par_acc[data_count % par_block_len] ^= ^b;
       data_count++;
       if (parity_on && (data_count % block_data) == 0) begin
@@ -587,9 +621,9 @@ class tb_monitor;
     if (!active || cfg.fmt == `LK_FMT_RAW) return;
     if (parity_blocks > 0 && stream_phase() != 0) idles_off_phase++;
 
-    // In 68B with parity the stream never rests where a group would contain the block. A retimer
-    // receiver without credit is exempt because the transmitter cannot send the fill group.
-    if (cfg.fmt == `LK_FMT_68B && parity_on && ub_len == 0 && left_before_block() < `LK_68B_GROUP_BYTES) begin
+    // In 68B with parity the stream never rests within two groups of a block. A retimer receiver
+    // is exempt because credit pacing may hold the stream there.
+    if (cfg.fmt == `LK_FMT_68B && parity_on && ub_len == 0 && left_before_block() < 2 * `LK_68B_GROUP_BYTES) begin
       near_block_idles++;
       if (rev == null || !rev.sender_retimer)
         tb_log::error(name, $sformatf("raw cycle left empty %0d data bytes before a parity block in 68B",

@@ -37,6 +37,7 @@ class tb_partner;
   bit                par_enable;
   bit [1:0]          par_code;
   bit                par_no_request;  // answers requests but sends none of its own
+  bit                par_mute;        // answers no request
   int                replay_threshold = 256;
   bit                retrain_now;
   int                ack_skew;
@@ -127,7 +128,9 @@ class tb_partner;
 
   // Parity per direction
   bit                par_req_sent;
-  bit                par_nak_seen;
+  bit                par_answered;
+  int                par_held;        // requests that arrived while Active, answered in RETRAIN
+  bit [1:0]          par_held_code;
   bit                par_acked;       // our request was acked
   bit                par_rx_acked;    // we acked the partner's request
   bit                par_tx_on;
@@ -378,14 +381,17 @@ class tb_partner;
       `LK_OPC_LM_REQ: if (!ignore_lm && state == `LK_ST_ACTIVE) rx_req[stack_id] = 1;
       `LK_OPC_LM_RSP: if (state == `LK_ST_ACTIVE) tx_open[stack_id] = 1;
       `LK_OPC_PAR_REQ: begin
-        bit grant;
-        grant = par_enable && raw_sts == `LK_ST_RETRAIN;
-        send_lm(grant ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK, 0, 0);
-        par_rx_acked = grant;
-        par_rx_n_next = code_n(msg[8:7]);
+        if (!par_mute && raw_sts == `LK_ST_ACTIVE) begin
+          par_held++;
+          par_held_code = msg[8:7];
+        end else if (!par_mute) par_answer(msg[8:7]);
       end
-      `LK_OPC_PAR_ACK: par_acked = 1;
-      `LK_OPC_PAR_NAK: par_nak_seen = 1;
+      `LK_OPC_PAR_ACK, `LK_OPC_PAR_NAK: begin
+        if (par_req_sent && !par_answered) begin
+          par_answered = 1;
+          par_acked = (opc == `LK_OPC_PAR_ACK);
+        end
+      end
       default: ;
     endcase
   endfunction
@@ -435,6 +441,21 @@ class tb_partner;
     return 1;
   endfunction
 
+  // Answer a parity request; only a request met in RETRAIN can be granted
+  function void par_answer(bit [1:0] code);
+    bit grant;
+    grant = par_enable && raw_sts == `LK_ST_RETRAIN;
+    send_lm(grant ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK, 0, 0);
+    if (grant) begin
+      par_rx_acked = 1;
+      par_rx_n_next = code_n(code);
+    end
+  endfunction
+
+  function void par_request();
+    send_lm(`LK_OPC_PAR_REQ, 0, {2'b00, (par_code == 2'd3) ? `LK_PAR_N4 : par_code});
+  endfunction
+
   function int code_n(bit [1:0] code);
     return (code == `LK_PAR_N1) ? 1 : ((code == `LK_PAR_N2) ? 2 : 4);
   endfunction
@@ -444,6 +465,7 @@ class tb_partner;
     longint size;
     if (!par_tx_on) return 64'h7FFF_FFFF;
     size = 65536 * par_tx_n;
+    if (tx_data_count > 0 && tx_data_count % size == 0) return 0;
     return size - (tx_data_count % size);
   endfunction
 
@@ -833,6 +855,12 @@ class tb_partner;
       emit_nop();
       return 1;
     end
+
+    // In 68B with parity the stream does not rest within two groups of a block
+    if (res.fmt == `LK_FMT_68B && tx_left_before_block() < 2 * `LK_68B_GROUP_BYTES) begin
+      emit_nop();
+      return 1;
+    end
     return 0;
   endfunction
 
@@ -951,14 +979,21 @@ class tb_partner;
       rx_req = 0;
       reset_retry();
     end
-    if (raw_sts == `LK_ST_RETRAIN && prev_raw != `LK_ST_RETRAIN) begin
+    if (!(raw_sts inside {`LK_ST_ACTIVE, `LK_ST_RETRAIN})) begin
       par_req_sent = 0;
       par_acked = 0;
-      par_nak_seen = 0;
+      par_rx_acked = 0;
+      par_held = 0;
+    end
+    if (raw_sts == `LK_ST_RETRAIN && prev_raw != `LK_ST_RETRAIN) begin
+      par_req_sent = 0;
+      par_answered = 0;
+      par_acked = 0;
       par_wait_ticks = 0;
       par_rx_acked = 0;
+      for (; par_held > 0; par_held--) par_answer(par_held_code);
       if (par_enable && !par_no_request) begin
-        send_lm(`LK_OPC_PAR_REQ, 0, {2'b00, par_code});
+        par_request();
         par_req_sent = 1;
         par_tx_n = code_n(par_code);
       end
@@ -985,7 +1020,12 @@ class tb_partner;
     prev_raw = raw_sts;
 
     if (tick && raw_sts == `LK_ST_ACTIVE) cap_tick();
-    if (tick && raw_sts == `LK_ST_RETRAIN && par_req_sent) par_wait_ticks++;
+    // Resend an unanswered request every 2048 ticks and give up at 8192
+    if (tick && raw_sts == `LK_ST_RETRAIN && par_req_sent && !par_answered) begin
+      par_wait_ticks++;
+      if (par_wait_ticks >= 8192) linkerror = 1;
+      else if (par_wait_ticks % 2048 == 0) par_request();
+    end
     mf_valid = 0;
     if (sb_rx_valid) sb_rx(sb_rx_data);
     stacks_step();
@@ -1038,8 +1078,7 @@ class tb_partner;
       retrain_req = 0;
       return `LK_ST_RETRAIN;
     end
-    if (raw_sts == `LK_ST_RETRAIN && par_req_sent && !par_acked && !par_nak_seen && par_wait_ticks < 8192)
-      return `LK_REQ_NOP;
+    if (raw_sts == `LK_ST_RETRAIN && par_req_sent && !par_answered) return `LK_REQ_NOP;
     return `LK_ST_ACTIVE;
   endfunction
 

@@ -4,6 +4,11 @@ function automatic int parity_code_n(bit [1:0] code);
   return (code == `LK_PAR_N1) ? 1 : ((code == `LK_PAR_N2) ? 2 : 4);
 endfunction
 
+// PARITY code as PAR_REQ carries it
+function automatic bit [1:0] parity_code_sent(bit [1:0] code);
+  return (code == 2'd3) ? `LK_PAR_N4 : code;
+endfunction
+
 function automatic void set_parity(tb_env env, bit enable_a, bit [1:0] code_a, bit enable_b, bit [1:0] code_b);
   env.scfg[0].par_enable = enable_a;
   env.scfg[0].par_code = code_a;
@@ -88,7 +93,7 @@ class test_parity extends test_traffic;
       expect_true(req == requests(s), $sformatf("%s sent %0d PAR_REQ in the retrain, expected %0d", side_name(s),
                                                 req, requests(s)));
       if (requests(s) && req == 1) begin
-        expect_true(env.sbmon.par_code[s] == env.scfg[s].par_code,
+        expect_true(env.sbmon.par_code[s] == parity_code_sent(env.scfg[s].par_code),
                     $sformatf("%s PAR_REQ carries N code %0d, PARITY holds %0d", side_name(s), env.sbmon.par_code[s],
                               env.scfg[s].par_code));
         expect_true(ack == env.scfg[1 - s].par_enable && nak == !env.scfg[1 - s].par_enable,
@@ -192,6 +197,7 @@ class test_parity_latency extends test_parity;
   int       all_rx;
   int       all_half;
   int       all_flits;
+  int       all_first;
   int       configs;
   int       margin = 4096;
 
@@ -210,8 +216,11 @@ class test_parity_latency extends test_parity;
         env.sb[s][k].rx_lat_sum = 0;
         env.sb[s][k].rx_lat_half_max = 0;
       end
-    for (int d = 0; d < 2; d++)
+    for (int d = 0; d < 2; d++) begin
       for (int p = 0; p < 16; p++) env.mon[d].phase_units[p] = 0;
+      env.mon[d].first_lat_max = 0;
+      env.mon[d].first_lat_over = 0;
+    end
   endfunction
 
   // Load one side until its stream is a margin before the target
@@ -249,12 +258,46 @@ class test_parity_latency extends test_parity;
       tb_log::error(name, $sformatf("%s: sparse traffic did not pass data byte %0d", env.mon[d].name, target + margin));
   endtask
 
+  function bit phase_missing(int d, int step, int p);
+    return p % step == 0 && env.mon[d].phase_units[p / 16] == 0;
+  endfunction
+
   function bit phases_done(int d, int step, output string missing);
     missing = "";
     for (int p = 0; p < 256; p += step)
-      if (env.mon[d].phase_units[p / 16] == 0) missing = {missing, $sformatf(" %0d", p)};
+      if (phase_missing(d, step, p)) missing = {missing, $sformatf(" %0d", p)};
     return missing == "";
   endfunction
+
+  // Offer single flits at phases not yet measured, each on an idle link, and move the stream
+  // across the next block when its resting phase is measured already
+  task automatic fill_phases(int d, int step, longint block);
+    string missing;
+    int    quiet;
+    for (int r = 0; r < 8 && !phases_done(d, step, missing); r++) begin
+      env.cycles(200);
+      env.set_measure(1'b1);
+      quiet = 0;
+      for (int n = 0; n < 3000 && !phases_done(d, step, missing); n++) begin
+        env.cycles(1);
+        if (env.proto[d][0].cur_valid || env.proto[d][0].sent < env.proto[d][0].to_send) quiet = 0;
+        else quiet++;
+        if (quiet > 60 && phase_missing(d, step, env.mon[d].stream_phase())) begin
+          env.start_traffic(d, 0, 1, 100);
+          quiet = 0;
+        end
+      end
+      env.cycles(60);
+      env.set_measure(1'b0);
+      if (!phases_done(d, step, missing)) begin
+        longint target;
+        target = (env.mon[d].data_count / block + 1) * block;
+        run_loaded(d, target);
+        env.cycles(100);
+        run_sparse(d, target);
+      end
+    end
+  endtask
 
   task automatic run_config(bit [11:0] cap, bit [1:0] code);
     int       n;
@@ -264,6 +307,7 @@ class test_parity_latency extends test_parity;
     int       tx;
     int       rx;
     int       half;
+    int       first;
     int       flits;
     string    missing;
     string    fmt;
@@ -293,7 +337,7 @@ class test_parity_latency extends test_parity;
         env.cycles(100);
         run_sparse(d, target);
       end
-      for (int w = 0; w < 20 && !phases_done(d, step, missing); w++) run_sparse(d, env.mon[d].data_count);
+      fill_phases(d, step, block);
       if (!phases_done(d, step, missing))
         tb_log::error(name, $sformatf("%s N=%0d %s: no flit measured at phases%s (flits by phase/16 %p)", fmt, n,
                                       env.mon[d].name, missing, env.mon[d].phase_units));
@@ -306,8 +350,13 @@ class test_parity_latency extends test_parity;
     tx = 0;
     rx = 0;
     half = 0;
+    first = 0;
     flits = 0;
     for (int s = 0; s < 2; s++) begin
+      if (env.mon[s].first_lat_max > first) first = env.mon[s].first_lat_max;
+      if (env.mon[s].first_lat_over > 0)
+        tb_log::error(name, $sformatf("%s N=%0d %s: %0d first bytes left later than 4 cycles (5 behind a block)",
+                                      fmt, n, env.mon[s].name, env.mon[s].first_lat_over));
       if (env.proto[s][0].tx_lat_max > tx) tx = env.proto[s][0].tx_lat_max;
       if (env.sb[s][0].rx_lat_max > rx) rx = env.sb[s][0].rx_lat_max;
       if (env.sb[s][0].rx_lat_half_max > half) half = env.sb[s][0].rx_lat_half_max;
@@ -315,13 +364,14 @@ class test_parity_latency extends test_parity;
       if (env.proto[s][0].tx_lat_n == 0 || env.sb[s][0].rx_lat_n == 0)
         tb_log::error(name, $sformatf("%s N=%0d: no latency sample from side %s", fmt, n, side_name(s)));
     end
-    tb_log::note("measure", $sformatf("%s %s N=%0d: transmit max %0d, receive max %0d, first half max %0d cycles over %0d flits, %0d and %0d blocks",
-                                      name, fmt, n, tx, rx, half, flits, env.mon[0].parity_blocks,
+    tb_log::note("measure", $sformatf("%s %s N=%0d: transmit max %0d (first byte %0d), receive max %0d, first half max %0d cycles over %0d flits, %0d and %0d blocks",
+                                      name, fmt, n, tx, first, rx, half, flits, env.mon[0].parity_blocks,
                                       env.mon[1].parity_blocks));
     if (tx > 5) tb_log::error(name, $sformatf("%s N=%0d: transmit latency %0d above 5", fmt, n, tx));
     if (rx > 7) tb_log::error(name, $sformatf("%s N=%0d: receive latency %0d above 7", fmt, n, rx));
     if (half > 5) tb_log::error(name, $sformatf("%s N=%0d: first-half receive latency %0d above 5", fmt, n, half));
     if (tx > all_tx) all_tx = tx;
+    if (first > all_first) all_first = first;
     if (rx > all_rx) all_rx = rx;
     if (env.cfg.fmt inside {`LK_FMT_LAT, `LK_FMT_LATSPARE} && half > all_half) all_half = half;
     all_flits += flits;
@@ -346,8 +396,8 @@ class test_parity_latency extends test_parity;
         end
         if (tb_log::errors >= tb_log::max_errors) break;
       end
-    tb_log::note("measure", $sformatf("latency_parity: transmit latency max %0d cycles (limit 5), receive latency max %0d cycles (limit 7), latency-optimized first half max %0d cycles (limit 5), %0d flits in %0d configurations",
-                                      all_tx, all_rx, all_half, all_flits, configs));
+    tb_log::note("measure", $sformatf("latency_parity: transmit latency max %0d cycles (limit 5), first byte max %0d, receive latency max %0d cycles (limit 7), latency-optimized first half max %0d cycles (limit 5), %0d flits in %0d configurations",
+                                      all_tx, all_first, all_rx, all_half, all_flits, configs));
     expect_true(configs == 12, $sformatf("%0d of 12 configurations ran", configs));
   endtask
 endclass
@@ -479,7 +529,7 @@ class test_parity_byte_error extends test_parity;
   endtask
 endclass
 
-// Negotiation outcomes: refused, one side enabled, mixed N, a lost request, a request outside RETRAIN
+// Negotiation outcomes: refused, one side enabled, mixed N, lost messages, a request met in ACTIVE
 class test_parity_negotiation extends test_parity;
   int scenario;   // 0 scripted partner, 1 two adapters
   int blocks_seen[2];
@@ -519,62 +569,127 @@ class test_parity_negotiation extends test_parity;
     round_traffic();
   endtask
 
+  // Both enabled, and the first sideband message of one kind from side s is corrupted
+  task automatic lost_message(int s, bit [5:0] opc);
+    int start_tick;
+    int requester;
+    int requests;
+    int answers;
+    requester = (opc == `LK_OPC_PAR_REQ) ? s : 1 - s;
+    tb_log::note(name, $sformatf("both enabled, the first %s from %s lost on the sideband", opc_name(opc),
+                                 side_name(s)));
+    program_parity(0, 1'b1, `LK_PAR_N1);
+    program_parity(1, 1'b1, `LK_PAR_N2);
+    env.sbc[s].corrupt_opc = opc;
+    env.sbc[s].corrupt_opc_en = 1'b1;
+    env.sbc[s].corrupt_bit = 20;
+    requests = env.sbmon.par_req_seen[requester];
+    answers = env.sbmon.par_ack_seen[1 - requester];
+    expect_given = 1'b1;
+    expect_on = 2'b11;
+    start_tick = env.ticks;
+    negotiate(80000);
+    expect_given = 1'b0;
+    requests = env.sbmon.par_req_seen[requester] - requests;
+    answers = env.sbmon.par_ack_seen[1 - requester] - answers;
+    tb_log::note(name, $sformatf("retrain took %0d ticks, %s sent %0d requests and got %0d PAR_ACK",
+                                 env.active_tick - start_tick, side_name(requester), requests, answers));
+    expect_true(env.sbc[s].corrupted > 0, "the message was not corrupted");
+    expect_true(requests == 2, $sformatf("%s sent %0d PAR_REQ, expected one resend", side_name(requester), requests));
+    expect_true(answers == ((opc == `LK_OPC_PAR_REQ) ? 1 : 2),
+                $sformatf("%s answered %0d times", side_name(1 - requester), answers));
+    expect_true(env.active_tick - start_tick >= 2048,
+                $sformatf("Active again %0d ticks after the retrain began, before the 2048-tick resend",
+                          env.active_tick - start_tick));
+    log_bit_expect(1 - s, REG_CE_LOG, `LK_CE_SB, 1'b1, "sideband error log for the lost message");
+    env.sbc[s].corrupted = 0;
+    round_traffic();
+  endtask
+
   virtual task body();
     env.max_cycles = 1000000;
-    if (scenario == 0) begin
-      env.set_partner(1, 1'b1);
-      env.scfg[0].dp = 1'b1;
-      env.scfg[1].dp = 1'b0;
-    end
+    if (scenario == 0) env.set_partner(1, 1'b1);
     start_reset();
     bring_up();
     if (scenario == 0) begin
+      int acks;
+      int answers;
       round("A enabled, partner not: the partner answers PAR_NAK", 1'b1, `LK_PAR_N1, 1'b0, `LK_PAR_N1);
       round("partner enabled with code 2, A not: A answers PAR_NAK", 1'b0, `LK_PAR_N1, 1'b1, `LK_PAR_N4);
       round("both enabled, A N=2, partner N=1", 1'b1, `LK_PAR_N2, 1'b1, `LK_PAR_N1);
-      begin
-        int n;
-        int naks;
-        tb_log::note(name, "PAR_REQ from the partner while Active");
-        naks = env.sbmon.par_nak_seen[0];
-        env.partner[1].inject_q.push_back(sb_encode(`LK_OPC_PAR_REQ, 0, 56'h0));
-        n = 0;
-        while (env.sbmon.par_nak_seen[0] == naks && n < 2000) begin
-          env.cycles(1);
-          n++;
-        end
-        expect_true(env.sbmon.par_nak_seen[0] == naks + 1, "A did not answer a PAR_REQ outside RETRAIN with PAR_NAK");
-        check_states();
-        round_traffic();
-      end
+
+      // A request met in ACTIVE is held and answered when RETRAIN is entered
+      tb_log::note(name, "PAR_REQ from the partner while A is Active");
+      acks = env.sbmon.par_ack_seen[0];
+      answers = acks + env.sbmon.par_nak_seen[0];
+      env.partner[1].inject_q.push_back(sb_encode(`LK_OPC_PAR_REQ, 0, {54'b0, `LK_PAR_N1}));
+      env.cycles(3000);
+      expect_true(env.sbmon.par_ack_seen[0] + env.sbmon.par_nak_seen[0] == answers,
+                  "A answered a PAR_REQ while its raw interface was Active");
+      check_states();
+      expect_given = 1'b1;
+      expect_on = 2'b11;
+      negotiate();
+      expect_given = 1'b0;
+      acks = env.sbmon.par_ack_seen[0] - acks;
+      expect_true(acks == 2, $sformatf("A sent %0d PAR_ACK in the retrain, expected 2 (held request and new one)", acks));
+      round_traffic();
     end else begin
       round("A enabled, B not", 1'b1, `LK_PAR_N2, 1'b0, `LK_PAR_N1);
       round("B enabled, A not", 1'b0, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
-      round("both enabled, A code 0 (N=1), B code 3 (acts as N=4)", 1'b1, `LK_PAR_N1, 1'b1, 2'd3);
+      round("both enabled, A code 0 (N=1), B code 3 (sent as 2, N=4)", 1'b1, `LK_PAR_N1, 1'b1, 2'd3);
       read_expect(1, REG_PARITY, 32'h7, 32'h7, "PARITY with code 3");
-      begin
-        int start_tick;
-        tb_log::note(name, "both enabled, B's PAR_REQ lost on the sideband: parity from A to B only");
-        program_parity(0, 1'b1, `LK_PAR_N1);
-        program_parity(1, 1'b1, `LK_PAR_N2);
-        env.sbc[1].corrupt_opc = `LK_OPC_PAR_REQ;
-        env.sbc[1].corrupt_opc_en = 1'b1;
-        env.sbc[1].corrupt_bit = 20;
-        expect_given = 1'b1;
-        expect_on = 2'b01;
-        start_tick = env.ticks;
-        negotiate(80000);
-        tb_log::note(name, $sformatf("retrain took %0d ticks", env.active_tick - start_tick));
-        expect_true(env.active_tick - start_tick >= 8192,
-                    $sformatf("B left RETRAIN %0d ticks after its unanswered request, before 8192",
-                              env.active_tick - start_tick));
-        expect_true(env.sbc[1].corrupted == 1, "B's PAR_REQ was not corrupted");
-        log_bit_expect(0, REG_CE_LOG, `LK_CE_SB, 1'b1, "sideband error log for the lost request");
-        round_traffic();
-        expect_given = 1'b0;
-      end
+      lost_message(1, `LK_OPC_PAR_REQ);
+      lost_message(0, `LK_OPC_PAR_ACK);
     end
     check_parity_log();
+  endtask
+endclass
+
+// Unanswered requests: resent every 2048 ticks, then LINKERROR and a handshake timeout
+class test_parity_no_answer extends test_parity;
+  function new(tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    int start_tick;
+    int error_tick;
+    int requests;
+    int n;
+    env.max_cycles = 400000;
+    env.set_partner(1, 1'b1);
+    env.partner[1].par_mute = 1'b1;
+    set_parity(env, 1'b1, `LK_PAR_N1, 1'b0, `LK_PAR_N1);
+    start_reset();
+    bring_up();
+    requests = env.sbmon.par_req_seen[0];
+    start_tick = env.ticks;
+    env.phy.force_retrain = 1'b1;
+    env.cycles(5);
+    error_tick = -1;
+    n = 0;
+    while (n < 100000) begin
+      env.cycles(1);
+      n++;
+      if (env.vif[0].raw_linkerror_req === 1'b1) begin
+        error_tick = env.ticks;
+        break;
+      end
+      if (env.phy.state == PHY_ACTIVE) begin
+        tb_log::error(name, "the link left RETRAIN with A's parity request unanswered");
+        break;
+      end
+    end
+    requests = env.sbmon.par_req_seen[0] - requests;
+    tb_log::note(name, $sformatf("A sent %0d PAR_REQ in the retrain", requests));
+    expect_true(error_tick >= 0, "no LINKERROR request after the unanswered parity request");
+    if (error_tick >= 0)
+      expect_true(error_tick - start_tick >= 8192 && error_tick - start_tick <= 8192 + 8,
+                  $sformatf("LINKERROR requested %0d ticks into the retrain, expected 8192", error_tick - start_tick));
+    // The resend at 8192 ticks meets the timeout, so four or five requests are accepted
+    expect_true(requests == 4 || requests == 5, $sformatf("%0d PAR_REQ in 8192 ticks, expected one per 2048", requests));
+    log_bit_expect(0, REG_UE_LOG, `LK_UE_HS_TIMEOUT, 1'b1, "handshake timeout log");
   endtask
 endclass
 
@@ -931,6 +1046,11 @@ function automatic tb_test make_parity_test(tb_env env, string name);
     end
     "parity_byte_error": begin
       test_parity_byte_error q;
+      q = new(env, name);
+      return q;
+    end
+    "parity_no_answer": begin
+      test_parity_no_answer q;
       q = new(env, name);
       return q;
     end
