@@ -84,6 +84,7 @@ class tb_monitor;
   int           first_lat_over;
   int           split_flits;       // 256B payload flits that start at a nonzero phase
   int           phase_units[16];   // new payload units by start phase, while measuring
+  int           rest_phases[16];   // empty raw cycles by the phase of the next unit
   int           idle_partial;
   bit           measure;
   bit           trace;
@@ -471,9 +472,9 @@ class tb_monitor;
     par_acc = '0;
   endfunction
 
-  // Phase of the unit in progress, or of the next one; whole beats leave the stream offset at phase 0
+  // Phase of the next unit; a waiting tail puts it one unit after the start of the partial one
   function int stream_phase();
-    return (ub_len > 0) ? unit_phase : int'(offset % 256);
+    return (ub_len > 0) ? (unit_phase + unit_len) % 256 : int'(offset % 256);
   endfunction
 
   // Data bytes left before the next parity block. A position where a block is owed counts as zero,
@@ -620,6 +621,7 @@ class tb_monitor;
     hdr_t hdr;
     if (!active || cfg.fmt == `LK_FMT_RAW) return;
     if (parity_blocks > 0 && stream_phase() != 0) idles_off_phase++;
+    rest_phases[stream_phase() / 16]++;
 
     // In 68B with parity the stream never rests within two groups of a block. A retimer receiver
     // is exempt because credit pacing may hold the stream there.

@@ -22,6 +22,7 @@ class test_parity extends test_traffic;
   int       block_hits;        // corruptions of data bytes next to a block, per direction
   int       min_blocks = 1;
   bit       need_inside;       // 68B: a block must fall inside a group
+  bit       retrain_near_block;
   bit [1:0] expect_on;
   bit       expect_given;      // the test states expect_on instead of deriving it from the enables
   bit       corrupting;        // parity bytes may be hit, so CE bit 4 is not checked
@@ -161,6 +162,21 @@ class test_parity extends test_traffic;
     end
   endtask
 
+  // Wait until the A to B stream is within 600 data bytes of a block, on either side of it
+  task automatic wait_near_block();
+    int n;
+    longint size;
+    size = env.mon[0].block_data;
+    n = 0;
+    while (!(env.mon[0].data_count >= size &&
+             (env.mon[0].data_count % size < 600 || env.mon[0].left_before_block() < 600)) && n < 40000) begin
+      env.cycles(1);
+      n++;
+    end
+    expect_true(n < 40000, "the stream never came near a block for the retrain");
+    env.cycles($urandom_range(20));
+  endtask
+
   task automatic stop_errors();
     for (int d = 0; d < 2; d++) begin
       env.chan[d].err_ppm = 0;
@@ -179,11 +195,17 @@ class test_parity extends test_traffic;
       for (int i = 0; i < block_hits; i++) env.chan[d].add_hit(HIT_STREAM, 4);
     end
     for (int r = 0; r < mid_retrains; r++) begin
-      env.cycles(500 + $urandom_range(1500));
-      tb_log::note(name, "retrain in mid-traffic");
+      if (retrain_near_block) wait_near_block();
+      else env.cycles(500 + $urandom_range(1500));
+      tb_log::note(name, $sformatf("retrain in mid-traffic, %0d data bytes before the next block",
+                                   env.mon[0].left_before_block()));
       negotiate();
     end
     env.wait_delivered(drain_limit);
+    for (int d = 0; d < 2; d++)
+      if (env.chan[d].hits.size() != 0)
+        tb_log::error(name, $sformatf("%s: %0d corruptions next to a block never happened", env.chan[d].name,
+                                      env.chan[d].hits.size()));
     stop_errors();
     env.cycles(200);
     require_blocks();
@@ -217,7 +239,10 @@ class test_parity_latency extends test_parity;
         env.sb[s][k].rx_lat_half_max = 0;
       end
     for (int d = 0; d < 2; d++) begin
-      for (int p = 0; p < 16; p++) env.mon[d].phase_units[p] = 0;
+      for (int p = 0; p < 16; p++) begin
+        env.mon[d].phase_units[p] = 0;
+        env.mon[d].rest_phases[p] = 0;
+      end
       env.mon[d].first_lat_max = 0;
       env.mon[d].first_lat_over = 0;
     end
@@ -239,27 +264,34 @@ class test_parity_latency extends test_parity;
                                    env.mon[d].data_count, target - margin / 2));
   endtask
 
-  // Sparse traffic from one side only, measured, until its stream passes the target by a margin
+  // Single flits from one side only, each on an idle link, until its stream passes the target by
+  // a margin
   task automatic run_sparse(int d, longint target);
     int n;
+    int gap;
     env.cycles(200);
     env.set_measure(1'b1);
-    env.proto[d][0].load_pct = 3;
-    env.proto[d][0].to_send = env.proto[d][0].sent + 1000000;
     n = 0;
+    gap = 0;
     while ((env.mon[d].data_count < target + margin || n < 600) && n < 60000) begin
       env.cycles(1);
       n++;
+      if (env.proto[d][0].cur_valid || env.proto[d][0].sent < env.proto[d][0].to_send) continue;
+      if (gap == 0) gap = $urandom_range(50, 20);
+      gap--;
+      if (gap == 0) env.start_traffic(d, 0, 1, 100);
     end
-    env.proto[d][0].withdraw();
     env.cycles(60);
     env.set_measure(1'b0);
     if (env.mon[d].data_count < target + margin)
       tb_log::error(name, $sformatf("%s: sparse traffic did not pass data byte %0d", env.mon[d].name, target + margin));
   endtask
 
+  // In 256B formats only a block moves the phase, so every multiple of the step is met. In 68B the
+  // transmitter's fill policy decides where the stream rests, so the phases it rested at are needed.
   function bit phase_missing(int d, int step, int p);
-    return p % step == 0 && env.mon[d].phase_units[p / 16] == 0;
+    if (env.mon[d].phase_units[p / 16] != 0 || p % step != 0) return 1'b0;
+    return env.cfg.fmt != `LK_FMT_68B || env.mon[d].rest_phases[p / 16] != 0;
   endfunction
 
   function bit phases_done(int d, int step, output string missing);
@@ -341,6 +373,8 @@ class test_parity_latency extends test_parity;
       if (!phases_done(d, step, missing))
         tb_log::error(name, $sformatf("%s N=%0d %s: no flit measured at phases%s (flits by phase/16 %p)", fmt, n,
                                       env.mon[d].name, missing, env.mon[d].phase_units));
+      tb_log::note(name, $sformatf("%s N=%0d %s: flits measured by phase/16 %p, empty cycles by phase/16 %p", fmt, n,
+                                   env.mon[d].name, env.mon[d].phase_units, env.mon[d].rest_phases));
     end
     env.wait_delivered(drain_limit);
     require_blocks();
@@ -410,7 +444,6 @@ class test_parity_retimer extends test_parity;
 
   virtual task body();
     int n;
-    int idles;
     env.set_partner(1, 1'b1);
     env.partner[1].retimer = 1'b1;
     env.partner[1].credits = 8;
@@ -428,7 +461,6 @@ class test_parity_retimer extends test_parity;
       env.cycles(1);
       n++;
     end
-    idles = env.mon[0].idles_off_phase;
     env.cycles(600);
     env.chan[0].add_hit(HIT_STREAM, (env.cfg.fmt == `LK_FMT_68B) ? 3 : 1);
     env.cycles(600);
@@ -1027,6 +1059,7 @@ function automatic tb_test make_parity_test(tb_env env, string name);
       set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
       t.count = 5000;
       t.mid_retrains = 3;
+      t.retrain_near_block = 1'b1;
       t.err_ppm = 2000;
       t.block_hits = 3;
       t.need_inside = 1'b1;
