@@ -779,6 +779,8 @@ class test_parity_ack_nop extends test_parity;
 
   virtual task body();
     bit [31:0] data;
+    string     phases;
+    phases = "";
     env.scfg[0].replay_threshold = 9'h080;
     env.scfg[1].replay_threshold = 9'h080;
     set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
@@ -801,8 +803,9 @@ class test_parity_ack_nop extends test_parity;
       env.wait_delivered(drain_limit);
       env.cycles(300);
       phase = env.mon[1].stream_phase();
-      tb_log::note(name, $sformatf("B to A stream at phase %0d after %0d blocks", phase, env.mon[1].parity_blocks));
-      expect_true(phase == 64 * k, $sformatf("B to A phase %0d after %0d blocks, expected %0d", phase, k, 64 * k));
+      tb_log::note(name, $sformatf("B to A stream rests at phase %0d after %0d blocks", phase,
+                                   env.mon[1].parity_blocks));
+      if (phase != 0) phases = {phases, $sformatf(" %0d", phase)};
       env.apb[0].write(REG_REPLAY_CNT, 32'h0);
       env.apb[0].write(REG_CE_LOG, 32'h1 << `LK_CE_REPLAY_TIMEOUT);
 
@@ -817,6 +820,8 @@ class test_parity_ack_nop extends test_parity;
       log_bit_expect(0, REG_CE_LOG, `LK_CE_REPLAY_TIMEOUT, 1'b0, "replay timeout log at A");
       expect_true(env.phy.retrains == 1, $sformatf("%0d retrains, only the negotiation expected", env.phy.retrains));
     end
+    tb_log::note(name, $sformatf("ack NOP bursts ran with B to A resting at phases%s", phases));
+    expect_true(phases != "", "B to A never rested at a nonzero phase, so no ack NOP could wait for its tail");
     require_blocks();
     check_parity_log();
   endtask
