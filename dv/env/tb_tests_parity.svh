@@ -993,6 +993,57 @@ class test_parity_lat_retrain extends test_parity;
   endtask
 endclass
 
+// L1 clears the parity states; the wake passes through RETRAIN, which negotiates them again
+class test_parity_l1 extends test_parity;
+  function new(tb_env env, string name);
+    super.new(env, name);
+    count = 1200;
+  endfunction
+
+  virtual task body();
+    int n;
+    set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
+    start_reset();
+    bring_up();
+    negotiate();
+    start_all(count, load);
+    env.wait_delivered(drain_limit);
+
+    tb_log::note(name, "both protocol layers request L1");
+    for (int s = 0; s < 2; s++) env.proto[s][0].want_state = `LK_ST_L1;
+    n = 0;
+    while (env.phy.state != PHY_L1 && n < 20000) begin
+      env.cycles(1);
+      n++;
+    end
+    expect_true(env.phy.state == PHY_L1, "the raw interface did not reach L1");
+    env.cycles(100);
+    for (int s = 0; s < 2; s++)
+      read_expect(s, REG_STATE, 32'h0, 32'h3000, $sformatf("STATE parity bits of %s in L1", side_name(s)));
+
+    tb_log::note(name, "both protocol layers request ACTIVE");
+    for (int s = 0; s < 2; s++) begin
+      req_before[s] = env.sbmon.par_req_seen[s];
+      ack_before[s] = env.sbmon.par_ack_seen[s];
+      nak_before[s] = env.sbmon.par_nak_seen[s];
+      env.proto[s][0].want_state = `LK_ST_ACTIVE;
+    end
+    env.wait_link_up(40000);
+    tb_log::note(name, $sformatf("%0d raw retrains so far, PAR_REQ from A %0d and B %0d during the wake",
+                                 env.phy.retrains, env.sbmon.par_req_seen[0] - req_before[0],
+                                 env.sbmon.par_req_seen[1] - req_before[1]));
+    expect_on = derived_on();
+    check_messages();
+    check_states();
+    for (int d = 0; d < 2; d++) env.mon[d].parity_blocks = 0;
+    start_all(count, load);
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+    require_blocks();
+    check_parity_log();
+  endtask
+endclass
+
 // Build a parity test by name, or return null
 function automatic tb_test make_parity_test(tb_env env, string name);
   test_parity t;
@@ -1095,6 +1146,11 @@ function automatic tb_test make_parity_test(tb_env env, string name);
     "parity_partner_nak", "parity_one_side": begin
       test_parity_negotiation q;
       q = new(env, name, name == "parity_one_side");
+      return q;
+    end
+    "parity_l1_wake": begin
+      test_parity_l1 q;
+      q = new(env, name);
       return q;
     end
     "parity_retrain_origin": begin
