@@ -42,7 +42,8 @@ class tb_partner;
   bit                retrain_now;
   int                ack_skew;
   int                fault;        // testbench self-test only: 1 no replay NOP, 2 window 70, 3 drop a delivery,
-                                   // 4 bad CRC, 5 explicit on every flit, 6 NOP body not zero
+                                   // 4 bad CRC, 5 explicit on every flit, 6 NOP body not zero,
+                                   // 8 parity bit 0 inverted, 9 68B groups placed against a block
   int                fault_count;
   bit                fin_dp_bit = 1;
   bit                apply_on_fin;
@@ -698,7 +699,7 @@ class tb_partner;
     tx_data_count++;
     if (tx_data_count % (65536 * par_tx_n) == 0) begin
       for (int k = 0; k < 64 * par_tx_n; k++) begin
-        gb.push_back({7'b0, tx_par_acc[k]});
+        gb.push_back({7'b0, tx_par_acc[k] ^ (fault == 8 && k == 5)});
         gb_pushed++;
       end
       tx_par_acc = '0;
@@ -755,7 +756,7 @@ class tb_partner;
     unacked = next_seq - ack_ptr - 1;
 
     // In 68B with parity a group that would contain the block is a NOP group
-    if (res.fmt == `LK_FMT_68B && tx_left_before_block() < `LK_68B_GROUP_BYTES) begin
+    if (res.fmt == `LK_FMT_68B && tx_left_before_block() < `LK_68B_GROUP_BYTES && fault != 9) begin
       emit_nop();
       return 1;
     end
@@ -857,7 +858,7 @@ class tb_partner;
     end
 
     // In 68B with parity the stream does not rest within two groups of a block
-    if (res.fmt == `LK_FMT_68B && tx_left_before_block() < 2 * `LK_68B_GROUP_BYTES) begin
+    if (res.fmt == `LK_FMT_68B && tx_left_before_block() < 2 * `LK_68B_GROUP_BYTES && fault != 9) begin
       emit_nop();
       return 1;
     end

@@ -1044,6 +1044,37 @@ class test_parity_l1 extends test_parity;
   endtask
 endclass
 
+// Testbench self-test: a partner on each side, A with a planted parity fault that its stream
+// monitor must report
+class test_parity_selftest extends test_parity;
+  int fault;
+
+  function new(tb_env env, string name, int fault);
+    super.new(env, name);
+    this.fault = fault;
+  endfunction
+
+  virtual task body();
+    env.set_partner(0, 1'b1);
+    env.set_partner(1, 1'b1);
+    env.partner[0].fault = fault;
+    set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
+    if (fault == 9) set_caps(env, 12'h130);
+    tb_log::expect_who = "mon A>B";
+    start_reset();
+    bring_up();
+    negotiate();
+    start_all(count, load);
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+    tb_log::note(name, $sformatf("planted fault %0d reported %0d times, %0d parity blocks", fault,
+                                 tb_log::expected_hits, env.mon[0].parity_blocks));
+    expect_true(env.mon[0].parity_blocks > 0, "no parity block from A");
+    expect_true(tb_log::expected_hits > 0, $sformatf("planted fault %0d not reported by mon A>B", fault));
+    tb_log::expect_who = "";
+  endtask
+endclass
+
 // Build a parity test by name, or return null
 function automatic tb_test make_parity_test(tb_env env, string name);
   test_parity t;
@@ -1146,6 +1177,11 @@ function automatic tb_test make_parity_test(tb_env env, string name);
     "parity_partner_nak", "parity_one_side": begin
       test_parity_negotiation q;
       q = new(env, name, name == "parity_one_side");
+      return q;
+    end
+    "selftest_parity_byte", "selftest_parity_68b_rule": begin
+      test_parity_selftest q;
+      q = new(env, name, (name == "selftest_parity_byte") ? 8 : 9);
       return q;
     end
     "parity_l1_wake": begin
