@@ -75,10 +75,9 @@ class tb_monitor;
   int           naks;
   int           max_outstanding;
   int           parity_blocks;
-  int           parity_bad_blocks;
   int           blocks_in_units;   // blocks placed inside a 68B group
   int           near_block_groups; // 68B NOP or replayed groups that contain a block
-  int           near_block_idles;
+  int           near_block_idles;  // empty cycles within two groups of a block
   int           idles_off_phase;   // empty raw cycles at a nonzero phase after a block
   int           first_lat_max;     // first byte after the flit port handshake, while measuring
   int           first_lat_over;
@@ -461,7 +460,6 @@ class tb_monitor;
     parity_blocks++;
     for (int k = 0; k < par_block_len; k++) begin
       if (par_rx[k*8+:8] != {7'b0, par_acc[k]}) begin
-        parity_bad_blocks++;
         tb_log::error(name, $sformatf("parity block %0d at stream byte %0d (phase %0d, after %0d data bytes): byte %0d is %h, expected %0d",
                                       parity_blocks, par_offset, par_offset % 256, data_count, k, par_rx[k*8+:8],
                                       par_acc[k]));

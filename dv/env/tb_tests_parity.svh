@@ -139,8 +139,9 @@ class test_parity extends test_traffic;
     for (int d = 0; d < 2; d++) begin
       tb_monitor m;
       m = env.mon[d];
-      tb_log::note(name, $sformatf("%s: %0d parity blocks checked, %0d inside 68B groups, %0d groups next to a block, %0d data bytes since Active",
-                                   m.name, m.parity_blocks, m.blocks_in_units, m.near_block_groups, m.data_count));
+      tb_log::note(name, $sformatf("%s: %0d parity blocks checked, %0d inside 68B groups, %0d groups next to a block, %0d empty cycles near a block, %0d data bytes since Active",
+                                   m.name, m.parity_blocks, m.blocks_in_units, m.near_block_groups, m.near_block_idles,
+                                   m.data_count));
       if (!expect_on[d]) continue;
       if (m.parity_blocks < min_blocks)
         tb_log::error(name, $sformatf("%s: %0d parity blocks seen, test needs %0d", m.name, m.parity_blocks,
@@ -648,6 +649,9 @@ class test_parity_negotiation extends test_parity;
       int answers;
       round("A enabled, partner not: the partner answers PAR_NAK", 1'b1, `LK_PAR_N1, 1'b0, `LK_PAR_N1);
       round("partner enabled with code 2, A not: A answers PAR_NAK", 1'b0, `LK_PAR_N1, 1'b1, `LK_PAR_N4);
+      env.partner[1].par_no_request = 1'b1;
+      round("partner enabled but sending no request: parity from A to B only", 1'b1, `LK_PAR_N4, 1'b1, `LK_PAR_N1);
+      env.partner[1].par_no_request = 1'b0;
       round("both enabled, A N=2, partner N=1", 1'b1, `LK_PAR_N2, 1'b1, `LK_PAR_N1);
 
       // A request met in ACTIVE is held and answered when RETRAIN is entered
