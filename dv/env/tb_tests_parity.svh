@@ -958,7 +958,7 @@ endclass
 class test_parity_lat_retrain extends test_parity;
   function new(tb_env env, string name);
     super.new(env, name);
-    count = 3000;
+    count = 4000;
   endfunction
 
   virtual task body();
