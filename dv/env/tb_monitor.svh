@@ -489,6 +489,8 @@ class tb_monitor;
   //   2: second half of a payload flit whose first half came in an earlier beat
   //   3: byte of a payload 68B group
   //   4: data byte next to a parity block
+  //   5: second half of a payload flit
+  //   6: first half of a NOP flit
   function int locate(beat_t beat, int what, int arg);
     longint count;
     bit     pending;
@@ -537,7 +539,9 @@ class tb_monitor;
         if (what == 1 && ulen == 256 && len < 124) hits.push_back(i);
         if (what == 2 && ulen == 256 && carried && len >= 130 && len < 250) hits.push_back(i);
         if (what == 3 && ulen == 272 && len < 66) hits.push_back(i);
+        if (what == 5 && ulen == 256 && len >= 130 && len < 250) hits.push_back(i);
       end
+      if (len >= 2 && len < 124 && hdr.typ == `LK_TYPE_NOP && what == 6 && ulen == 256) hits.push_back(i);
       len++;
       if (len == ulen) begin
         len = 0;

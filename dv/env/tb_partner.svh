@@ -538,9 +538,12 @@ class tb_partner;
   function void rx_flit(beat_t flit);
     hdr_t     hdr;
     bit       ok;
-    ok = (res.fmt == `LK_FMT_STD) ? (tb_crc32(flit, 0, 252) == crc32_field(flit, 252)) :
-         (tb_crc32(flit, 0, 124) == crc32_field(flit, 124) && tb_crc32(flit, 128, 124) == crc32_field(flit, 252));
     retimer_take(16);
+    if (res.fmt != `LK_FMT_STD) begin
+      rx_flit_halves(flit);
+      return;
+    end
+    ok = (tb_crc32(flit, 0, 252) == crc32_field(flit, 252));
     if (!ok) begin
       rx_crc_bad();
       return;
@@ -549,6 +552,63 @@ class tb_partner;
     if (hdr.numkind == `LK_NUMKIND_ACK) ack_rx(hdr.num, hdr.nak);
     if (hdr.typ != `LK_TYPE_PAYLOAD) return;
     rx_unit(hdr.numkind == `LK_NUMKIND_SEQ, hdr.num, {3'b000, hdr.stack_id}, 4'b0001, flit);
+  endfunction
+
+  // Latency-optimized flit: the first half decides it and the second half completes it. This
+  // partner delivers the whole flit once the second half passes, so it keeps no first-half marker.
+  function void rx_flit_halves(beat_t flit);
+    hdr_t     hdr;
+    bit       first_ok;
+    bit       second_ok;
+    bit [7:0] n;
+    bit [7:0] d;
+    hdr = flit[15:0];
+    first_ok = (tb_crc32(flit, 0, 124) == crc32_field(flit, 124)) && hdr.typ inside {`LK_TYPE_NOP, `LK_TYPE_PAYLOAD};
+    second_ok = (tb_crc32(flit, 128, 124) == crc32_field(flit, 252));
+    if (!first_ok) begin
+      rx_crc_bad();
+      return;
+    end
+    if (hdr.numkind == `LK_NUMKIND_ACK) ack_rx(hdr.num, hdr.nak);
+    if (hdr.typ == `LK_TYPE_NOP || (episode && hdr.numkind == `LK_NUMKIND_ACK)) begin
+      if (!second_ok && hdr.typ == `LK_TYPE_NOP) rx_crc_bad();
+      return;
+    end
+    n = (hdr.numkind == `LK_NUMKIND_SEQ) ? hdr.num : 8'(last_num + 1);
+    d = n - expected;
+
+    // Duplicate, gap, refusal
+    if (d >= 128) begin
+      ack_force = 1;
+      last_num = n;
+      if (!second_ok) rx_crc_bad();
+      return;
+    end
+    if (d != 0) begin
+      if (!episode) begin
+        episode = 1;
+        nak_pending = 1;
+      end
+      return;
+    end
+    if (!rx_open[hdr.stack_id]) begin
+      refused++;
+      return;
+    end
+
+    // The expected first half ends any episode; a failing second half starts a new one
+    episode = 0;
+    last_num = n;
+    if (!second_ok) begin
+      rx_crc_bad();
+      return;
+    end
+    fault_count++;
+    mf_valid[hdr.stack_id] = !(fault == 3 && fault_count % 50 == 0);
+    mf_data[hdr.stack_id] = flit;
+    mf_lanes[hdr.stack_id] = 4'b1111;
+    expected++;
+    delivered++;
   endfunction
 
   // One received 68B group

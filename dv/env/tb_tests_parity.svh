@@ -863,87 +863,151 @@ class test_parity_lat_split extends test_parity;
   endtask
 endclass
 
-// First halves released around error episodes, with every flit split across two beats
+// Error episodes around latency-optimized halves, whole and split across beats. The first half
+// decides a flit: the expected first half is released even inside an episode and ends it, so a
+// later second-half failure starts a new episode with its own NAK.
 class test_parity_lat_episode extends test_parity;
+  int naks_then;
+  int replays_then;
+
   function new(tb_env env, string name);
     super.new(env, name);
     count = 1500;
   endfunction
 
-  // Arm a corruption of the next target in A to B, send a burst from A and wait for its hit
-  task automatic burst_hit(int what, int flits, output int hit_edge);
+  // Corrupt the next target in the A to B stream, then wait until it was hit
+  task automatic hit(int what);
     int n;
     int hits_then;
     hits_then = env.chan[0].corrupted;
     env.chan[0].add_hit(HIT_STREAM, what);
-    env.start_traffic(0, 0, flits, 100);
     n = 0;
     while (env.chan[0].corrupted == hits_then && n < 3000) begin
       env.cycles(1);
       n++;
     end
-    hit_edge = (env.chan[0].corrupted > hits_then) ? tb_log::cyc : -1;
-    if (hit_edge < 0) begin
+    if (env.chan[0].corrupted == hits_then) begin
       env.chan[0].hits.delete();
       tb_log::error(name, $sformatf("target %0d never seen in the A to B stream", what));
     end
   endtask
 
-  virtual task body();
+  task automatic case_start(string what);
     bit [31:0] data;
-    int        replays;
+    tb_log::note(name, $sformatf("%s, A to B at phase %0d", what, env.mon[0].stream_phase()));
+    env.apb[0].write(REG_CE_LOG, 32'h1 << `LK_CE_REPLAY_TIMEOUT);
+    env.apb[1].read(REG_NAK_CNT, data);
+    naks_then = data;
+    env.apb[0].read(REG_REPLAY_CNT, data);
+    replays_then = data;
+  endtask
+
+  // One NAK per episode (a NAK header repeated in the same beat may count twice), replays only
+  // for NAKs and none from the timer
+  task automatic case_end(int naks, int replays_min, int replays_max);
+    bit [31:0] data;
+    env.wait_delivered(drain_limit);
+    env.cycles(300);
+    env.apb[1].read(REG_NAK_CNT, data);
+    expect_true(data - naks_then >= naks && data - naks_then <= 2 * naks,
+                $sformatf("B counted %0d NAKs, the case has %0d episodes", data - naks_then, naks));
+    env.apb[0].read(REG_REPLAY_CNT, data);
+    expect_true(data - replays_then >= replays_min && data - replays_then <= replays_max,
+                $sformatf("A started %0d replays, the case expects %0d to %0d", data - replays_then, replays_min,
+                          replays_max));
+    log_bit_expect(0, REG_CE_LOG, `LK_CE_REPLAY_TIMEOUT, 1'b0, "replay timer log at A");
+  endtask
+
+  // First half of the head flit of a burst: the replayed flit ends the episode
+  task automatic first_half();
+    case_start("first-half failure at the head of a burst");
+    env.chan[0].add_hit(HIT_STREAM, 1);
+    env.start_traffic(0, 0, 4, 100);
+    case_end(1, 1, 1);
+  endtask
+
+  // Second half of a lone flit, then again of its replay: two episodes, no timer
+  task automatic second_half_twice();
+    case_start("second-half failure of a lone flit and of its replay");
+    env.start_traffic(0, 0, 1, 100);
+    hit(5);
+    hit(5);
+    case_end(2, 2, 2);
+  endtask
+
+  // First half of a lone flit, then the second half of its replay
+  task automatic first_then_second();
+    case_start("first-half failure of a lone flit, then second-half failure of its replay");
+    env.start_traffic(0, 0, 1, 100);
+    hit(1);
+    hit(5);
+    case_end(2, 2, 2);
+  endtask
+
+  // A corrupted NOP opens an episode with nothing to replay; the next flit fails in its second half
+  task automatic nop_then_second();
+    int n;
+    int naks;
+    case_start("NOP failure, then second-half failure of the next flit");
+    naks = env.mon[0].naks;
+    env.start_traffic(0, 0, 1, 100);
+    env.start_traffic(1, 0, 1, 100);
+    hit(6);
+    n = 0;
+    while (env.mon[0].naks == naks && n < 400) begin
+      env.cycles(1);
+      n++;
+    end
+    expect_true(env.mon[0].naks > naks, "no NAK for the corrupted NOP");
+    env.start_traffic(0, 0, 1, 100);
+    hit(5);
+    case_end(2, 1, 2);
+  endtask
+
+  // Second half of a lone flit whose first half came in an earlier beat
+  task automatic split_second_half();
+    case_start("second-half failure of a split lone flit");
+    env.start_traffic(0, 0, 1, 100);
+    hit(2);
+    case_end(1, 1, 1);
+  endtask
+
+  // Load both ways until the A to B stream has passed its next block
+  task automatic next_block();
+    int blocks;
+    blocks = env.mon[0].parity_blocks;
+    env.start_traffic(0, 0, 100000, 100);
+    env.start_traffic(1, 0, 100000, 100);
+    while (env.mon[0].parity_blocks == blocks && env.mon[0].data_count < 400000) env.cycles(1);
+    for (int s = 0; s < 2; s++) env.proto[s][0].withdraw();
+    env.wait_delivered(drain_limit);
+    expect_true(env.mon[0].parity_blocks > blocks, "the A to B stream passed no block");
+  endtask
+
+  virtual task body();
     env.scfg[0].replay_threshold = 9'h1FF;
     env.scfg[1].replay_threshold = 9'h1FF;
-    set_parity(env, 1'b1, `LK_PAR_N2, 1'b1, `LK_PAR_N2);
+    set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
     start_reset();
     bring_up();
     negotiate();
     corrupting = 1'b1;
 
-    // Both ways until the A to B stream sits at phase 128 after its first block
-    env.start_traffic(0, 0, 100000, 100);
-    env.start_traffic(1, 0, 100000, 100);
-    while (env.mon[0].parity_blocks == 0 && env.mon[0].data_count < 200000) env.cycles(1);
-    for (int s = 0; s < 2; s++) env.proto[s][0].withdraw();
-    env.wait_delivered(drain_limit);
-    tb_log::note(name, $sformatf("A to B at phase %0d after %0d blocks", env.mon[0].stream_phase(),
-                                 env.mon[0].parity_blocks));
+    // Whole flits at phase 0, then split flits at phases 64 and 128
+    second_half_twice();
+    nop_then_second();
+    first_then_second();
+    next_block();
+    first_half();
+    second_half_twice();
+    nop_then_second();
+    first_then_second();
+    next_block();
+    split_second_half();
+    first_half();
+    second_half_twice();
 
-    for (int i = 0; i < 4; i++) begin
-      int hit_edge;
-      int naks;
-      int n;
-
-      // First half of the first flit of a burst: the episode's replayed flits arrive split
-      tb_log::note(name, "first-half failure at the head of a burst");
-      burst_hit(1, 6, hit_edge);
-      env.wait_delivered(drain_limit);
-      env.cycles(200);
-
-      // Second half of a lone flit after its first half was released: only a NAK recovers it early
-      tb_log::note(name, "second-half failure of a lone flit");
-      env.apb[0].write(REG_CE_LOG, 32'h1 << `LK_CE_REPLAY_TIMEOUT);
-      env.apb[0].read(REG_REPLAY_CNT, data);
-      replays = data;
-      naks = env.mon[0].naks;
-      burst_hit(2, 1, hit_edge);
-      n = 0;
-      while (env.mon[0].naks == naks && n < 400) begin
-        env.cycles(1);
-        n++;
-      end
-      if (hit_edge >= 0) begin
-        expect_true(env.mon[0].naks > naks, "no NAK within 400 cycles of a second-half CRC failure");
-        tb_log::note(name, $sformatf("NAK header %0d cycles after the corrupted beat was sent", n));
-      end
-      env.wait_delivered(drain_limit);
-      env.cycles(200);
-      log_bit_expect(0, REG_CE_LOG, `LK_CE_REPLAY_TIMEOUT, 1'b0, "replay timeout log at A");
-      env.apb[0].read(REG_REPLAY_CNT, data);
-      expect_true(data == replays + 1, $sformatf("A started %0d replays for one second-half failure", data - replays));
-    end
-
-    // Random errors both ways at phase 128 and beyond
+    // Random errors both ways
     start_all(count, load);
     env.chan[0].err_ppm = 2000;
     env.chan[1].err_ppm = 2000;
@@ -992,6 +1056,7 @@ class test_parity_lat_retrain extends test_parity;
     env.cycles(200);
     tb_log::note(name, $sformatf("%0d of 4 retrains found a first half released and its second half pending", cut));
     expect_true(cut > 0, "no retrain came between the halves of a flit");
+    for (int s = 0; s < 2; s++) read_expect(s, REG_NAK_CNT, 32'h0, '1, $sformatf("NAK_CNT of %s", side_name(s)));
     require_blocks();
     check_parity_log();
   endtask
@@ -1212,10 +1277,10 @@ function automatic tb_test make_parity_test(tb_env env, string name);
       q.count = 2500;
       return q;
     end
-    "parity_lat_episode": begin
+    "parity_lat_episode", "parity_latspare_episode": begin
       test_parity_lat_episode q;
       q = new(env, name);
-      set_caps(env, 12'h124);
+      set_caps(env, (name == "parity_lat_episode") ? 12'h124 : 12'h128);
       return q;
     end
     "retrain_lat_halves": begin
