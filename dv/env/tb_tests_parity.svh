@@ -959,6 +959,7 @@ class test_parity_lat_episode extends test_parity;
       n++;
     end
     expect_true(env.mon[0].naks > naks, "no NAK for the corrupted NOP");
+    env.cycles(env.chan[1].latency + 40);
     env.start_traffic(0, 0, 1, 100);
     hit(5);
     case_end(2, 1, 2);
