@@ -316,11 +316,12 @@ Receiving units
    A CRC failure also starts an error episode and is logged as correctable. A gap is logged as
    correctable. A duplicate received inside an episode still makes the receiver owe an ack. The
    NAK stays pending until a header carrying a NAK for the current ack point has left. An
-   episode sends exactly one NAK and discards everything until a unit arrives
-   with numkind 0, a number equal to the expected one and a good CRC. That unit ends the episode
-   and is accepted. Implicit numbers (numkind 1 on a payload flit) follow from the last good
-   payload flit, accepted or duplicate. Inside an episode, flits with implicit numbers are
-   discarded. There is no NAK withdrawal and no selective NAK.
+   episode sends exactly one NAK and discards everything until a unit arrives with numkind 0, a
+   number equal to the expected one and a good CRC. That unit ends the episode and is accepted.
+   In the latency-optimized formats the good CRC is that of the first half, and the first half
+   ends the episode (see Latency-optimized halves below). Implicit numbers (numkind 1 on a payload
+   flit) follow from the last good payload flit, accepted or duplicate. Inside an episode, flits
+   with implicit numbers are discarded. There is no NAK withdrawal and no selective NAK.
 
 Replay
    A replay resends every unacknowledged unit from the NAKed point plus one (after a NAK) or from
@@ -359,10 +360,38 @@ Closed stacks
    would be refused.
 
 Latency-optimized halves
-   The receiver releases a first half as soon as its own CRC passes, when its number is the
-   expected one and no episode is open, and sets a marker to that number. The expected number
-   advances only when the second half is delivered, which clears the marker. If the second half
-   fails, an episode starts, and the replayed flit delivers only its second half.
+   In the latency-optimized formats each 128-byte half of a flit has its own CRC-32. The header,
+   and with it the flit's number, is in the first half. The receiver judges a flit by its first
+   half as described under Receiving units, whether both halves arrive in one beat or, at phase
+   64 or 128, in two beats. A first half that passes its CRC and carries the expected number is
+   released at once, even inside an error episode, and sets the first-half marker to that
+   number. It also ends an open episode. The receiver keeps no copy of a first half, so a
+   replayed flit that arrives split could never end the episode otherwise.
+
+   The expected number advances only when the second half is delivered, which clears the marker.
+   If the second half fails its CRC, an error episode starts and a NAK is owed, even when the
+   first half of the same flit has just ended the previous episode, so the replay does not wait
+   for the replay timer. While the marker is set, a first half with the marked number is dropped
+   without a log and still ends an open episode, and only the second half of that flit is
+   delivered.
+
+   ====================================== ====================================================
+   First half                             Action
+   ====================================== ====================================================
+   CRC failure                            Start an episode. Drop the flit
+   Expected number, marker clear          Release it, set the marker, end an open episode
+   Expected number, marker set to it      Drop it, end an open episode
+   Anything else                          As under Receiving units. Drop the flit
+   ====================================== ====================================================
+
+   ====================================== ====================================================
+   Second half                            Action
+   ====================================== ====================================================
+   CRC failure                            Start an episode if none is open. The marker stays
+   Good, first half released or marked    Deliver it, advance the expected number, clear the
+                                          marker
+   Good, flit dropped                     Drop it
+   ====================================== ====================================================
 
 Parity
 ------

@@ -11,6 +11,8 @@ const
   FWD_CAP : 2;        -- slots in flight towards the receiver
   REV_CAP : 1;        -- ack headers in flight towards the transmitter
   ALTERNATE : true;   -- 256B formats; false models 68B, where every group is explicit
+  HALVES : true;      -- latency-optimized, a CRC-32 per 128-byte half; needs ALTERNATE
+  SEPARATORS : false; -- separator NOPs in replays; too many states together with HALVES
 
   -- Rules settled by this model. With either of the first two false the
   -- verifier finds its counterexample again; the last two only save replays.
@@ -19,6 +21,13 @@ const
   NAK_FORCES_EXPLICIT : true;
   NAK_REPEAT_FILTER : true;
 
+  -- First-half rule. Both false is the rule as first written, which never
+  -- releases a first half inside an episode and ends the episode only when the
+  -- second half is delivered. RELEASE_IN_EPISODE alone is the receiver as it
+  -- was first built.
+  RELEASE_IN_EPISODE : true;
+  FIRST_HALF_ENDS_EPISODE : true;
+
 type
   seq_t : 0..SEQ_N-1;
   idx_t : 0..IDX_N-1;
@@ -26,10 +35,13 @@ type
   entry_t : 0..WIN-1;
   count_t : 0..3;
 
-  fwd_kind_t : enum { F_SEQ, F_IMP, F_NOP, F_BAD };
+  -- F_BAD is a slot whose header half failed. F_TAIL is the second half of a
+  -- flit whose first half the receiver has already taken.
+  fwd_kind_t : enum { F_SEQ, F_IMP, F_NOP, F_BAD, F_TAIL };
   fwd_msg_t : record
     kind : fwd_kind_t;
     data : idx_t;     -- ghost index of the unit; the receiver only sees data % SEQ_N on F_SEQ
+    tail_bad : boolean;  -- second half fails its CRC; payload and F_TAIL only
   end;
 
   ack_msg_t : record
@@ -43,6 +55,7 @@ type
 var
   link : link_t;
   quiet : boolean;    -- once set: no more loss, corruption, retrain requests, new units or partner traffic
+  split : boolean;    -- quiet phase is 64 or 128, so the halves of a flit arrive in two beats
   rest : boolean;     -- ghost, moved only at rest
 
   -- transmitter; position k of the buffer holds unit k
@@ -68,6 +81,9 @@ var
   rx_nak_pending : boolean;
   rx_ack_force : boolean;
   rx_ack_dirty : boolean;  -- the ack value differs from the last one that left
+  rx_marker : seq_t;  -- number of the released first half, undefined when none is out
+  rx_half_out : boolean;  -- ghost: the first half of the expected unit has been delivered
+  rx_nak_left : boolean;  -- ghost: a NAK for the open episode has left
 
   -- ack header sampled on the receiver side that has not left yet, and a twin
   -- sampled in the same cycle by a second header that leaves right behind it
@@ -116,6 +132,9 @@ begin
   fwd[fwd_n].kind := k;
   if k = F_SEQ | k = F_IMP then
     fwd[fwd_n].data := d;
+    if HALVES then
+      fwd[fwd_n].tail_bad := false;
+    end;
   end;
   fwd_n := fwd_n + 1;
 end;
@@ -148,7 +167,9 @@ begin
   for k : 0..WIN-1 do
     if k + f < WIN & !isundefined(tx_buf[k + f]) then
       tx_buf[k] := idx_sub(tx_buf[k + f], f);
-      tx_sep[k] := tx_sep[k + f];
+      if SEPARATORS then
+        tx_sep[k] := tx_sep[k + f];
+      end;
     else
       undefine tx_buf[k];
       undefine tx_sep[k];
@@ -158,13 +179,16 @@ begin
     rp_ptr := idx_sub(rp_ptr, f);
   end;
   for i : 0..FWD_CAP-1 do
-    if i < fwd_n & (fwd[i].kind = F_SEQ | fwd[i].kind = F_IMP) then
+    if i < fwd_n & (fwd[i].kind = F_SEQ | fwd[i].kind = F_IMP | fwd[i].kind = F_TAIL) then
       fwd[i].data := idx_sub(fwd[i].data, f);
     end;
   end;
   rx_exp := idx_sub(rx_exp, f);
   if !isundefined(rx_last) then
     rx_last := seq_dist(rx_last, f % SEQ_N);
+  end;
+  if !isundefined(rx_marker) then
+    rx_marker := seq_dist(rx_marker, f % SEQ_N);
   end;
   if !isundefined(hdr.num) then
     hdr.num := seq_dist(hdr.num, f % SEQ_N);
@@ -194,8 +218,10 @@ procedure replay_start (from : idx_t);
 begin
   rp_phase := RP_LEAD;
   rp_ptr := from;
-  rp_first := true;
-  rp_sep_sent := false;
+  if SEPARATORS then
+    rp_first := true;
+    rp_sep_sent := false;
+  end;
   tx_explicit := true;
 end;
 
@@ -252,8 +278,15 @@ begin
   if !rx_episode then
     rx_episode := true;
     rx_nak_pending := true;
+    rx_nak_left := false;
   end;
   undefine rx_last;
+end;
+
+procedure end_episode ();
+begin
+  rx_episode := false;
+  undefine rx_nak_left;
 end;
 
 procedure accept_unit (d : idx_t);
@@ -262,7 +295,34 @@ begin
   rx_last := seq_of(rx_exp);
   rx_exp := idx_add(rx_exp, 1);
   rx_ack_dirty := true;
-  rx_episode := false;
+  end_episode();
+end;
+
+-- Deliver one half of the expected unit
+procedure release_first (d : idx_t);
+begin
+  assert d = rx_exp & !rx_half_out "first half out of order or delivered twice";
+  rx_half_out := true;
+  rx_marker := seq_of(d);
+end;
+
+procedure deliver_second (d : idx_t);
+begin
+  assert d = rx_exp & rx_half_out "second half without its first half";
+  rx_half_out := false;
+  undefine rx_marker;
+  accept_unit(d);
+end;
+
+procedure duplicate (n : seq_t; d : idx_t);
+begin
+  assert seq_of(d) = n "duplicate misnumbered";
+  if !rx_episode then
+    rx_ack_force := true;
+    rx_last := n;
+  elsif DUP_ACK_IN_EPISODE then
+    rx_ack_force := true;
+  end;
 end;
 
 procedure classify (n : seq_t; d : idx_t; explicit : boolean);
@@ -273,20 +333,85 @@ begin
   if dist = 0 then
     accept_unit(d);
   elsif dist >= SEQ_N / 2 then
-    assert seq_of(d) = n "duplicate misnumbered";
-    if !rx_episode then
-      rx_ack_force := true;
-      rx_last := n;
-    elsif DUP_ACK_IN_EPISODE then
-      rx_ack_force := true;
-    end;
+    duplicate(n, d);
   else
     start_episode();
   end;
 end;
 
+-- First half of a latency-optimized flit with a good CRC. Returns whether
+-- the second half is to be delivered. A whole flit passes its second half's
+-- CRC along, since the rule as first written accepts it inside an episode
+-- only as a whole.
+function take_first_half (explicit : boolean; d : idx_t; whole : boolean;
+                          tail_bad : boolean) : boolean;
+var
+  n : seq_t;
+  dist : seq_t;
+  released : boolean;
+begin
+  -- Discard implicit numbers inside an episode
+  if !explicit & rx_episode then
+    return false;
+  end;
+
+  -- Number the flit
+  if explicit then
+    n := seq_of(d);
+  else
+    assert !isundefined(rx_last) "implicit number with no previous payload";
+    n := (rx_last + 1) % SEQ_N;
+  end;
+  dist := seq_dist(n, seq_of(rx_exp));
+  if dist >= SEQ_N / 2 then
+    duplicate(n, d);
+    return false;
+  elsif dist != 0 then
+    start_episode();
+    return false;
+  end;
+
+  -- Release the expected first half unless the marker shows it out already
+  released := !isundefined(rx_marker) & rx_marker = n;
+  if !released & (!rx_episode | RELEASE_IN_EPISODE | (whole & !tail_bad)) then
+    release_first(d);
+    released := true;
+  end;
+  if released then
+    rx_last := n;
+    if FIRST_HALF_ENDS_EPISODE then
+      end_episode();
+    end;
+  end;
+  return released;
+end;
+
+-- The expected unit will be sent again without the timer: a NAK for the
+-- current ack point is still to reach the transmitter, or a replay or retrain
+-- under way has yet to send it
+function resend_coming () : boolean;
+begin
+  return link = L_RETRAIN
+    | ((rp_phase = RP_LEAD | rp_phase = RP_UNIT) & (rp_ptr <= rx_exp | rp_ptr > tx_cnt))
+    | rx_nak_pending
+    | (!isundefined(hdr.num) & hdr.nak & hdr.num = ack_value())
+    | (!isundefined(twin.num) & twin.nak & twin.num = ack_value())
+    | exists i : 0..REV_CAP-1 do i < rev_n & rev[i].nak & rev[i].num = ack_value() end;
+end;
+
+procedure take_second_half (deliver : boolean; d : idx_t; bad : boolean);
+begin
+  if bad then
+    start_episode();
+    assert !deliver | resend_coming() "second half failed and nothing but the timer resends it";
+  elsif deliver then
+    deliver_second(d);
+  end;
+end;
+
 startstate
 begin
+  assert ALTERNATE | !HALVES "latency-optimized halves need the 256B formats";
   link := L_ACTIVE;
   quiet := false;
   rest := false;
@@ -294,7 +419,11 @@ begin
   undefine tx_buf;
   undefine tx_sep;
   tx_explicit := true;
-  tx_nop_since := false;
+  if SEPARATORS then
+    tx_nop_since := false;
+  else
+    undefine tx_nop_since;
+  end;
   tx_count := 0;
   replay_stop();
   undefine fwd;
@@ -305,6 +434,10 @@ begin
   rx_nak_pending := false;
   rx_ack_force := false;
   rx_ack_dirty := false;
+  undefine rx_marker;
+  rx_half_out := false;
+  undefine rx_nak_left;
+  undefine split;
   undefine hdr;
   undefine twin;
   undefine rev;
@@ -312,20 +445,36 @@ begin
 end;
 
 -- Environment
-rule "channel becomes quiet"
-  !quiet
-==>
-begin
-  quiet := true;
+-- Parity blocks move the phase freely until the channel turns quiet, and then
+-- it stays where it is.
+ruleset phase_split : boolean do
+  rule "channel becomes quiet"
+    !quiet & (HALVES | !phase_split)
+  ==>
+  begin
+    quiet := true;
+    if HALVES then
+      split := phase_split;
+    end;
+  end;
 end;
 
 ruleset i : 0..FWD_CAP-1 do
   rule "corrupt forward slot"
-    !quiet & i < fwd_n & fwd[i].kind != F_BAD
+    !quiet & i < fwd_n & fwd[i].kind != F_BAD & fwd[i].kind != F_TAIL
   ==>
   begin
     fwd[i].kind := F_BAD;
     undefine fwd[i].data;
+    undefine fwd[i].tail_bad;
+  end;
+
+  rule "corrupt second half"
+    HALVES & !quiet & i < fwd_n
+    & (fwd[i].kind = F_SEQ | fwd[i].kind = F_IMP | fwd[i].kind = F_TAIL) & !fwd[i].tail_bad
+  ==>
+  begin
+    fwd[i].tail_bad := true;
   end;
 end;
 
@@ -364,8 +513,10 @@ rule "send new unit"
 begin
   assert isundefined(tx_buf[tx_cnt]) "write to the entry of an unacknowledged unit";
   tx_buf[tx_cnt] := tx_cnt;
-  tx_sep[tx_cnt] := tx_nop_since;
-  tx_nop_since := false;
+  if SEPARATORS then
+    tx_sep[tx_cnt] := tx_nop_since;
+    tx_nop_since := false;
+  end;
   send_payload(tx_cnt);
   tx_cnt := tx_cnt + 1;
 end;
@@ -375,7 +526,9 @@ rule "send NOP slot"
 ==>
 begin
   fwd_push(F_NOP, 0);
-  tx_nop_since := true;
+  if SEPARATORS then
+    tx_nop_since := true;
+  end;
 end;
 
 rule "replay timer expires"
@@ -415,7 +568,7 @@ begin
 end;
 
 rule "replay separator NOP"
-  link = L_ACTIVE & rp_phase = RP_UNIT & rp_ptr < tx_cnt
+  SEPARATORS & link = L_ACTIVE & rp_phase = RP_UNIT & rp_ptr < tx_cnt
   & tx_sep[rp_ptr] & !rp_first & !rp_sep_sent & fwd_n < FWD_CAP
 ==>
 begin
@@ -425,14 +578,16 @@ end;
 
 rule "replay unit"
   link = L_ACTIVE & rp_phase = RP_UNIT & rp_ptr < tx_cnt
-  & (!tx_sep[rp_ptr] | rp_first | rp_sep_sent) & fwd_n < FWD_CAP
+  & (!SEPARATORS | !tx_sep[rp_ptr] | rp_first | rp_sep_sent) & fwd_n < FWD_CAP
 ==>
 begin
   assert !isundefined(tx_buf[rp_ptr]) "replay of a free entry";
   send_payload(tx_buf[rp_ptr]);
   rp_ptr := rp_ptr + 1;
-  rp_first := false;
-  rp_sep_sent := false;
+  if SEPARATORS then
+    rp_first := false;
+    rp_sep_sent := false;
+  end;
 end;
 
 rule "replay trailing NOP"
@@ -468,10 +623,11 @@ end;
 
 -- Receiver
 rule "receiver takes slot"
-  fwd_n > 0
+  fwd_n > 0 & fwd[0].kind != F_TAIL & !(HALVES & quiet & split & (fwd[0].kind = F_SEQ | fwd[0].kind = F_IMP))
 ==>
 var
   m : fwd_msg_t;
+  deliver : boolean;
 begin
   m := fwd[0];
   fwd_remove(0);
@@ -479,23 +635,63 @@ begin
   case F_BAD:
     start_episode();
   case F_NOP:
-  case F_SEQ:
-    classify(seq_of(m.data), m.data, true);
-  case F_IMP:
-    if !rx_episode then
+  case F_SEQ, F_IMP:
+    if HALVES then
+      deliver := take_first_half(m.kind = F_SEQ, m.data, true, m.tail_bad);
+      take_second_half(deliver, m.data, m.tail_bad);
+    elsif m.kind = F_SEQ then
+      classify(seq_of(m.data), m.data, true);
+    elsif !rx_episode then
       assert !isundefined(rx_last) "implicit number with no previous payload";
       classify((rx_last + 1) % SEQ_N, m.data, false);
     end;
+  case F_TAIL:
+    error "second half with no first half";
   end;
 end;
 
+-- Split flits. A first half that is to be delivered leaves its second half at
+-- the head of the channel. The second half of a dropped flit only matters for
+-- its CRC, so it is taken at once.
+rule "receiver takes first half"
+  HALVES & (!quiet | split) & fwd_n > 0 & (fwd[0].kind = F_SEQ | fwd[0].kind = F_IMP)
+==>
+var
+  m : fwd_msg_t;
+begin
+  m := fwd[0];
+  if take_first_half(m.kind = F_SEQ, m.data, false, false) then
+    fwd[0].kind := F_TAIL;
+  else
+    fwd_remove(0);
+    take_second_half(false, m.data, m.tail_bad);
+  end;
+end;
+
+rule "receiver takes second half"
+  fwd_n > 0 & fwd[0].kind = F_TAIL
+==>
+var
+  m : fwd_msg_t;
+begin
+  m := fwd[0];
+  fwd_remove(0);
+  take_second_half(true, m.data, m.tail_bad);
+end;
+
 -- Receiver side: ack headers in the reverse stream
-procedure header_done (m : ack_msg_t);
+procedure header_done (m : ack_msg_t; repeat : boolean);
 begin
   assert rev_n < REV_CAP "reverse channel overflow";
   rev[rev_n] := m;
   rev_n := rev_n + 1;
   rx_ack_dirty := m.num != ack_value();
+  -- Count NAKs for the open episode. A twin repeats its first header, unless
+  -- a new episode started in between, and then it is that episode's NAK.
+  if m.nak & rx_episode & m.num = ack_value() then
+    assert repeat | !rx_nak_left "second NAK in one episode";
+    rx_nak_left := true;
+  end;
   -- A NAK sampled before an older episode ended does not answer the current one
   if m.nak & (!rx_episode | m.num = ack_value()) then
     rx_nak_pending := false;
@@ -523,7 +719,7 @@ rule "ack header leaves"
   link = L_ACTIVE & !isundefined(hdr.num) & rev_n < REV_CAP
 ==>
 begin
-  header_done(hdr);
+  header_done(hdr, false);
   undefine hdr;
 end;
 
@@ -532,7 +728,7 @@ rule "ack header leaves with a twin behind it"
 ==>
 begin
   twin := hdr;
-  header_done(hdr);
+  header_done(hdr, false);
   undefine hdr;
 end;
 
@@ -540,7 +736,7 @@ rule "twin header leaves"
   link = L_ACTIVE & !isundefined(twin.num) & rev_n < REV_CAP
 ==>
 begin
-  header_done(twin);
+  header_done(twin, true);
   undefine twin;
 end;
 
@@ -567,6 +763,13 @@ invariant "stored entries are exactly the unacknowledged units"
 invariant "receiver neither behind the acknowledged nor ahead of the sent units"
   rx_exp <= tx_cnt;
 
+invariant "the marker names the expected unit exactly while its first half is out"
+  isundefined(rx_marker) = !rx_half_out
+  & (rx_half_out -> rx_marker = seq_of(rx_exp));
+
+invariant "an open episode owes its NAK until one has left"
+  rx_episode -> (rx_nak_pending | rx_nak_left);
+
 -- Progress: from every state the sent data can still be delivered and acknowledged
 liveness "every sent unit is delivered and acknowledged once the channel is quiet"
   !quiet | (tx_cnt = 0 & rx_exp = 0);
@@ -576,8 +779,16 @@ cover "window full" tx_cnt = WIN;
 cover "NAK during a replay"
   rev_n > 0 & rev[0].nak & rp_phase = RP_UNIT;
 cover "replay with a separator pending"
-  rp_phase = RP_UNIT & rp_sep_sent;
+  !SEPARATORS | (rp_phase = RP_UNIT & rp_sep_sent);
 cover "duplicate forces an ack" rx_ack_force & !rx_nak_pending;
 cover "retrain with a full window" link = L_RETRAIN & tx_cnt = WIN;
 cover "NAK repeated by a twin header" rev_n > 0 & rev[0].nak & !isundefined(twin.num) & twin.nak;
 cover "replay skips an acknowledged unit" rp_phase = RP_UNIT & rp_ptr > tx_cnt;
+cover "first half out, second half failing"
+  !HALVES | fwd_n > 0 & fwd[0].kind = F_TAIL & fwd[0].tail_bad;
+cover "expected flit inside an episode with its first half out"
+  !HALVES | rx_episode & rx_half_out & fwd_n > 0 & fwd[0].kind = F_SEQ & fwd[0].data = rx_exp;
+cover "expected flit split inside an episode"
+  !HALVES | quiet & split & rx_episode & !rx_half_out & fwd_n > 0 & fwd[0].kind = F_SEQ
+  & fwd[0].data = rx_exp;
+cover "retrain with a first half out" !HALVES | link = L_RETRAIN & rx_half_out;
