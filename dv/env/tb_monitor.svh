@@ -498,6 +498,7 @@ class tb_monitor;
     int     len;
     int     ulen;
     bit     carried;
+    bit     behind_block;
     bit [7:0] h0;
     bit [7:0] h1;
     int     hits[$];
@@ -507,6 +508,7 @@ class tb_monitor;
     got = par_got;
     len = ub_len;
     carried = (ub_len >= 128);
+    behind_block = after_block;
     ulen = (cfg.fmt == `LK_FMT_68B) ? 272 : 256;
     h0 = ub[0];
     h1 = ub[1];
@@ -516,14 +518,14 @@ class tb_monitor;
       b = beat[i*8+:8];
       if (pending) begin
         if (what == 0 && (arg < 0 || arg == got)) hits.push_back(i);
-        if (what == 4 && (got == 0 || got == par_block_len - 1)) begin
-          if (got == 0 && i > 0) hits.push_back(i - 1);
-          if (got == par_block_len - 1 && i < 255) hits.push_back(i + 1);
-        end
+        if (what == 4 && got == 0 && i > 0) hits.push_back(i - 1);
+        behind_block = 1'b1;
         got++;
         if (got == par_block_len) pending = 1'b0;
         continue;
       end
+      if (what == 4 && behind_block) hits.push_back(i);
+      behind_block = 1'b0;
       if (parity_on) begin
         count++;
         if (count % block_data == 0) begin
