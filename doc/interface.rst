@@ -571,8 +571,10 @@ Transitions
    rollover. A retrain request is held until the raw interface leaves ACTIVE.
 
 Handshake rules
-   The adapter registers ``raw_state_sts`` once, so every reaction to a PHY status change starts
-   one cycle after it. ``raw_state_req`` is a registered level and is NOP when no transition is
+   The adapter registers ``raw_state_sts`` and ``raw_phy_ue`` once, so every reaction to a PHY
+   status change or error starts one cycle after it. It registers ``flitN_state_req`` the same
+   way, so every reaction to a state request also starts one cycle later. ``raw_state_req`` is
+   a registered level and is NOP when no transition is
    wanted. ``raw_linkerror_req`` stays high until the raw interface reports LINKERROR and a stack
    requests ACTIVE again, or until the raw interface is in RESET.
 

@@ -114,6 +114,9 @@ module lk_lsm (
   reg lm_stack_reg;
   reg [`LK_STATE_W-1:0] lm_state_reg;
   reg lm_rr_reg;
+  reg [`LK_STATE_W-1:0] flit0_state_req_reg;
+  reg [`LK_STATE_W-1:0] flit1_state_req_reg;
+  reg phy_ue_reg;
 
   wire [1:0] enabled = {cfg_valid & cfg_stack_en[1], cfg_valid & cfg_stack_en[0]};
   wire [`LK_STATE_W-1:0] sts0;
@@ -172,13 +175,16 @@ module lk_lsm (
 
   // LinkError entry and exit
   wire le_exit_now = le_active_reg && raw_is_linkerror && (sts_linkerror == 2'b11) && error_up;
-  wire le_cause = cap_fail | ue_ack_window | raw_phy_ue | (|timeout) |
-      (raw_is_linkerror && !le_exit_reg && !le_exit_now);
+  wire le_early = cap_fail | ue_ack_window | phy_ue_reg | (|timeout);
+  wire le_cause = le_early | (raw_is_linkerror && !le_exit_reg && !le_exit_now);
   // A raw-interface reset ends LinkError, even when the PHY went to RESET
   // without reporting LINKERROR first
   wire le_active_next = ((le_active_reg && !le_exit_now) || le_cause) && !raw_is_reset;
   wire le_exit_next = (le_exit_reg || le_exit_now) && raw_is_linkerror && !le_cause;
-  wire stack_linkerror = le_active_next || raw_is_linkerror;
+  // Send the stacks to LinkError without the exit decision
+  // The exit happens only while raw is in LinkError, which holds every stack
+  // there anyway, so the stack status stays out of its own next state.
+  wire stack_linkerror = ((le_active_reg || le_early) && !raw_is_reset) || raw_is_linkerror;
 
   // Raw state request
   always @* begin
@@ -230,6 +236,21 @@ module lk_lsm (
     end
   end
 
+  // Register the state requests and the PHY error
+  // They arrive late in the cycle from the flit port and the PHY, and both
+  // state machines decode them deeply through the LinkError entry and exit.
+  always @(posedge clk) begin
+    if (rst) begin
+      flit0_state_req_reg <= `LK_REQ_NOP;
+      flit1_state_req_reg <= `LK_REQ_NOP;
+      phy_ue_reg <= 1'b0;
+    end else begin
+      flit0_state_req_reg <= flit0_state_req;
+      flit1_state_req_reg <= flit1_state_req;
+      phy_ue_reg <= raw_phy_ue;
+    end
+  end
+
   // Stack state machines
   lk_lsm_stack u_stack0 (
       .clk(clk),
@@ -238,7 +259,7 @@ module lk_lsm (
       .raw_state_sts(raw_state_sts),
       .linkerror(stack_linkerror),
       .enabled(enabled[0]),
-      .state_req(flit0_state_req),
+      .state_req(flit0_state_req_reg),
       .rx_active_ack(flit0_rx_active_ack),
       .unacked(stack_unacked[0]),
       .rx_req(rx_lm_req && !rx_lm_stack),
@@ -273,7 +294,7 @@ module lk_lsm (
       .raw_state_sts(raw_state_sts),
       .linkerror(stack_linkerror),
       .enabled(enabled[1]),
-      .state_req(flit1_state_req),
+      .state_req(flit1_state_req_reg),
       .rx_active_ack(flit1_rx_active_ack),
       .unacked(stack_unacked[1]),
       .rx_req(rx_lm_req && rx_lm_stack),

@@ -1076,7 +1076,8 @@ module tb_lk_lsm;
     set_req(SIDE_A, 0, `LK_ST_LINKRESET);
     step(20);
     pulse(PULSE_PHY_UE, SIDE_A);
-    @(posedge clk);
+    // The PHY error is registered before it is decoded
+    step(2);
     check(raw_linkerror_req[SIDE_A], "no LinkError request after PHY error");
     wait_raw(`LK_ST_LINKERROR, 20);
     step(2);
