@@ -125,7 +125,7 @@ module lk_adapter (
     wire       raw_active;
     wire       raw_reset_seen;
     wire       tx_may_send;
-    wire [1:0] stack_tx_open;
+    wire [1:0] stack_tx_active;
     wire [1:0] stack_rx_open;
     wire [1:0] stack_rx_consume;
     wire [1:0] stack_flush;
@@ -293,14 +293,6 @@ module lk_adapter (
         ue_cap_timeout,
         ue_ack_window
     };
-
-    // Open a stack's transmit side only while its status is Active
-    // The partner's answer alone opens it in the state machine, but the flit
-    // port must not take beats before the stack is Active on both sides.
-    wire [1:0] stack_tx_active;
-
-    assign stack_tx_active[0] = stack_tx_open[0] && (flit0_state_sts == `LK_ST_ACTIVE);
-    assign stack_tx_active[1] = stack_tx_open[1] && (flit1_state_sts == `LK_ST_ACTIVE);
 
     // Negotiated result on the flit ports
     assign flit0_fmt = cfg_fmt;
@@ -611,7 +603,7 @@ module lk_adapter (
         .raw_active         (raw_active),
         .raw_reset_seen     (raw_reset_seen),
         .tx_may_send        (tx_may_send),
-        .stack_tx_open      (stack_tx_open),
+        .stack_tx_open      (stack_tx_active),
         .stack_rx_open      (stack_rx_open),
         .stack_rx_consume   (stack_rx_consume),
         .stack_flush        (stack_flush),

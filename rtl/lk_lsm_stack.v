@@ -529,7 +529,10 @@ module lk_lsm_stack (
       (peer_active_reg || rx_open_reg || tx_open_reg || (own_state_reg == `LK_ST_ACTIVE)));
   assign rx_active_req = rx_active_req_reg;
   assign pm_nak = pm_nak_reg;
-  assign tx_open = tx_open_reg;
+  // Open the flit port only while Active
+  // The partner's answer sets the transmit flag, but the stack is Active
+  // only once its own receiver is open too.
+  assign tx_open = tx_open_reg && (state_reg == `LK_ST_ACTIVE);
   assign rx_open = rx_open_reg;
   assign rx_consume = state_down && !rx_open_reg;
   assign flush = flush_reg;

@@ -100,6 +100,10 @@ module lk_lsm_chk (
   a_active_needs_raw :
   assert property (@(posedge clk) disable iff (rst) (sts_active != 2'b00) |-> raw_active);
 
+  // A stack's transmit side is open only while it is Active
+  a_tx_open_active :
+  assert property (@(posedge clk) disable iff (rst) (stack_tx_open & ~sts_active) == 2'b00);
+
   a_active_needs_rx :
   assert property (@(posedge clk) disable iff (rst) (sts_active & ~stack_rx_open) == 2'b00);
 

@@ -507,6 +507,11 @@ module tb_lk_lsm;
             (!par_done_q[s] || par_owed[s]))
           fail({side_name(s), " requested retrain exit before the parity negotiation ended"});
 
+        // A transmitter opens only while its stack is Active
+        for (int n = 0; n < STACKS; n++)
+        if (stack_tx_open[s][n] && (sts[s][n] != `LK_ST_ACTIVE))
+          fail({where_is(s, n), " transmitter open in ", st_name(sts[s][n])});
+
         // A transmitter opens only toward an open receiver. LinkError reaches
         // the two sides a few cycles apart, so it is left out.
         for (int n = 0; n < STACKS; n++)
@@ -738,7 +743,7 @@ module tb_lk_lsm;
     step(300);
     // A's stack 0 request was answered, but B's side has not asked yet
     expect_sts(SIDE_A, 0, `LK_ST_RESET, "A0 up before B0 asked");
-    check(stack_tx_open[SIDE_A][0], "A0 transmitter not open after B answered");
+    check(!stack_tx_open[SIDE_A][0], "A0 transmitter open before A0 is Active");
     check(!stack_rx_open[SIDE_A][0], "A0 receiver open before B asked");
     check(stack_rx_open[SIDE_B][0], "B0 receiver not open after answering A");
     check(rx_active_req[SIDE_B][0], "B0 receive-active not asked");
