@@ -96,9 +96,16 @@ module lk_lsm_chk (
   assign reached_retrain = (raw_state_sts == `LK_ST_ACTIVE) ? 2'b00 :
       (reached_retrain_q | sts_closed);
 
-  // A stack is Active only while raw is Active
-  a_active_needs_raw :
-  assert property (@(posedge clk) disable iff (rst) (sts_active != 2'b00) |-> raw_active);
+  // A stack is Active only while raw is Active, one cycle behind the raw status it decodes
+  a_active_raw0 :
+  assert property (@(posedge clk) disable iff (rst) sts_active[0] |-> ($past(
+      raw_state_sts
+  ) == `LK_ST_ACTIVE));
+
+  a_active_raw1 :
+  assert property (@(posedge clk) disable iff (rst) sts_active[1] |-> ($past(
+      raw_state_sts
+  ) == `LK_ST_ACTIVE));
 
   // A stack's transmit side is open only while it is Active
   a_tx_open_active :
