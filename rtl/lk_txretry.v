@@ -179,11 +179,10 @@ module lk_txretry (
   wire progress;
   wire [WIN_W-1:0] freed;
   wire [WIN_W-1:0] win_kept;
+  wire [WIN_W-1:0] win_grown;
   wire [WIN_W-1:0] win_used_next;
   wire [WIN_W-1:0] win_end;
-  wire [WIN_W-1:0] win_end_next;
   wire win_zero_kept;
-  wire win_zero_taken;
   wire win_empty_next;
   wire [SEQ_W-1:0] nak_from;
   wire [SEQ_W-1:0] una_next;
@@ -191,6 +190,9 @@ module lk_txretry (
   wire nak_repeat;
   wire nak_replay;
   wire nak_empty;
+  wire nak_defer;
+  wire nak_late;
+  reg nak_late_reg;
   wire timer_fire;
   wire replay_req;
   wire [COUNT_W-1:0] count_base;
@@ -259,21 +261,21 @@ module lk_txretry (
   assign ack_ok = rx_ack_valid && retry_on && ack_in_window;
   assign progress = ack_ok && (ack_off != {SEQ_W{1'b0}});
   assign freed = progress ? ack_off[WIN_W-1:0] : {WIN_W{1'b0}};
-  assign win_kept = win_used_reg - freed;
-  assign win_used_next = win_kept + {{WIN_W - 1{1'b0}}, take_unit};
 
-  // Test the next count for zero both ways
-  // The unit flag of the T1 word also enables the tag array and the RAM write, so it reaches the
-  // replay pointer late. It only picks one of two zero tests of the count that is kept. An ack
-  // empties the window when it names the last unit, which is compared against a sum of registers
-  // to keep the subtraction of the freed units out of the replay start.
+  // Count the window with and without a new unit, and pick one with the late unit flag
+  assign win_kept = win_used_reg - freed;
+  assign win_grown = win_used_reg + 1'b1 - freed;
+  assign win_used_next = take_unit ? win_grown : win_kept;
+
+  // Test the next count for zero
+  // An ack empties the window when it names the last unit, which is compared against a sum of
+  // registers to keep the subtraction of the freed units out of the replay start. A new unit
+  // always leaves the window in use, since an ack in the window never names it, so the late unit
+  // flag of T1 enters only at the last gate.
   assign win_end = acked_reg[WIN_W-1:0] + win_used_reg;
-  assign win_end_next = win_end + 1'b1;
   assign win_zero_kept = progress ? (rx_ack_num[WIN_W-1:0] == win_end) :
       (win_used_reg == {WIN_W{1'b0}});
-  assign win_zero_taken = progress ? (rx_ack_num[WIN_W-1:0] == win_end_next) :
-      (win_used_reg == {WIN_W{1'b1}});
-  assign win_empty_next = take_unit ? win_zero_taken : win_zero_kept;
+  assign win_empty_next = !take_unit && win_zero_kept;
 
   assign una_next = progress ? nak_from : una_reg;
 
@@ -285,15 +287,31 @@ module lk_txretry (
   assign nak_ok = ack_ok && rx_ack_nak && raw_active && (phase_reg != PH_WAIT);
   assign nak_repeat = ((phase_reg == PH_LEAD) || (phase_reg == PH_UNIT)) &&
       (rp_ptr_reg == nak_from) && explicit_reg;
-  assign nak_replay = nak_ok && !nak_repeat && !win_empty_next;
-  assign nak_empty = nak_ok && win_empty_next;
+  assign nak_replay = nak_ok && !nak_repeat && !win_zero_kept;
+  assign nak_empty = nak_ok && win_zero_kept;
+
+  // Defer a NAK that only the unit taken in the same cycle keeps from being empty
+  // The unit flag of T1 arrives too late for the replay start, so that replay
+  // starts one cycle later, from the oldest unacknowledged unit. A newer NAK in
+  // that cycle decides alone.
+  assign nak_defer = nak_ok && !nak_repeat && win_zero_kept && take_unit;
+  assign nak_late = nak_late_reg && raw_active && (phase_reg != PH_WAIT) && !nak_ok &&
+      !win_zero_kept;
+
+  always @(posedge clk) begin
+    if (rst || raw_reset_seen || !retry_on) begin
+      nak_late_reg <= 1'b0;
+    end else begin
+      nak_late_reg <= nak_defer;
+    end
+  end
 
   // Expire the replay timer
   assign timer_fire = retry_on && tx_may_send && (phase_reg != PH_WAIT) &&
       (win_used_reg != {WIN_W{1'b0}}) && (timer_reg >= replay_threshold) && !progress && !nak_ok;
 
   // Count replays; the start that wraps the count asks for a retrain instead
-  assign replay_req = nak_replay || timer_fire;
+  assign replay_req = nak_replay || nak_late || timer_fire;
   assign count_base = progress ? {COUNT_W{1'b0}} : count_reg;
   assign rollover = replay_req && (count_base == COUNT_LAST);
   assign replay_start = replay_req && !rollover;
@@ -452,17 +470,62 @@ module lk_txretry (
   end
 
   // Flag a stack while its newest unit is in the window
+  // The flag is registered from the next window, so the state machines that
+  // read it see the same value as a decode of this cycle's registers. The
+  // offset is taken from the registers, and an ack only removes the units
+  // in front of it.
+  reg [1:0] stack_unacked_reg;
   wire [SEQ_W-1:0] stack0_off = stack_last_reg[0] - una_reg;
   wire [SEQ_W-1:0] stack1_off = stack_last_reg[1] - una_reg;
+  wire [1:0] stack_past_ack = {stack1_off >= ack_off, stack0_off >= ack_off} | {2{!progress}};
+  wire [1:0] stack_in_kept = stack_past_ack & {
+    stack1_off < {1'b0, win_used_reg}, stack0_off < {1'b0, win_used_reg}
+  };
+  wire [1:0] stack_in_grown = stack_past_ack & {
+    stack1_off <= {1'b0, win_used_reg}, stack0_off <= {1'b0, win_used_reg}
+  };
 
-  assign stack_unacked[0] = stack_seen_reg[0] && (stack0_off < {1'b0, win_used_reg});
-  assign stack_unacked[1] = stack_seen_reg[1] && (stack1_off < {1'b0, win_used_reg});
+  always @(posedge clk) begin
+    if (rst || raw_reset_seen || !retry_on) begin
+      stack_unacked_reg <= 2'b00;
+    end else if (take_unit) begin
+      stack_unacked_reg <= t1_stack_hit | (stack_seen_reg & stack_in_grown);
+    end else begin
+      stack_unacked_reg <= stack_seen_reg & stack_in_kept;
+    end
+  end
+
+  assign stack_unacked = stack_unacked_reg;
 
   // Store the tags of each new unit
+  // The entry of the next number is free unless the window is full, so it
+  // takes the T1 tags of every cycle and keeps those of the cycle in which the
+  // number is used. The write lands one cycle later, which keeps the tag array
+  // off the T1 kind bits. A replay reads a unit's tags two cycles after it was
+  // taken at the earliest, because a take never meets the replay's unit phase
+  // and the leading NOP comes first.
+  wire win_full = win_used_reg[WIN_W-1];
+  reg tag_we_reg;
+  reg [AW-1:0] tag_entry_reg;
+  reg [TAG_W-1:0] tag_new_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tag_we_reg <= 1'b0;
+    end else begin
+      tag_we_reg <= !win_full;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_entry_reg <= next_seq_reg[AW-1:0];
+    tag_new_reg   <= {t1_sep, t1_stack, t1_kind};
+  end
+
   always @(posedge clk) begin
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      if (take_unit && (next_seq_reg[AW-1:0] == entry[AW-1:0])) begin
-        tag_reg[entry] <= {t1_sep, t1_stack, t1_kind};
+      if (tag_we_reg && (tag_entry_reg == entry[AW-1:0])) begin
+        tag_reg[entry] <= tag_new_reg;
       end
     end
   end
@@ -472,7 +535,9 @@ module lk_txretry (
   // every cycle, the entry the sequencer will want next, so the data is
   // there again after a hold. The leading NOP's cycle gives the first read,
   // which keeps it clear of a write of a unit stored as the replay starts.
-  assign ram_we = take_unit;
+  // The full-window term never holds with a unit taken. It keeps the oldest
+  // unit's entry safe and gives the RAM enable its own gate, off the control net.
+  assign ram_we = take_unit && !win_full;
   assign ram_rd = retry_on && raw_active && !ram_we &&
       ((phase_reg == PH_LEAD) || (phase_reg == PH_UNIT)) && !emit_trail;
   assign ram_ce = ram_we || ram_rd;
@@ -492,7 +557,10 @@ module lk_txretry (
   );
 
   // Select the word for T2 and start its CRC
-  assign sel_data = emit_unit ? ram_rdata : (emit_nop ? {`LK_DATA_W{1'b0}} : t1_data);
+  // The sequencer's NOP decision comes from the replay pointer late in the
+  // cycle, so it clears the word and its CRC part after the CRC instead of
+  // steering the data into it. The CRC part of a zero word is zero.
+  assign sel_data = take ? t1_data : ram_rdata;
 
   lk_crc_s1 #(
       .COVER_RESERVED(0)
@@ -513,8 +581,8 @@ module lk_txretry (
 
   always @(posedge clk) begin
     if (load_t2) begin
-      t2_data_reg     <= sel_data;
-      t2_crc_part_reg <= sel_crc_part;
+      t2_data_reg     <= sel_data & {`LK_DATA_W{!emit_nop}};
+      t2_crc_part_reg <= sel_crc_part & {PART_W{!emit_nop}};
       if (emit_unit) begin
         t2_kind_reg     <= ptr_tag[TAG_KIND_LSB+:KIND_BITS];
         t2_stack_reg    <= ptr_tag[TAG_STACK_LSB+:LANES];
