@@ -482,8 +482,12 @@ Sequence
    ignored.
 
    An ADV_CAP that arrives while the local raw interface is still in RESET is kept for the
-   exchange, so a small skew between the two sides costs nothing. An ADV_CAP or FIN_CAP that
-   the current step does not expect fails the exchange.
+   exchange, so a small skew between the two sides costs nothing. A kept ADV_CAP belongs to the
+   partner's current exchange only. It is dropped when the local raw interface passes through
+   any state other than RESET and ACTIVE, and when it has waited 8192 ticks with the local raw
+   interface in RESET, because the partner's exchange has timed out by then. A later ADV_CAP
+   replaces it and starts the wait again. An ADV_CAP or FIN_CAP that the current step does not
+   expect fails the exchange.
 
    With CTRL.cap_hold set the adapter holds its ADV_CAP back and sends ADV_STALL every 2048
    ticks, the first 2048 ticks after the hold starts, until the bit is cleared. The period is a

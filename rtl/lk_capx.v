@@ -100,6 +100,7 @@ module lk_capx (
   reg [`LK_CAP_W-1:0] pend_word_reg;
   reg verdict_reg;
   reg [`LK_TICK_CNT_W-1:0] timer_reg;
+  reg [`LK_TICK_CNT_W-1:0] keep_age_reg;
   reg [`LK_TICK_CNT_W-1:0] stall_cnt_reg;
   reg cap_tx_valid_reg;
   reg [`LK_OPC_W-1:0] cap_tx_opc_reg;
@@ -243,6 +244,9 @@ module lk_capx (
         ((state_reg == ST_ADV) && !is_up);
   wire idle_open = (state_reg == ST_IDLE) && (raw_is_reset || raw_is_active);
   wire pend_clear = (state_reg == ST_IDLE) ? !(raw_is_reset || raw_is_active) : raw_is_reset;
+  wire keep_new = rx_adv_cap && idle_open;
+  wire keeping = (state_reg == ST_IDLE) && pend_reg && raw_is_reset;
+  wire keep_expired = keeping && tick && (keep_age_reg == `LK_TIMEOUT_TICKS - 1'b1);
   wire evaluate = pend_reg && ((state_reg == ST_WAIT_ADV) || (state_reg == ST_WAIT_DP));
   wire cap_taken = cap_tx_valid_reg && cap_tx_ready;
   wire stall_taken = stall_tx_valid_reg && stall_tx_ready;
@@ -319,14 +323,15 @@ module lk_capx (
       end
 
       // An ADV_CAP may come before the local raw interface is ACTIVE. It is dropped when the
-      // raw status passes through any other state, so one from a failed session never
-      // reaches the next exchange.
+      // raw status passes through any other state, or after it waited out the partner's
+      // exchange timeout in RESET, so one from a failed session never reaches the next
+      // exchange.
       if (pend_clear) begin
         pend_reg <= 1'b0;
       end else if (rx_adv_cap && (idle_open || adv_open)) begin
         pend_reg      <= 1'b1;
         pend_word_reg <= rx_cap_word;
-      end else if (evaluate) begin
+      end else if (evaluate || keep_expired) begin
         pend_reg <= 1'b0;
       end
 
@@ -388,6 +393,17 @@ module lk_capx (
       timer_reg <= {`LK_TICK_CNT_W{1'b0}};
     end else if (tick && raw_is_active) begin
       timer_reg <= timer_reg + 1'b1;
+    end
+  end
+
+  // Age a kept advertisement while the raw interface stays in RESET
+  // The partner's exchange has timed out when the age reaches the timeout,
+  // so the word is dropped then. A newer ADV_CAP restarts the age.
+  always @(posedge clk) begin
+    if (rst || !keeping || keep_new || keep_expired) begin
+      keep_age_reg <= {`LK_TICK_CNT_W{1'b0}};
+    end else if (tick) begin
+      keep_age_reg <= keep_age_reg + 1'b1;
     end
   end
 

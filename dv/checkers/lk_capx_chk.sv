@@ -30,7 +30,11 @@ module lk_capx_chk (
     holding,
     local_reg,
     timer_reg,
-    stall_cnt_reg
+    stall_cnt_reg,
+    rx_adv_cap,
+    pend_reg,
+    keeping,
+    keep_age_reg
 );
   `include "lk_defs.vh"
 
@@ -64,6 +68,10 @@ module lk_capx_chk (
   input logic [`LK_CAP_W-1:0] local_reg;
   input logic [`LK_TICK_CNT_W-1:0] timer_reg;
   input logic [`LK_TICK_CNT_W-1:0] stall_cnt_reg;
+  input logic rx_adv_cap;
+  input logic pend_reg;
+  input logic keeping;
+  input logic [`LK_TICK_CNT_W-1:0] keep_age_reg;
 
   logic [`LK_CAP_W+`LK_FMT_W+`LK_MUX_W+`LK_CREDIT_W+7:0] cfg_all;
 
@@ -204,6 +212,21 @@ module lk_capx_chk (
   c_stall_restart :
   cover property (@(posedge clk) disable iff (rst) rx_stall && running && (timer_reg != 0));
 
+  // A kept advertisement lives at most one exchange timeout in RESET
+  a_keep_age_range :
+  assert property (@(posedge clk) disable iff (rst) keep_age_reg < `LK_TIMEOUT_TICKS);
+
+  a_keep_age_idle :
+  assert property (@(posedge clk) disable iff (rst) !keeping |=> (keep_age_reg == 0));
+
+  a_keep_drop :
+  assert property (@(posedge clk) disable iff (rst)
+      (keeping && tick && (keep_age_reg == `LK_TIMEOUT_TICKS - 1) && !rx_adv_cap) |=> !pend_reg);
+
+  c_keep_drop :
+  cover property (@(posedge clk) disable iff (rst)
+      keeping && tick && (keep_age_reg == `LK_TIMEOUT_TICKS - 1));
+
 endmodule
 
 bind lk_capx lk_capx_chk u_lk_capx_chk (
@@ -236,5 +259,9 @@ bind lk_capx lk_capx_chk u_lk_capx_chk (
     .holding(holding),
     .local_reg(local_reg),
     .timer_reg(timer_reg),
-    .stall_cnt_reg(stall_cnt_reg)
+    .stall_cnt_reg(stall_cnt_reg),
+    .rx_adv_cap(rx_adv_cap),
+    .pend_reg(pend_reg),
+    .keeping(keeping),
+    .keep_age_reg(keep_age_reg)
 );
