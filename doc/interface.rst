@@ -30,9 +30,12 @@ low and ``raw_state_req`` is NOP. No port accepts a transfer while the logic beh
 reset. Received raw beats and sideband messages are ignored during reset. ``s_apb_pready`` is low
 while ``rst`` is high, so an APB access during reset waits in its access phase until reset ends.
 Outside reset ``s_apb_pready`` is high in every access phase, and an access whose setup phase is
-the first cycle after reset ends completes normally. Reset clears every register to its reset value, the negotiated configuration, the retry
-state and the replay buffer's bookkeeping (the RAM contents are not cleared and are never read
-before being written). There is one clock domain, so a reset of the adapter is a reset of all of
+the first cycle after reset ends completes normally. An access that is in its setup or access
+phase while ``rst`` is high completes in the first cycle after reset ends. A read then returns
+the reset value of its offset, with ``s_apb_pslverr`` as for any read of that offset, and a write
+takes effect in that cycle. Reset clears every register to its reset value, the negotiated
+configuration, the retry state and the replay buffer's bookkeeping (the RAM contents are not
+cleared and are never read before being written). There is one clock domain, so a reset of the adapter is a reset of all of
 it. The link partner sees the effect through the PHY, which must take the raw interface through
 RESET before the adapter can use it again.
 

@@ -116,6 +116,7 @@ module lk_regs (
   localparam [31:0] ID_VALUE = 32'h4C4B_0100;
   localparam [11:0] CAP_EN_RESET = 12'h3FE;
   localparam [`LK_TIMER_W-1:0] REPLAY_RESET = 9'h100;
+  localparam [31:0] CTRL_RESET = 32'h0000_0008;
 
   // CTRL bits
   localparam CTRL_DP = 0;
@@ -313,26 +314,40 @@ module lk_regs (
     endcase
   end
 
+  // Select the read data of the reset state
+  reg [31:0] reset_value;
+
+  always @(*) begin
+    case (s_apb_paddr)
+      ADDR_ID:     reset_value = ID_VALUE;
+      ADDR_CTRL:   reset_value = CTRL_RESET;
+      ADDR_CAP_EN: reset_value = {20'd0, CAP_EN_RESET};
+      ADDR_REPLAY: reset_value = {23'd0, REPLAY_RESET};
+      default:     reset_value = 32'd0;
+    endcase
+  end
+
   // Capture the read data in the setup phase
   // The address decode and read mux then sit between flops, so the APB
   // inputs only reach a register in the setup cycle. PADDR is stable from
   // setup to access, and a read returns the register values of the setup
-  // cycle.
+  // cycle. An access held in reset returns the reset values, because the
+  // registers may still hold their old values in the last reset cycle.
   reg [31:0] prdata_reg;
   reg        slverr_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      prdata_reg <= 32'd0;
-      slverr_reg <= 1'b0;
+      prdata_reg <= reset_value;
+      slverr_reg <= !mapped;
     end else if (s_apb_psel && !s_apb_penable) begin
-      prdata_reg <= s_apb_pwrite ? 32'd0 : read_value;
+      prdata_reg <= read_value;
       slverr_reg <= !mapped;
     end
   end
 
-  // Complete every access without wait states
-  assign s_apb_pready     = 1'b1;
+  // Hold every access in reset and complete it without wait states otherwise
+  assign s_apb_pready     = !rst;
   assign s_apb_prdata     = (access && !s_apb_pwrite) ? prdata_reg : 32'd0;
   assign s_apb_pslverr    = access && slverr_reg;
 

@@ -84,9 +84,20 @@ module lk_regs_chk (
   assert property (@(posedge clk) disable iff (rst)
       (s_apb_psel && !s_apb_pwrite) |-> (s_apb_pstrb == 4'd0));
 
-  // Zero wait states, and responses only in the access phase
+  // Wait states only in reset, and responses only in the access phase
   a_pready :
-  assert property (@(posedge clk) access |-> s_apb_pready);
+  assert property (@(posedge clk) s_apb_pready == !rst);
+
+  a_wait_holds :
+  assert property (@(posedge clk) (access && !s_apb_pready) |=> (access && $stable(
+      s_apb_paddr
+  ) && $stable(
+      s_apb_pwrite
+  ) && $stable(
+      s_apb_pwdata
+  ) && $stable(
+      s_apb_pstrb
+  )));
 
   a_pslverr_access :
   assert property (@(posedge clk) disable iff (rst) s_apb_pslverr |-> access);
@@ -167,7 +178,7 @@ module lk_regs_chk (
 
   // Quiet outputs in reset and in the first cycle after it
   a_reset_quiet :
-  assert property (@(posedge clk) rst |=> (!irq && !ctrl_retrain && s_apb_pready));
+  assert property (@(posedge clk) rst |=> (!irq && !ctrl_retrain));
 
   c_slverr :
   cover property (@(posedge clk) disable iff (rst) s_apb_pslverr);

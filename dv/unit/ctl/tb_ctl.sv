@@ -557,6 +557,41 @@ module tb_ctl;
     @(posedge clk);
   endtask
 
+  // One APB4 transfer that waits in its access phase until PREADY is high, then one idle cycle.
+  // It returns the number of access cycles that PREADY was low.
+  task automatic apb_wait(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                          output logic [31:0] rdata, output logic err, output int waits);
+    apb_psel <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite <= write;
+    apb_paddr <= addr;
+    apb_pwdata <= write ? wdata : 32'd0;
+    apb_pstrb <= write ? 4'hF : 4'd0;
+    @(posedge clk);
+    apb_penable <= 1'b1;
+    waits = 0;
+    @(posedge clk);
+    while (!apb_pready && (waits < 100)) begin
+      check(!apb_pslverr && (apb_prdata == 32'd0) || rst, "response while PREADY is low");
+      waits++;
+      @(posedge clk);
+    end
+    check(apb_pready, "access still waiting 100 cycles after reset");
+    rdata = apb_prdata;
+    err   = apb_pslverr;
+    apb_psel <= 1'b0;
+    apb_penable <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Hold reset for some cycles from the next edge, in parallel with a transfer
+  task automatic pulse_reset(int delay, int length);
+    cycles(delay);
+    rst <= 1'b1;
+    cycles(length);
+    rst <= 1'b0;
+  endtask
+
   task automatic reg_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
     logic [31:0] rd;
     logic err;
@@ -592,6 +627,7 @@ module tb_ctl;
     logic [31:0] model_ceen;
     logic err;
     int k;
+    int waits;
     logic [11:0] unmapped[9];
     unmapped = '{12'h014, 12'h018, 12'h038, 12'h03C, 12'h048, 12'h100, 12'hFFC, 12'h005, 12'h022};
 
@@ -603,6 +639,61 @@ module tb_ctl;
     check(!err, "first write after reset failed");
     apb(1'b0, REG_CAP_EN, 32'd0, 4'd0, rd, err);
     check(!err && (rd == 32'h0000_0ABC), "first write after reset not read back");
+
+    $display("registers: read in the first cycle after reset");
+    reg_write(REG_CTRL, 32'h0000_0003);
+    rst <= 1'b1;
+    cycles(3);
+    rst <= 1'b0;
+    apb_wait(1'b0, REG_CTRL, 32'd0, rd, err, waits);
+    check(!err && (waits == 0) && (rd == 32'h0000_0008),
+          $sformatf("first read after reset: %h, error %b, %0d waits", rd, err, waits));
+
+    // Setup and access phase in reset: the access waits and completes in the first cycle after
+    // reset with the reset values
+    $display("registers: read during reset");
+    reg_write(REG_CAP_EN, 32'h0000_0ABC);
+    fork
+      pulse_reset(0, 4);
+      begin
+        @(posedge clk);
+        apb_wait(1'b0, REG_CAP_EN, 32'd0, rd, err, waits);
+      end
+    join
+    check(!err && (waits == 2) && (rd == 32'h0000_03FE),
+          $sformatf("read during reset: %h, error %b, %0d waits", rd, err, waits));
+
+    $display("registers: read whose access phase meets reset");
+    reg_write(REG_CE_IRQ_EN, 32'h0000_005A);
+    fork
+      pulse_reset(1, 3);
+      apb_wait(1'b0, REG_CE_IRQ_EN, 32'd0, rd, err, waits);
+    join
+    check(!err && (waits == 3) && (rd == 32'd0),
+          $sformatf("read across reset: %h, error %b, %0d waits", rd, err, waits));
+
+    $display("registers: write during reset");
+    fork
+      pulse_reset(0, 4);
+      begin
+        @(posedge clk);
+        apb_wait(1'b1, REG_REPLAY, 32'h0000_0155, rd, err, waits);
+      end
+    join
+    check(!err && (waits == 2), $sformatf("write during reset: error %b, %0d waits", err, waits));
+    check(o_threshold == 9'h155, "write held through reset did not take effect after it");
+    reg_expect(REG_REPLAY, 32'h0000_0155, "REPLAY written during reset");
+
+    $display("registers: unmapped read during reset");
+    fork
+      pulse_reset(0, 3);
+      begin
+        @(posedge clk);
+        apb_wait(1'b0, 12'h014, 32'd0, rd, err, waits);
+      end
+    join
+    check(err && (waits == 1) && (rd == 32'd0),
+          $sformatf("unmapped read during reset: %h, error %b, %0d waits", rd, err, waits));
 
     $display("registers: reset values");
     rst <= 1'b1;
