@@ -559,8 +559,9 @@ module lk_txretry (
   // Select the word for T2 and start its CRC
   // The sequencer's NOP decision comes from the replay pointer late in the
   // cycle, so it clears the word and its CRC part after the CRC instead of
-  // steering the data into it. The CRC part of a zero word is zero.
-  assign sel_data = take ? t1_data : ram_rdata;
+  // steering the data into it. The CRC part of a zero word is zero. Nothing
+  // loads under hold, so the T1 valid alone picks the data.
+  assign sel_data = t1_valid ? t1_data : ram_rdata;
 
   lk_crc_s1 #(
       .COVER_RESERVED(0)
