@@ -30,9 +30,12 @@ low and ``raw_state_req`` is NOP. No port accepts a transfer while the logic beh
 reset. Received raw beats and sideband messages are ignored during reset. ``s_apb_pready`` is low
 while ``rst`` is high, so an APB access during reset waits in its access phase until reset ends.
 Outside reset ``s_apb_pready`` is high in every access phase, and an access whose setup phase is
-the first cycle after reset ends completes normally. Reset clears every register to its reset value, the negotiated configuration, the retry
-state and the replay buffer's bookkeeping (the RAM contents are not cleared and are never read
-before being written). There is one clock domain, so a reset of the adapter is a reset of all of
+the first cycle after reset ends completes normally. An access that is in its setup or access
+phase while ``rst`` is high completes in the first cycle after reset ends. A read then returns
+the reset value of its offset, with ``s_apb_pslverr`` as for any read of that offset, and a write
+takes effect in that cycle. Reset clears every register to its reset value, the negotiated
+configuration, the retry state and the replay buffer's bookkeeping (the RAM contents are not
+cleared and are never read before being written). There is one clock domain, so a reset of the adapter is a reset of all of
 it. The link partner sees the effect through the PHY, which must take the raw interface through
 RESET before the adapter can use it again.
 
@@ -524,8 +527,12 @@ Sequence
    ignored.
 
    An ADV_CAP that arrives while the local raw interface is still in RESET is kept for the
-   exchange, so a small skew between the two sides costs nothing. An ADV_CAP or FIN_CAP that
-   the current step does not expect fails the exchange.
+   exchange, so a small skew between the two sides costs nothing. A kept ADV_CAP belongs to the
+   partner's current exchange only. It is dropped when the local raw interface passes through
+   any state other than RESET and ACTIVE, and when it has waited 8192 ticks with the local raw
+   interface in RESET, because the partner's exchange has timed out by then. A later ADV_CAP
+   replaces it and starts the wait again. An ADV_CAP or FIN_CAP that the current step does not
+   expect fails the exchange.
 
    With CTRL.cap_hold set the adapter holds its ADV_CAP back and sends ADV_STALL every 2048
    ticks, the first 2048 ticks after the hold starts, until the bit is cleared. The period is a
@@ -613,8 +620,10 @@ Transitions
    rollover. A retrain request is held until the raw interface leaves ACTIVE.
 
 Handshake rules
-   The adapter registers ``raw_state_sts`` once, so every reaction to a PHY status change starts
-   one cycle after it. ``raw_state_req`` is a registered level and is NOP when no transition is
+   The adapter registers ``raw_state_sts`` and ``raw_phy_ue`` once, so every reaction to a PHY
+   status change or error starts one cycle after it. It registers ``flitN_state_req`` the same
+   way, so every reaction to a state request also starts one cycle later. ``raw_state_req`` is
+   a registered level and is NOP when no transition is
    wanted. ``raw_linkerror_req`` stays high until the raw interface reports LINKERROR and a stack
    requests ACTIVE again, or until the raw interface is in RESET.
 
