@@ -21,6 +21,9 @@ class tb_apb;
   int                irq_rises;
   bit                irq_prev;
   int                ops;
+  bit                start_in_reset;
+  int                reset_wait_cycles;
+  int                ready_in_reset;
 
   function new(string name, virtual tb_side_if vif);
     this.name = name;
@@ -43,7 +46,7 @@ class tb_apb;
       cur = null;
     end
     if (phase == 1) phase = 2;
-    if (phase == 0 && queue.size() != 0 && !vif.rst) begin
+    if (phase == 0 && queue.size() != 0 && (!vif.rst || start_in_reset)) begin
       cur = queue.pop_front();
       cur.issue_edge = tb_log::cyc;
       phase = 1;
@@ -65,6 +68,15 @@ class tb_apb;
   task automatic sample();
     if (vif.irq === 1'b1 && !irq_prev) irq_rises++;
     irq_prev = (vif.irq === 1'b1);
+
+    // Ready stays low through reset
+    if (phase == 2 && vif.rst === 1'b1 && vif.use_partner !== 1'b1) begin
+      if (vif.pready !== 1'b0) begin
+        ready_in_reset++;
+        tb_log::error(name, $sformatf("pready %b in an access phase while rst is high", vif.pready));
+      end else reset_wait_cycles++;
+      return;
+    end
     if (phase == 2 && vif.pready === 1'b1) begin
       cur.rdata = vif.prdata;
       cur.slverr = (vif.pslverr === 1'b1);

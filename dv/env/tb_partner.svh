@@ -28,6 +28,10 @@ class tb_partner;
   bit                retimer;
   bit [8:0]          credits;
   int                drain_period = 1;
+  int                credit_step = 1;       // freed credits are returned in steps of this size
+  bit                credit_nop_first;      // a changed count goes out in a NOP ahead of payload
+  bit                retrain_drain;         // the whole buffer is freed on RETRAIN entry
+  bit                exact_credits;         // one credit per 256 received bytes, 68B groups included
   int                stall_count;
   int                stall_period = 1024;
   bit [5:0]          stall_opc = `LK_OPC_ADV_STALL;
@@ -154,6 +158,12 @@ class tb_partner;
   int                rt_drain;
   int                rt_max_fill;
   int                rt_reported;
+  int                rt_pending;
+  int                rt_chunks;
+  int                rt_chunks_total;
+  int                rt_hdr_count;
+  int                rt_big_returns;
+  int                rt_max_step;
   int                par_wait_ticks;
 
   // Flit port receive
@@ -196,6 +206,10 @@ class tb_partner;
     ob_valid = 0;
     rt_fill = 0;
     rt_returned = 0;
+    rt_reported = 0;
+    rt_pending = 0;
+    rt_chunks = 0;
+    rt_hdr_count = 0;
     gearbox_clear();
   endfunction
 
@@ -442,6 +456,7 @@ class tb_partner;
     if (retimer) hdr.credit = rt_returned[2:0];
     flit = nop ? '0 : (body & owned_mask(res.fmt));
     if (nop && retimer) flit[31:16] = rt_returned[15:0];
+    if (retimer && res.fmt != `LK_FMT_RAW) note_credit_header(nop);
     flit[15:0] = hdr;
     if (res.fmt == `LK_FMT_STD) flit = put_crc32(flit, 0, 252, 252);
     else if (res.fmt == `LK_FMT_RAW) return body;
@@ -550,6 +565,14 @@ class tb_partner;
 
   function void retimer_take(int chunks);
     if (!retimer) return;
+    rt_chunks_total += chunks;
+    if (exact_credits) begin
+      rt_chunks += chunks;
+      rt_fill = (rt_chunks + 15) / 16;
+      if (rt_fill > rt_max_fill) rt_max_fill = rt_fill;
+      if (rt_fill > credits) tb_log::error(name, $sformatf("retimer buffer overrun: %0d bytes with %0d credits", rt_chunks * 16, credits));
+      return;
+    end
     rt_fill++;
     if (rt_fill > rt_max_fill) rt_max_fill = rt_fill;
     if (rt_fill > credits) tb_log::error(name, $sformatf("retimer buffer overrun: %0d units with %0d credits", rt_fill, credits));
@@ -699,11 +722,27 @@ class tb_partner;
       fl = '0;
       fl[15:0] = hdr;
       if (pay[f]) fl[16+:512] = lanes[f*512+:512];
+      else if (retimer && credit_nop_first) fl[16+:16] = rt_returned[15:0];
       fl[66*8+:8] = tb_crc16(fl, 0, 66) >> 8;
       fl[67*8+:8] = tb_crc16(fl, 0, 66);
       for (int i = 0; i < 68; i++) bytes.push_back(fl[i*8+:8]);
     end
+    if (retimer) note_credit_header(pay != 4'b1111 && credit_nop_first);
     gb_push_unit(bytes, 1'b1, ack, nak_pending);
+  endfunction
+
+  // Credits returned since the last header, and whether a NOP carried the full count
+  function void note_credit_header(bit full_count);
+    int step;
+    step = rt_returned - rt_hdr_count;
+    if (step > rt_max_step) rt_max_step = step;
+    if (step >= 8) begin
+      rt_big_returns++;
+      if (!full_count)
+        tb_log::info(name, $sformatf("%0d credits returned in a header without the full count", step));
+    end
+    rt_hdr_count = rt_returned;
+    if (full_count) rt_reported = rt_returned;
   endfunction
 
   // One unit of any kind into the gearbox; returns 0 when nothing is due
@@ -734,6 +773,12 @@ class tb_partner;
     end
     if (post_nop) begin
       post_nop = 0;
+      emit_nop();
+      return 1;
+    end
+
+    // Report a changed count in a NOP before new payload
+    if (retimer && credit_nop_first && rt_returned != rt_reported) begin
       emit_nop();
       return 1;
     end
@@ -800,7 +845,7 @@ class tb_partner;
     end
     ack_req = (8'(expected - 1) != last_done_ack) || nak_pending || ack_force;
     // A retimer reports returned credits even when it has nothing else to send
-    if (retimer && rt_returned != rt_reported) begin
+    if (retimer && !credit_nop_first && rt_returned != rt_reported) begin
       rt_reported = rt_returned;
       ack_req = 1;
     end
@@ -965,13 +1010,26 @@ class tb_partner;
     if (rx_valid && raw_sts == `LK_ST_ACTIVE && cfg_valid) rx_beat(rx_data);
 
     // Retimer drain returns credits
-    if (retimer && rt_fill > 0) begin
+    if (retimer && retrain_drain && raw_sts == `LK_ST_RETRAIN && (exact_credits ? rt_chunks >= 16 : rt_fill > 0)) begin
+      tb_log::info(name, $sformatf("retimer drains %0d credits in the retrain", rt_fill));
+      rt_pending += exact_credits ? rt_chunks / 16 : rt_fill;
+      rt_chunks = exact_credits ? rt_chunks % 16 : 0;
+      rt_fill = exact_credits ? (rt_chunks + 15) / 16 : 0;
+    end
+    if (retimer && (exact_credits ? rt_chunks >= 16 : rt_fill > 0)) begin
       rt_drain++;
       if (rt_drain >= drain_period) begin
         rt_drain = 0;
-        rt_fill--;
-        rt_returned++;
+        if (exact_credits) begin
+          rt_chunks -= 16;
+          rt_fill = (rt_chunks + 15) / 16;
+        end else rt_fill--;
+        rt_pending++;
       end
+    end
+    if (retimer && rt_pending > 0 && (rt_pending >= credit_step || (exact_credits ? rt_chunks < 16 : rt_fill == 0))) begin
+      rt_returned += rt_pending;
+      rt_pending = 0;
     end
 
     if (cfg_valid && res.fmt == `LK_FMT_RAW) begin

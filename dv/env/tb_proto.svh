@@ -214,6 +214,8 @@ class tb_scoreboard;
   endfunction
 endclass
 
+localparam int ACTIVE_LAG_LIMIT = 2;
+
 class tb_proto;
   string             name;
   int                side;
@@ -242,6 +244,8 @@ class tb_proto;
   int                ack_count;
   int                not_active_ready;
   int                active_lag;
+  int                active_lag_max;
+  int                active_breaks;
   int                queue_lat[$];     // accept edges of items in flight, for transmit latency
   int                queue_idx[$];
   int                tx_lat_max;
@@ -329,10 +333,16 @@ class tb_proto;
                                       state_name(vif.flit_state_sts[stack_id]), vif.rst));
     end
 
-    // A stack is Active only while the raw interface is Active
-    if (vif.flit_state_sts[stack_id] == `LK_ST_ACTIVE && vif.raw_state_sts != `LK_ST_ACTIVE) begin
+    // A stack is Active only while the raw interface is Active. The adapter registers the raw
+    // status and then its stack state, so the status may lag a raw change by two cycles.
+    if (vif.flit_state_sts[stack_id] == `LK_ST_ACTIVE && vif.raw_state_sts != `LK_ST_ACTIVE && !vif.rst) begin
       active_lag++;
-      if (active_lag == 3) tb_log::error(name, "stack Active while the raw interface is not");
+      if (active_lag > active_lag_max) active_lag_max = active_lag;
+      if (active_lag == ACTIVE_LAG_LIMIT + 1) begin
+        active_breaks++;
+        tb_log::error(name, $sformatf("stack Active %0d cycles after the raw interface went to %s", active_lag,
+                                      state_name(vif.raw_state_sts)));
+      end
     end else active_lag = 0;
 
     if (cur_valid && ready) begin

@@ -1,6 +1,836 @@
 // Link management tests
 
+class tb_lm_rec;
+  int       edge_seen;
+  int       side;
+  int       stack_id;
+  bit [5:0] opc;
+  bit [3:0] state;
+endclass
+
+// Stack and raw state scenarios on two adapters, with a per-cycle observer
+class test_link extends test_traffic;
+  string    scenario;
+  tb_lm_rec lm_log[$];
+
+  // Observer state
+  int       pm_nak_pulses[2][2];
+  int       pm_nak_len[2][2];
+  int       pm_nak_edge[2][2];
+  bit [2:0] watch_active;          // bit 0 on, checks stack watch_stack of side watch_side
+  int       watch_side;
+  int       watch_stack;
+  bit [15:0] raw_req_seen[2];
+  bit       in_retrain[2];
+  int       retrain_cycles[2];
+  bit [1:0] active_at_entry[2];
+  bit [1:0] reached_retrain[2];
+  int       early_exits;
+  int       exit_requests[2];
+  int       retrains_seen[2];
+
+  function new(tb_env env, string name);
+    super.new(env, name);
+    scenario = name;
+  endfunction
+
+  function void log_lm(int side, sbmsg_t msg);
+    tb_lm_rec rec;
+    rec = new();
+    rec.edge_seen = tb_log::cyc;
+    rec.side = side;
+    rec.stack_id = msg[`LK_SB_STACK];
+    rec.opc = msg[`LK_SB_OPC];
+    rec.state = msg[10:7];
+    lm_log.push_back(rec);
+  endfunction
+
+  // Count link management messages sent by a side since a log position
+  function int lm_count(int side, int stack_id, bit [5:0] opc, bit [3:0] state, int from = 0);
+    int n;
+    n = 0;
+    for (int i = from; i < lm_log.size(); i++)
+      if (lm_log[i].side == side && lm_log[i].stack_id == stack_id && lm_log[i].opc == opc && lm_log[i].state == state)
+        n++;
+    return n;
+  endfunction
+
+  // Check one cycle of sideband, PM-NAK pulses, raw requests and retrain exits
+  function void observe();
+    for (int d = 0; d < 2; d++) begin
+      if (env.sbc[d].obs_valid && env.sbc[d].obs_msg[`LK_SB_OPC] inside {`LK_OPC_LM_REQ, `LK_OPC_LM_RSP, `LK_OPC_LM_PMNAK})
+        log_lm(d, env.sbc[d].obs_msg);
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (env.use_partner[s]) continue;
+      raw_req_seen[s][env.vif[s].raw_state_req] = 1'b1;
+      for (int k = 0; k < 2; k++) begin
+        if (env.vif[s].flit_pm_nak[k] === 1'b1) begin
+          if (pm_nak_len[s][k] == 0) begin
+            pm_nak_pulses[s][k]++;
+            pm_nak_edge[s][k] = tb_log::cyc;
+            tb_log::note(name, $sformatf("%s flit%0d_pm_nak pulse", side_name(s), k));
+          end
+          pm_nak_len[s][k]++;
+          if (pm_nak_len[s][k] == 2)
+            tb_log::error(name, $sformatf("%s flit%0d_pm_nak high for more than one cycle", side_name(s), k));
+        end else pm_nak_len[s][k] = 0;
+      end
+      if (watch_active[0] && env.vif[s].flit_state_sts[watch_stack] != `LK_ST_ACTIVE && s == watch_side) begin
+        tb_log::error(name, $sformatf("%s stack %0d left Active (%s) during a refused power request", side_name(s),
+                                      watch_stack, state_name(env.vif[s].flit_state_sts[watch_stack])));
+        watch_active = '0;
+      end
+      observe_retrain(s);
+    end
+  endfunction
+
+  // The exit request waits until every stack that was Active has reached RETRAIN. The raw
+  // status and the request are both registered, so a request from before the retrain may
+  // still show for two cycles.
+  function void observe_retrain(int s);
+    if (env.vif[s].raw_state_sts != `LK_ST_RETRAIN) begin
+      in_retrain[s] = 1'b0;
+      return;
+    end
+    if (!in_retrain[s]) begin
+      in_retrain[s] = 1'b1;
+      retrain_cycles[s] = 0;
+      retrains_seen[s]++;
+      for (int k = 0; k < 2; k++) active_at_entry[s][k] = (env.vif[s].flit_state_sts[k] == `LK_ST_ACTIVE);
+      reached_retrain[s] = '0;
+    end
+    retrain_cycles[s]++;
+    for (int k = 0; k < 2; k++)
+      if (env.vif[s].flit_state_sts[k] == `LK_ST_RETRAIN) reached_retrain[s][k] = 1'b1;
+    if (env.vif[s].raw_state_req == `LK_ST_ACTIVE && retrain_cycles[s] > 2) begin
+      exit_requests[s]++;
+      for (int k = 0; k < 2; k++)
+        if (active_at_entry[s][k] && !reached_retrain[s][k]) begin
+          early_exits++;
+          if (early_exits <= 3)
+            tb_log::error(name, $sformatf("%s requests the RETRAIN exit %0d cycles into RETRAIN with stack %0d still %s",
+                                          side_name(s), retrain_cycles[s], k, state_name(env.vif[s].flit_state_sts[k])));
+        end
+    end
+  endfunction
+
+  task automatic observer();
+    forever begin
+      @(negedge env.vif[0].clk);
+      #2;
+      observe();
+    end
+  endtask
+
+  task automatic wait_status(int s, int k, bit [3:0] st, int limit);
+    int n;
+    n = 0;
+    while (env.vif[s].flit_state_sts[k] != st && n < limit) begin
+      env.cycles(1);
+      n++;
+    end
+    if (env.vif[s].flit_state_sts[k] != st)
+      tb_log::error(name, $sformatf("%s stack %0d is %s after %0d cycles, expected %s", side_name(s), k,
+                                    state_name(env.vif[s].flit_state_sts[k]), limit, state_name(st)));
+  endtask
+
+  task automatic wait_both(int k, bit [3:0] st, int limit);
+    wait_status(0, k, st, limit);
+    wait_status(1, k, st, limit);
+  endtask
+
+  task automatic wait_phy(phy_state_e st, int limit);
+    int n;
+    n = 0;
+    while (env.phy.state != st && n < limit) begin
+      env.cycles(1);
+      n++;
+    end
+    if (env.phy.state != st)
+      tb_log::error(name, $sformatf("raw interface in %s after %0d cycles, expected %s", env.phy.state.name(), limit, st.name()));
+  endtask
+
+  task automatic wait_lm(int side, int stack_id, bit [5:0] opc, bit [3:0] state, int from, int limit, output int edge_seen);
+    int n;
+    n = 0;
+    edge_seen = -1;
+    while (n < limit) begin
+      for (int i = from; i < lm_log.size(); i++)
+        if (lm_log[i].side == side && lm_log[i].stack_id == stack_id && lm_log[i].opc == opc && lm_log[i].state == state) begin
+          edge_seen = lm_log[i].edge_seen;
+          return;
+        end
+      env.cycles(1);
+      n++;
+    end
+    tb_log::error(name, $sformatf("no %s(%s) for stack %0d from %s within %0d cycles", opc_name(opc), state_name(state),
+                                  stack_id, side_name(side), limit));
+  endtask
+
+  function void request(int s, int k, bit [3:0] st);
+    env.proto[s][k].want_state = st;
+  endfunction
+
+  // Units of a stack that the sending side has not seen acknowledged
+  function int unacked_units(int s, int k);
+    tb_monitor m;
+    int count;
+    int n;
+    m = env.mon[s];
+    m.advance_acks();
+    count = 8'(m.newest - m.ack_view);
+    n = 0;
+    for (int i = 1; i <= count; i++) begin
+      bit [7:0] num;
+      num = 8'(m.ack_view + i);
+      for (int l = 0; l < 4; l++)
+        if (m.store_stacks[num][l] == k[0] && m.store_kinds[num][l*2+:2] == `LK_KIND_PAYLOAD) begin
+          n++;
+          break;
+        end
+    end
+    return n;
+  endfunction
+
+  // Loss of the stack's own units is allowed while it goes down
+  function void stack_down(int k);
+    for (int s = 0; s < 2; s++) begin
+      env.proto[s][k].withdraw();
+      env.sb[s][k].lenient = 1'b1;
+    end
+  endfunction
+
+  function void stack_restart(int k);
+    for (int s = 0; s < 2; s++) begin
+      env.sb[s][k].drop_outstanding("stack taken down");
+      env.sb[s][k].loss_edge_limit = tb_log::cyc;
+    end
+  endfunction
+
+  // Protocol layers return to NOP and request ACTIVE again, as a stack that was taken down must
+  task automatic reactivate(int k);
+    for (int s = 0; s < 2; s++) request(s, k, `LK_REQ_NOP);
+    env.cycles(20);
+    for (int s = 0; s < 2; s++) request(s, k, `LK_ST_ACTIVE);
+  endtask
+
+  function void expect_mode(bit [2:0] fmt, bit [1:0] mux);
+    if (!env.cfg_known || env.cfg.fail || env.cfg.fmt != fmt || env.cfg.mux != mux)
+      tb_log::error(name, $sformatf("negotiated %s, the test needs fmt %s mux %0d", env.cfg.show(), fmt_name(fmt), mux));
+  endfunction
+
+  virtual task body();
+    fork
+      observer();
+    join_none
+    case (scenario)
+      "l1_streaming_share":        l1_share();
+      "l2_entry_exit":             l2_entry_exit();
+      "pm_nak_unacked":            pm_nak_unacked();
+      "pm_nak_crossing":           pm_nak_crossing();
+      "linkreset_one_stack":       down_one_stack(`LK_ST_LINKRESET);
+      "disabled_one_stack":        down_one_stack(`LK_ST_DISABLED);
+      "linkreset_disabled_same_time": linkreset_disabled();
+      "linkerror_over_disabled":   linkerror_over_disabled();
+      "retrain_slow_stack":        retrain_slow_stack();
+      "apb_reset_access":          apb_reset_access();
+      default: tb_log::error(name, "no such link scenario");
+    endcase
+  endtask
+
+  task automatic bring_up_dynamic();
+    set_caps(env, 12'h3A2);
+    start_reset();
+    bring_up();
+    expect_mode(`LK_FMT_STD, `LK_MUX_DYNAMIC);
+  endtask
+
+  // Wake one stack from L1 at the request of one side's protocol layer
+  task automatic wake_l1(int k, int first);
+    int n;
+    int other;
+    other = 1 - first;
+    tb_log::note(name, $sformatf("%s protocol layer requests ACTIVE on stack %0d", side_name(first), k));
+    request(first, k, `LK_ST_ACTIVE);
+    n = 0;
+    while (env.vif[other].flit_rx_active_req[k] !== 1'b1 && n < 5000) begin
+      expect_true(env.vif[other].flit_state_sts[k] != `LK_ST_ACTIVE,
+                  $sformatf("%s stack %0d Active before its protocol layer requested it", side_name(other), k));
+      env.cycles(1);
+      n++;
+    end
+    expect_true(env.vif[other].flit_rx_active_req[k] === 1'b1,
+                $sformatf("%s never raised flit%0d_rx_active_req after the partner's wake request", side_name(other), k));
+    tb_log::note(name, $sformatf("%s raised flit%0d_rx_active_req after %0d cycles, its protocol layer follows",
+                                 side_name(other), k, n));
+    env.cycles(10);
+    for (int s = 0; s < 2; s++)
+      expect_true(env.vif[s].flit_state_sts[k] != `LK_ST_ACTIVE,
+                  $sformatf("%s stack %0d Active before the protocol layer of %s requested it", side_name(s), k,
+                            side_name(other)));
+    request(other, k, `LK_ST_ACTIVE);
+    wait_both(k, `LK_ST_ACTIVE, 20000);
+    expect_true(env.phy.state == PHY_ACTIVE, "raw interface left Active while stack 0 streamed");
+  endtask
+
+  task automatic l1_share();
+    int slots0;
+    int payload0;
+    int beats0;
+    int ready0;
+    int stack1_before[2];
+    bringup_and_stream(6000, 400);
+    for (int round = 0; round < 2; round++) begin
+      env.cycles(300);
+      tb_log::note(name, $sformatf("round %0d: stack 1 requests L1 on both sides while stack 0 streams", round));
+      request(0, 1, `LK_ST_L1);
+      request(1, 1, `LK_ST_L1);
+      wait_both(1, `LK_ST_L1, 20000);
+      expect_true(env.phy.state == PHY_ACTIVE, "raw interface left Active with stack 0 streaming");
+      env.cycles(50);
+
+      // Measure stack 0's share of the link slots in L1
+      for (int d = 0; d < 2; d++) stack1_before[d] = env.sb[d][1].delivered;
+      env.set_measure(1'b1);
+      for (int d = 0; d < 2; d++) begin
+        env.mon[d].m_slots = 0;
+        env.mon[d].m_payload_slots = 0;
+        env.mon[d].m_beats = 0;
+        env.mon[d].m_ready_cycles = 0;
+        env.mon[d].m_new_slots = 0;
+      end
+      env.cycles(2000);
+      env.set_measure(1'b0);
+      for (int d = 0; d < 2; d++) begin
+        real share;
+        real use_pct;
+        tb_monitor m;
+        m = env.mon[d];
+        share = m.m_slots ? 100.0 * m.m_payload_slots / m.m_slots : 0.0;
+        use_pct = m.m_ready_cycles ? 100.0 * m.m_beats / m.m_ready_cycles : 0.0;
+        tb_log::note("measure", $sformatf("%s %s stack 1 in L1: stack 0 took %0d of %0d slots (%0.2f%%, expected 100%%), beats in %0.2f%% of ready cycles (target >= 98%%)",
+                                          name, m.name, m.m_payload_slots, m.m_slots, share, use_pct));
+        expect_true(m.m_slots > 1000, $sformatf("%s measured only %0d slots", m.name, m.m_slots));
+        expect_true(m.m_payload_slots == m.m_slots,
+                    $sformatf("%s: stack 0 missed %0d slots that the slot rules give it", m.name, m.m_slots - m.m_payload_slots));
+        expect_true(use_pct >= 98.0, $sformatf("%s left the link idle, %0.2f%% of ready cycles used", m.name, use_pct));
+        expect_true(env.sb[d][1].delivered == stack1_before[d], $sformatf("%s delivered stack 1 flits in L1", m.name));
+      end
+      if (round == 0) wake_l1(1, 1);
+      else wake_l1(1, 0);
+      for (int s = 0; s < 2; s++) env.start_traffic(s, 1, 200, 100);
+    end
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+  endtask
+
+  task automatic bringup_and_stream(int count0, int count1);
+    bring_up_dynamic();
+    for (int s = 0; s < 2; s++) begin
+      env.start_traffic(s, 0, count0, 100);
+      env.start_traffic(s, 1, count1, 100);
+    end
+  endtask
+
+  task automatic l2_entry_exit();
+    int n;
+    bringup_and_stream(600, 600);
+    env.cycles(400);
+    raw_req_seen[0] = '0;
+    raw_req_seen[1] = '0;
+    tb_log::note(name, "both stacks request L2 on both sides in mid-traffic");
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) request(s, k, `LK_ST_L2);
+    for (int k = 0; k < 2; k++) wait_both(k, `LK_ST_L2, 20000);
+    wait_phy(PHY_L2, 2000);
+    for (int s = 0; s < 2; s++) begin
+      expect_true(!raw_req_seen[s][`LK_ST_L1], $sformatf("%s requested L1 on the raw interface on the way to L2", side_name(s)));
+      expect_true(raw_req_seen[s][`LK_ST_L2], $sformatf("%s never requested L2 on the raw interface", side_name(s)));
+    end
+    env.cycles(300);
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) begin
+        expect_true(env.vif[s].flit_state_sts[k] == `LK_ST_L2,
+                    $sformatf("%s stack %0d is %s in raw L2", side_name(s), k, state_name(env.vif[s].flit_state_sts[k])));
+        expect_true(env.sb[s][k].exp_q.size() == 0,
+                    $sformatf("%s: %0d flits outstanding in L2", env.sb[s][k].name, env.sb[s][k].exp_q.size()));
+        expect_true(env.vif[s].s_flit_ready[k] !== 1'b1, $sformatf("%s flit%0d ready in L2", side_name(s), k));
+      end
+    tb_log::note(name, $sformatf("raw interface in L2, A sent %0d and B sent %0d stack 0 flits", env.proto[0][0].sent,
+                                 env.proto[1][0].sent));
+
+    // Wake: the protocol layers request ACTIVE and the raw interface goes through RESET
+    tb_log::note(name, "protocol layers request ACTIVE");
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) request(s, k, `LK_ST_ACTIVE);
+    n = 0;
+    while (env.phy.state == PHY_L2 && n < 2000) begin
+      env.cycles(1);
+      n++;
+    end
+    expect_true(env.phy.state != PHY_L2, "raw interface stayed in L2 after the ACTIVE requests");
+    env.wait_link_up(40000);
+    expect_mode(`LK_FMT_STD, `LK_MUX_DYNAMIC);
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) env.start_traffic(s, k, 300, 80);
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+  endtask
+
+  // One L1 request of A's stack 1 that the partner refuses
+  task automatic pm_nak_unacked();
+    int from;
+    int edge_req;
+    int edge_nak;
+    int units;
+    int ready_high;
+    bringup_and_stream(3000, 2000);
+    env.cycles(400);
+
+    // Hold B's transmitter so that A's stack 1 units stay unacknowledged
+    env.chan[1].ready_mode = READY_NEVER;
+    env.cycles(20);
+    units = unacked_units(0, 1);
+    tb_log::note(name, $sformatf("acks held back, A has %0d stack 1 units unacknowledged", units));
+    expect_true(units > 0, "no stack 1 unit unacknowledged, so the case stimulus was not reached");
+    from = lm_log.size();
+    request(0, 1, `LK_ST_L1);
+    watch_side = 0;
+    watch_stack = 1;
+    watch_active = 3'b001;
+    ready_high = 0;
+    for (int i = 0; i < 200; i++) begin
+      env.cycles(1);
+      if (i >= 2 && env.vif[0].s_flit_ready[1] === 1'b1) ready_high++;
+    end
+    expect_true(ready_high == 0, $sformatf("A flit1 ready high in %0d cycles after the L1 request", ready_high));
+    expect_true(lm_count(0, 1, `LK_OPC_LM_REQ, `LK_ST_L1, from) == 0,
+                "A sent LM_REQ(L1) with stack 1 units unacknowledged");
+    tb_log::note(name, $sformatf("after 200 cycles A still has %0d stack 1 units unacknowledged and has sent no L1 request",
+                                 unacked_units(0, 1)));
+
+    // Release the acks: the request goes out, and B's protocol layer wants ACTIVE
+    env.chan[1].ready_mode = READY_ALWAYS;
+    wait_lm(0, 1, `LK_OPC_LM_REQ, `LK_ST_L1, from, 5000, edge_req);
+    if (edge_req >= 0) begin
+      units = unacked_units(0, 1);
+      tb_log::note(name, $sformatf("A sent LM_REQ(L1) with %0d stack 1 units unacknowledged", units));
+      expect_true(units == 0, $sformatf("LM_REQ(L1) sent with %0d stack 1 units unacknowledged", units));
+    end
+    wait_lm(1, 1, `LK_OPC_LM_PMNAK, `LK_ST_L1, from, 5000, edge_nak);
+    env.cycles(60);
+    expect_true(pm_nak_pulses[0][1] == 1, $sformatf("A flit1_pm_nak pulsed %0d times, expected once", pm_nak_pulses[0][1]));
+    expect_true(pm_nak_pulses[1][1] == 0, "B pulsed flit1_pm_nak without a request of its own");
+    if (edge_nak >= 0 && pm_nak_pulses[0][1] == 1)
+      tb_log::note(name, $sformatf("A pm_nak %0d cycles after B's LM_PMNAK was sent", pm_nak_edge[0][1] - edge_nak));
+    expect_true(lm_count(1, 1, `LK_OPC_LM_RSP, `LK_ST_L1, from) == 0, "B granted L1 although its protocol layer wants ACTIVE");
+
+    // The same request is not repeated until the protocol layer changes it
+    env.cycles(400);
+    expect_true(lm_count(0, 1, `LK_OPC_LM_REQ, `LK_ST_L1, from) == 1,
+                $sformatf("A sent LM_REQ(L1) %0d times for one request", lm_count(0, 1, `LK_OPC_LM_REQ, `LK_ST_L1, from)));
+    watch_active = '0;
+    request(0, 1, `LK_ST_ACTIVE);
+    for (int s = 0; s < 2; s++) env.start_traffic(s, 1, 300, 100);
+    env.wait_delivered(drain_limit);
+    expect_true(env.vif[0].flit_state_sts[1] == `LK_ST_ACTIVE, "A stack 1 not Active at the end");
+    env.cycles(200);
+  endtask
+
+  // A asks for L1 and B for L2 on stack 1 in the same cycle, so each refuses the other
+  task automatic pm_nak_crossing();
+    int from;
+    int edge_seen;
+    bringup_and_stream(3000, 2000);
+    env.cycles(400);
+    from = lm_log.size();
+    tb_log::note(name, "A requests L1 and B requests L2 on stack 1 in the same cycle");
+    request(0, 1, `LK_ST_L1);
+    request(1, 1, `LK_ST_L2);
+    wait_lm(0, 1, `LK_OPC_LM_REQ, `LK_ST_L1, from, 5000, edge_seen);
+    wait_lm(1, 1, `LK_OPC_LM_REQ, `LK_ST_L2, from, 5000, edge_seen);
+    wait_lm(0, 1, `LK_OPC_LM_PMNAK, `LK_ST_L2, from, 5000, edge_seen);
+    wait_lm(1, 1, `LK_OPC_LM_PMNAK, `LK_ST_L1, from, 5000, edge_seen);
+    env.cycles(60);
+    for (int s = 0; s < 2; s++) begin
+      expect_true(pm_nak_pulses[s][1] == 1, $sformatf("%s flit1_pm_nak pulsed %0d times, expected once", side_name(s),
+                                                        pm_nak_pulses[s][1]));
+      expect_true(env.vif[s].flit_state_sts[1] == `LK_ST_ACTIVE,
+                  $sformatf("%s stack 1 is %s after the refusal", side_name(s), state_name(env.vif[s].flit_state_sts[1])));
+      expect_true(lm_count(s, 1, `LK_OPC_LM_RSP, `LK_ST_L1, from) == 0 && lm_count(s, 1, `LK_OPC_LM_RSP, `LK_ST_L2, from) == 0,
+                  $sformatf("%s granted a power state that its protocol layer did not request", side_name(s)));
+    end
+    env.cycles(400);
+    expect_true(lm_count(0, 1, `LK_OPC_LM_REQ, `LK_ST_L1, from) == 1, "A repeated its refused L1 request");
+    expect_true(lm_count(1, 1, `LK_OPC_LM_REQ, `LK_ST_L2, from) == 1, "B repeated its refused L2 request");
+    expect_true(env.phy.state == PHY_ACTIVE, "raw interface left Active");
+    request(0, 1, `LK_ST_ACTIVE);
+    request(1, 1, `LK_ST_ACTIVE);
+    for (int s = 0; s < 2; s++) env.start_traffic(s, 1, 300, 100);
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+  endtask
+
+  // Stack 1 to LINKRESET or DISABLED and back while stack 0 streams
+  task automatic down_one_stack(bit [3:0] st);
+    int delivered0[2];
+    bringup_and_stream(4000, 3000);
+    env.cycles(400);
+    raw_req_seen[0] = '0;
+    raw_req_seen[1] = '0;
+    tb_log::note(name, $sformatf("stack 1 requests %s on both sides while stack 0 streams", state_name(st)));
+    stack_down(1);
+    request(0, 1, st);
+    request(1, 1, st);
+    wait_both(1, st, 20000);
+    for (int d = 0; d < 2; d++) delivered0[d] = env.sb[d][0].delivered;
+    env.cycles(1000);
+    for (int d = 0; d < 2; d++) begin
+      tb_log::note(name, $sformatf("%s: %0d stack 0 flits delivered in 1000 cycles with stack 1 in %s", env.sb[d][0].name,
+                                   env.sb[d][0].delivered - delivered0[d], state_name(st)));
+      expect_true(env.sb[d][0].delivered - delivered0[d] > 500,
+                  $sformatf("%s: stack 0 slowed down with stack 1 in %s", env.sb[d][0].name, state_name(st)));
+    end
+    for (int s = 0; s < 2; s++) begin
+      expect_true(!raw_req_seen[s][`LK_ST_LINKRESET] && !raw_req_seen[s][`LK_ST_DISABLED],
+                  $sformatf("%s requested a raw state change with stack 0 still Active", side_name(s)));
+      expect_true(env.vif[s].flit_state_sts[0] == `LK_ST_ACTIVE, $sformatf("%s stack 0 left Active", side_name(s)));
+    end
+    expect_true(env.phy.state == PHY_ACTIVE, "raw interface left Active");
+    stack_restart(1);
+    tb_log::note(name, "stack 1 protocol layers return to NOP and request ACTIVE");
+    reactivate(1);
+    wait_both(1, `LK_ST_ACTIVE, 20000);
+    for (int s = 0; s < 2; s++) env.start_traffic(s, 1, 400, 100);
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+  endtask
+
+  // LINKRESET on stack 0 and DISABLED on stack 1 together: the raw interface goes to DISABLED
+  task automatic linkreset_disabled();
+    bringup_and_stream(300, 300);
+    env.wait_delivered(drain_limit);
+    env.cycles(100);
+    raw_req_seen[0] = '0;
+    raw_req_seen[1] = '0;
+    tb_log::note(name, "stack 0 requests LINKRESET and stack 1 DISABLED on both sides in the same cycle");
+    for (int s = 0; s < 2; s++) begin
+      request(s, 0, `LK_ST_LINKRESET);
+      request(s, 1, `LK_ST_DISABLED);
+    end
+    wait_phy(PHY_DISABLED, 20000);
+    for (int s = 0; s < 2; s++) begin
+      expect_true(raw_req_seen[s][`LK_ST_DISABLED], $sformatf("%s never requested DISABLED on the raw interface", side_name(s)));
+      expect_true(!raw_req_seen[s][`LK_ST_LINKRESET], $sformatf("%s requested LINKRESET on the raw interface", side_name(s)));
+    end
+    for (int k = 0; k < 2; k++) wait_both(k, `LK_ST_DISABLED, 200);
+    env.cycles(100);
+    tb_log::note(name, "protocol layers return to NOP and request ACTIVE");
+    for (int k = 0; k < 2; k++) reactivate(k);
+    env.wait_link_up(40000);
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) env.start_traffic(s, k, 300, 80);
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+  endtask
+
+  // An uncorrectable PHY error while stack 0 is DISABLED and stack 1 is on its way there
+  task automatic linkerror_over_disabled();
+    bringup_and_stream(300, 300);
+    env.wait_delivered(drain_limit);
+    env.cycles(100);
+    raw_req_seen[0] = '0;
+    raw_req_seen[1] = '0;
+    tb_log::note(name, "stack 0 requests DISABLED on both sides");
+    request(0, 0, `LK_ST_DISABLED);
+    request(1, 0, `LK_ST_DISABLED);
+    wait_both(0, `LK_ST_DISABLED, 20000);
+    expect_true(env.phy.state == PHY_ACTIVE, "raw interface left Active with stack 1 Active");
+    tb_log::note(name, "stack 1 requests DISABLED on both sides and A takes an uncorrectable PHY error in the same cycle");
+    request(0, 1, `LK_ST_DISABLED);
+    request(1, 1, `LK_ST_DISABLED);
+    env.phy.ue_pulse[0] = 1'b1;
+    wait_phy(PHY_LINKERROR, 200);
+    env.cycles(10);
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++)
+        expect_true(env.vif[s].flit_state_sts[k] == `LK_ST_LINKERROR,
+                    $sformatf("%s stack %0d is %s in raw LINKERROR", side_name(s), k, state_name(env.vif[s].flit_state_sts[k])));
+    env.cycles(300);
+    for (int s = 0; s < 2; s++) begin
+      expect_true(!raw_req_seen[s][`LK_ST_DISABLED], $sformatf("%s requested DISABLED on the raw interface", side_name(s)));
+      for (int k = 0; k < 2; k++)
+        expect_true(env.vif[s].flit_state_sts[k] == `LK_ST_LINKERROR,
+                    $sformatf("%s stack %0d left LINKERROR for %s", side_name(s), k, state_name(env.vif[s].flit_state_sts[k])));
+    end
+    expect_true(env.phy.state == PHY_LINKERROR, $sformatf("raw interface left LINKERROR for %s", env.phy.state.name()));
+    log_bit_expect(0, REG_UE_LOG, `LK_UE_PHY, 1'b1, "PHY uncorrectable log");
+    tb_log::note(name, "protocol layers return to NOP and request ACTIVE");
+    for (int k = 0; k < 2; k++) reactivate(k);
+    env.wait_link_up(40000);
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) env.start_traffic(s, k, 300, 80);
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+  endtask
+
+  // Retrains while stack 1 waits for a slow L1 answer, then while it waits for its receiver
+  task automatic retrain_slow_stack();
+    int from;
+    int edge_seen;
+    int n;
+    bringup_and_stream(6000, 2000);
+    env.cycles(400);
+
+    tb_log::note(name, "retrain while stack 1 waits for the answer to its L1 request over a slow sideband");
+    env.sbc[0].delay = 400;
+    env.sbc[1].delay = 400;
+    from = lm_log.size();
+    request(0, 1, `LK_ST_L1);
+    request(1, 1, `LK_ST_L1);
+    wait_lm(0, 1, `LK_OPC_LM_REQ, `LK_ST_L1, from, 5000, edge_seen);
+    env.cycles(20);
+    env.phy.force_retrain = 1'b1;
+    env.cycles(20);
+    wait_phy(PHY_ACTIVE, 20000);
+    env.sbc[0].delay = 16;
+    env.sbc[1].delay = 16;
+    env.cycles(1500);
+    tb_log::note(name, $sformatf("after the retrain stack 1 is %s on A and %s on B", state_name(env.vif[0].flit_state_sts[1]),
+                                 state_name(env.vif[1].flit_state_sts[1])));
+    request(0, 1, `LK_ST_ACTIVE);
+    request(1, 1, `LK_ST_ACTIVE);
+    wait_both(1, `LK_ST_ACTIVE, 20000);
+    wait_both(0, `LK_ST_ACTIVE, 20000);
+
+    tb_log::note(name, "retrain while B's stack 1 receiver is slow to open after a LinkReset");
+    stack_down(1);
+    request(0, 1, `LK_ST_LINKRESET);
+    request(1, 1, `LK_ST_LINKRESET);
+    wait_both(1, `LK_ST_LINKRESET, 20000);
+    stack_restart(1);
+    env.proto[1][1].ack_delay = 800;
+    reactivate(1);
+    n = 0;
+    while (env.vif[1].flit_rx_active_req[1] !== 1'b1 && n < 5000) begin
+      env.cycles(1);
+      n++;
+    end
+    expect_true(env.vif[1].flit_rx_active_req[1] === 1'b1, "B never asked its stack 1 receiver to open");
+    env.cycles(100);
+    env.phy.force_retrain = 1'b1;
+    env.cycles(20);
+    wait_phy(PHY_ACTIVE, 20000);
+    env.proto[1][1].ack_delay = 3;
+    wait_both(1, `LK_ST_ACTIVE, 20000);
+    for (int s = 0; s < 2; s++) env.start_traffic(s, 1, 400, 100);
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+    for (int s = 0; s < 2; s++)
+      tb_log::note(name, $sformatf("%s: %0d retrains seen, exit requested in %0d cycles after the first two of each",
+                                   side_name(s), retrains_seen[s], exit_requests[s]));
+    expect_true(retrains_seen[0] == 2 && retrains_seen[1] == 2,
+                $sformatf("%0d and %0d retrains seen, expected 2", retrains_seen[0], retrains_seen[1]));
+    expect_true(exit_requests[0] > 0 && exit_requests[1] > 0, "no retrain exit request observed");
+  endtask
+
+  // APB accesses around resets of one adapter, the other side running
+  task automatic apb_reset_access();
+    tb_apb_op op;
+    tb_apb_op wr;
+    int waited;
+    bringup_and_stream(3000, 1000);
+    for (int r = 0; r < 2; r++) begin
+      int s;
+      s = r;
+      env.cycles(500);
+      for (int a = 0; a < 2; a++)
+        for (int k = 0; k < 2; k++) env.sb[a][k].lenient = 1'b1;
+      env.apb[s].write(REG_REPLAY, 32'h0000_0055);
+      env.phy.link_go = 1'b0;
+      for (int a = 0; a < 2; a++)
+        for (int k = 0; k < 2; k++) request(a, k, `LK_REQ_NOP);
+      tb_log::note(name, $sformatf("resetting %s alone in mid-traffic", side_name(s)));
+      env.reset_side(s, 12);
+      env.cycles(3);
+      expect_true(env.vif[s].rst === 1'b1, "reset not applied");
+
+      // An access during reset waits and reads the reset value
+      env.apb[s].start_in_reset = 1'b1;
+      op = env.apb[s].post(1'b0, REG_REPLAY, 0, 0);
+      env.apb[s].wait_op(op);
+      env.apb[s].start_in_reset = 1'b0;
+      waited = env.apb[s].reset_wait_cycles;
+      tb_log::note(name, $sformatf("%s: read issued at edge %0d in reset, waited %0d cycles with pready low, done at edge %0d (reset ended before edge %0d)",
+                                   side_name(s), op.issue_edge, waited, op.done_edge, env.first_after_reset[s]));
+      expect_true(op.done_edge >= env.first_after_reset[s], "access completed while rst was high");
+      expect_true(waited > 0, "no access cycle was seen during reset, so the case stimulus was not reached");
+      expect_true(op.rdata == 32'h0000_0100 && !op.slverr,
+                  $sformatf("REPLAY read through reset gave %h slverr %0d, reset value 100", op.rdata, op.slverr));
+
+      // An access whose setup phase is the first cycle after reset
+      env.reset_side(s, 8);
+      env.cycles(2);
+      wr = env.apb[s].post(1'b1, REG_CE_IRQ_EN, 32'h0000_0041, 4'hF);
+      op = env.apb[s].post(1'b0, REG_CE_IRQ_EN, 0, 0);
+      env.apb[s].wait_op(op);
+      expect_true(wr.issue_edge == env.first_after_reset[s],
+                  $sformatf("write started at edge %0d, first edge after reset is %0d", wr.issue_edge, env.first_after_reset[s]));
+      expect_true(wr.done_edge == wr.issue_edge + 1 && !wr.slverr,
+                  $sformatf("write in the first cycle after reset took %0d cycles, slverr %0d", wr.done_edge - wr.issue_edge, wr.slverr));
+      expect_true(op.rdata == 32'h0000_0041 && !op.slverr, $sformatf("CE_IRQ_EN reads %h after the write", op.rdata));
+      env.apb[s].write(REG_CE_IRQ_EN, 32'h0);
+
+      // Bring the link back and continue the traffic
+      env.program_side(s);
+      for (int a = 0; a < 2; a++)
+        for (int k = 0; k < 2; k++) request(a, k, `LK_ST_ACTIVE);
+      env.phy.link_go = 1'b1;
+      env.wait_link_up(30000);
+      for (int a = 0; a < 2; a++)
+        for (int k = 0; k < 2; k++) env.sb[a][k].loss_edge_limit = tb_log::cyc;
+      for (int a = 0; a < 2; a++)
+        for (int k = 0; k < 2; k++) env.start_traffic(a, k, 300, 80);
+    end
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+  endtask
+endclass
+
+// Retimer partner on B returning credits in large steps
+class test_retimer_link extends test_traffic;
+  bit retrain_drain;
+  bit fmt_68b;
+
+  int channel_latency = 4;
+
+  function new(tb_env env, string name, bit retrain_drain, bit fmt_68b);
+    super.new(env, name);
+    this.retrain_drain = retrain_drain;
+    this.fmt_68b = fmt_68b;
+  endfunction
+
+  // Send a burst that needs every credit and time it on the wire
+  task automatic full_credit_burst(int credits);
+    int units;
+    int first;
+    int last;
+    int seen;
+    int n;
+    int start_units;
+    units = fmt_68b ? ((credits - 2) * 16) / 17 : credits - 2;
+    start_units = env.mon[0].new_units;
+    env.proto[0][0].lanes_68b = 4;
+    env.start_traffic(0, 0, fmt_68b ? units * 4 : units, 100);
+    first = -1;
+    last = -1;
+    n = 0;
+    while (env.mon[0].new_units - start_units < units && n < 5000) begin
+      env.cycles(1);
+      n++;
+      seen = env.mon[0].new_units - start_units;
+      if (seen > 0 && first < 0) first = tb_log::cyc;
+      if (seen == units) last = tb_log::cyc;
+    end
+    if (last < 0) begin
+      tb_log::error(name, $sformatf("burst of %0d units did not finish, %0d sent", units, env.mon[0].new_units - start_units));
+      return;
+    end
+    tb_log::note("measure", $sformatf("%s burst of %0d units with every credit returned: %0d cycles from first to last (limit %0d)",
+                                      name, units, last - first + 1, units + 4));
+    expect_true(last - first + 1 <= units + 4,
+                $sformatf("burst of %0d units took %0d cycles, so the sender holds fewer credits than the partner returned",
+                          units, last - first + 1));
+  endtask
+
+  virtual task body();
+    tb_partner p;
+    int fill_at_retrain;
+    int traffic_start;
+    int traffic_end;
+    int units_before;
+    int sent_units;
+    real rate;
+    real limit;
+    env.set_partner(1, 1'b1);
+    p = env.partner[1];
+    p.retimer = 1'b1;
+    p.credits = 16;
+    p.drain_period = retrain_drain ? 6 : 2;
+    p.exact_credits = 1'b1;
+    p.credit_nop_first = 1'b1;
+    p.credit_step = retrain_drain ? 4 : 8;
+    p.retrain_drain = retrain_drain;
+    if (fmt_68b) set_caps(env, 12'h130);
+
+    // A short channel keeps most of the sender's credits in the retimer buffer
+    env.chan[0].latency = channel_latency;
+    env.chan[1].latency = channel_latency;
+    start_reset();
+    bring_up();
+    if (env.cfg.fmt != (fmt_68b ? `LK_FMT_68B : `LK_FMT_STD) || !env.cfg.retry)
+      tb_log::error(name, $sformatf("negotiated %s, the test needs %s with retry", env.cfg.show(), fmt_68b ? "68B" : "STD"));
+    env.proto[0][0].lanes_68b = 0;
+    env.start_traffic(0, 0, fmt_68b ? 4000 : 1500, 100);
+    env.start_traffic(1, 0, 300, 40);
+    fill_at_retrain = 0;
+    traffic_start = tb_log::cyc;
+    units_before = env.mon[0].new_units;
+    if (retrain_drain) begin
+      for (int r = 0; r < 2; r++) begin
+        env.cycles(500);
+        tb_log::note(name, $sformatf("retrain with %0d credits in the retimer buffer, %0d returned so far", p.rt_fill,
+                                     p.rt_returned));
+        if (p.rt_fill > fill_at_retrain) fill_at_retrain = p.rt_fill;
+        env.phy.force_retrain = 1'b1;
+        env.cycles(20);
+        env.wait_link_up(20000);
+      end
+      if (channel_latency < 8)
+        expect_true(fill_at_retrain >= 8, $sformatf("at most %0d credits in the buffer at a retrain, fewer than 8", fill_at_retrain));
+    end
+    env.wait_delivered(drain_limit);
+    traffic_end = tb_log::cyc;
+    sent_units = env.mon[0].new_units - units_before;
+    env.cycles(600);
+    tb_log::note("measure", $sformatf("%s: retimer received %0d.%02d credits of stream, returned %0d, peak fill %0d of %0d, largest step between headers %0d, %0d steps of 8 or more, %0d beats lost in flight",
+                                      name, p.rt_chunks_total / 16, (p.rt_chunks_total % 16) * 100 / 16, p.rt_returned,
+                                      p.rt_max_fill, p.credits, p.rt_max_step, p.rt_big_returns, env.chan[0].lost));
+    if (channel_latency < 8)
+      expect_true(p.rt_big_returns > 0, "no return of 8 or more credits between two headers, so the case stimulus was not reached");
+    else
+      expect_true(env.chan[0].lost > 0, "no beat lost in flight at a retrain, so the case stimulus was not reached");
+    rate = real'(sent_units) / (traffic_end - traffic_start);
+    limit = (fmt_68b ? 16.0 / 17.0 : 1.0) / p.drain_period;
+    tb_log::note("measure", $sformatf("%s: %0d units in %0d cycles, %0.3f per cycle against a retimer drain of %0.3f credits' worth",
+                                      name, sent_units, traffic_end - traffic_start, rate, limit));
+    expect_true(rate <= limit * 1.05, "the sender outran the retimer's drain rate");
+    full_credit_burst(p.credits);
+    env.wait_delivered(drain_limit);
+    env.cycles(100);
+  endtask
+endclass
+
 // Build a link management test by name, or return null
 function automatic tb_test make_link_test(tb_env env, string name);
-  return null;
+  case (name)
+    "l1_streaming_share", "l2_entry_exit", "pm_nak_unacked", "pm_nak_crossing", "linkreset_one_stack",
+    "disabled_one_stack", "linkreset_disabled_same_time", "linkerror_over_disabled", "retrain_slow_stack",
+    "apb_reset_access": begin
+      test_link t;
+      t = new(env, name);
+      t.drain_limit = 100000;
+      return t;
+    end
+    "retimer_credit_steps", "retimer_credit_steps_68b", "retimer_retrain_drain", "retimer_retrain_drain_68b",
+    "retimer_retrain_in_flight": begin
+      test_retimer_link t;
+      t = new(env, name, name.substr(0, 14) == "retimer_retrain", name.substr(name.len() - 3, name.len() - 1) == "68b");
+      t.drain_limit = 100000;
+      if (name == "retimer_retrain_in_flight") t.channel_latency = 24;
+      return t;
+    end
+    default: return null;
+  endcase
 endfunction
