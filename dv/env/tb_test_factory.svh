@@ -31,6 +31,7 @@ function automatic tb_test make_test(tb_env env, string name);
       t.load = 100;
       t.perf_window = 4000;
       t.slot_target = 98.0;
+      t.want_fmt = `LK_FMT_STD;
       t.drain_limit = 200000;
       return t;
     end
@@ -45,6 +46,7 @@ function automatic tb_test make_test(tb_env env, string name);
       t.perf_window = 30000;
       t.goodput_target = 90.0;
       t.drain_limit = 100000;
+      t.want_fmt = `LK_FMT_STD;
       return t;
     end
     "std_errors": begin
@@ -89,6 +91,7 @@ function automatic tb_test make_test(tb_env env, string name);
       t.count = 2000;
       t.load = 100;
       t.expect_no_replay = 1'b1;
+      t.want_fmt = `LK_FMT_STD;
       return t;
     end
     "window_stalled_acks": begin
@@ -99,6 +102,7 @@ function automatic tb_test make_test(tb_env env, string name);
       t.count = 1500;
       t.load = 100;
       t.drain_limit = 120000;
+      t.window_target = 64;
       return t;
     end
     "raw_format": begin
@@ -109,6 +113,7 @@ function automatic tb_test make_test(tb_env env, string name);
       env.chan[1].ready_mode = READY_15_OF_16;
       t.count = 800;
       t.load = 70;
+      t.want_fmt = `LK_FMT_RAW;
       return t;
     end
     "latency_std": begin
@@ -116,6 +121,7 @@ function automatic tb_test make_test(tb_env env, string name);
       t.count = 60;
       t.load = 2;
       t.check_latency = 1'b1;
+      t.want_fmt = `LK_FMT_STD;
       return t;
     end
     "latency_raw": begin
@@ -125,6 +131,7 @@ function automatic tb_test make_test(tb_env env, string name);
       t.count = 60;
       t.load = 2;
       t.check_latency = 1'b1;
+      t.want_fmt = `LK_FMT_RAW;
       return t;
     end
     "phy_errors_active": begin
@@ -215,7 +222,11 @@ function automatic tb_test make_test(tb_env env, string name);
       test_retimer q;
       q = new(env, name);
       q.count = 600;
-      if (name == "retimer_credits_68b") set_caps(env, 12'h130);
+      q.want_fmt = `LK_FMT_STD;
+      if (name == "retimer_credits_68b") begin
+        set_caps(env, 12'h130);
+        q.want_fmt = `LK_FMT_68B;
+      end
       if (name == "retimer_credits_parity") begin
         env.scfg[0].par_enable = 1'b1;
         env.scfg[0].par_code = `LK_PAR_N1;

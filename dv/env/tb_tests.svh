@@ -26,6 +26,15 @@ class tb_test;
     env.check_result();
   endtask
 
+  // Fail when the link came up in another format or mode than the test is named for
+  function void expect_negotiated(int fmt, int mux);
+    if (fmt < 0 && mux < 0) return;
+    if (!env.cfg_known || env.cfg.fail || (fmt >= 0 && env.cfg.fmt != fmt) || (mux >= 0 && env.cfg.mux != mux))
+      tb_log::error(name, $sformatf("negotiated %s, the test needs fmt %s mux %0d", env.cfg.show(),
+                                    fmt >= 0 ? fmt_name(fmt) : "any", mux));
+    else tb_log::note(name, $sformatf("negotiated %s as the test needs", env.cfg.show()));
+  endfunction
+
   // Release both resets at the start
   task automatic start_reset(int n = 8);
     env.rst_count[0] = n;
@@ -75,7 +84,11 @@ class test_traffic extends tb_test;
   int          drain_limit = 60000;
   bit          parity_retrain;
   bit          expect_no_replay;
+  bit          expect_replay;
   int          mid_retrains;
+  int          want_fmt = -1;
+  int          want_mux = -1;
+  int          window_target;
 
   function new(tb_env env, string name);
     super.new(env, name);
@@ -84,6 +97,7 @@ class test_traffic extends tb_test;
   virtual task body();
     start_reset();
     bring_up();
+    expect_negotiated(want_fmt, want_mux);
     if (parity_retrain) begin
       tb_log::note(name, "requesting a retrain to negotiate parity");
       env.phy.force_retrain = 1'b1;
@@ -138,7 +152,23 @@ class test_traffic extends tb_test;
     for (int d = 0; d < 2; d++) begin
       tb_monitor m;
       m = env.mon[d];
-      if (!dirs[d] || m.m_slots == 0) continue;
+      if (!dirs[d]) continue;
+      if (goodput_target > 0 && env.chan[d].corrupted == 0)
+        tb_log::error(name, $sformatf("%s: no flit was corrupted, so the goodput was not measured under errors", m.name));
+      if (expect_replay && d == 0 && m.replayed_units == 0)
+        tb_log::error(name, $sformatf("%s replayed nothing, so the test's error case was not reached", m.name));
+      if (window_target > 0) begin
+        tb_log::note(name, $sformatf("%s: at most %0d units unacknowledged (window %0d)", m.name, m.max_outstanding,
+                                     window_target));
+        if (d == 0 && m.max_outstanding < window_target)
+          tb_log::error(name, $sformatf("%s never filled the window: %0d units unacknowledged at most", m.name,
+                                        m.max_outstanding));
+      end
+      if (m.m_slots == 0) begin
+        if (slot_target > 0 || goodput_target > 0 || lanes_target > 0)
+          tb_log::error(name, $sformatf("%s: no slot measured, so the target was not checked", m.name));
+        continue;
+      end
       if (slot_target > 0 && 100.0 * m.m_payload_slots / m.m_slots < slot_target)
         tb_log::error(name, $sformatf("%s payload slot fraction %0.2f%% below %0.1f%%", m.name,
                                       100.0 * m.m_payload_slots / m.m_slots, slot_target));
@@ -160,6 +190,11 @@ class test_traffic extends tb_test;
             tb_log::error(name, $sformatf("first-half receive latency %0d above 5", env.sb[s][k].rx_lat_half_max));
           if (env.proto[s][k].enabled && env.proto[s][k].to_send > 0 && env.proto[s][k].tx_lat_n == 0)
             tb_log::error(name, "no transmit latency sample taken");
+          if (env.proto[s][k].enabled && env.proto[s][k].to_send > 0 && env.sb[s][k].rx_lat_n == 0)
+            tb_log::error(name, $sformatf("%s: no receive latency sample taken", env.sb[s][k].name));
+          if (env.proto[s][k].enabled && env.proto[s][k].to_send > 0 && env.sb[s][k].rx_lat_half_max == 0 &&
+              (env.cfg.fmt == `LK_FMT_LAT || env.cfg.fmt == `LK_FMT_LATSPARE))
+            tb_log::error(name, $sformatf("%s: no first-half receive latency sample taken", env.sb[s][k].name));
         end
     end
   endtask
@@ -270,6 +305,8 @@ class test_retrain extends test_traffic;
         n++;
       end
       tb_log::note(name, $sformatf("%0d units outstanding at the retrain", 8'(env.mon[0].newest - env.mon[0].ack_view)));
+      expect_true(8'(env.mon[0].newest - env.mon[0].ack_view) >= 60,
+                  "fewer than 60 units outstanding at the retrain, so the case stimulus was not reached");
       env.sbc[0].delay = 300;
       env.sbc[1].delay = 300;
       env.chan[1].ready_mode = READY_ALWAYS;
@@ -794,6 +831,9 @@ class test_stack_state extends test_traffic;
         env.proto[s][1].withdraw();
         env.sb[s][1].lenient = 1'b1;
       end
+      wait_status(0, 1, `LK_ST_LINKRESET, 3000);
+      wait_status(1, 1, `LK_ST_LINKRESET, 3000);
+      expect_true(env.phy.state == PHY_ACTIVE, "raw interface not Active with stack 0 streaming");
       env.cycles(3000);
       env.sbc[0].delay = 16;
       env.sbc[1].delay = 16;
@@ -817,6 +857,7 @@ class test_retimer extends test_traffic;
     if (parity_retrain) env.partner[1].par_enable = 1'b1;
     start_reset();
     bring_up();
+    expect_negotiated(want_fmt, want_mux);
     if (parity_retrain) begin
       env.phy.force_retrain = 1'b1;
       env.cycles(20);
@@ -1132,16 +1173,27 @@ function automatic test_traffic later_traffic(tb_env env, string name);
   t.stacks = 2'b11;
   t.count = 800;
   t.load = 70;
+  if (name inside {"fmt_68b_random", "perf_68b", "one_way_68b", "parity_68b_n4", "latency_68b", "parity_68b_retrain"})
+    t.want_fmt = `LK_FMT_68B;
+  else t.want_fmt = `LK_FMT_STD;
   case (name)
-    "static_random": set_caps(env, 12'h362);
-    "dynamic_random": set_caps(env, 12'h3A2);
+    "static_random": begin
+      set_caps(env, 12'h362);
+      t.want_mux = `LK_MUX_STATIC;
+    end
+    "dynamic_random": begin
+      set_caps(env, 12'h3A2);
+      t.want_mux = `LK_MUX_DYNAMIC;
+    end
     "dynamic_limit50": begin
       set_caps(env, 12'h3A2);
+      t.want_mux = `LK_MUX_DYNAMIC;
       env.scfg[1].cap_en = 12'h7A2;
       t.load = 100;
     end
     "perf_std_dynamic", "goodput_std_dynamic": begin
       set_caps(env, 12'h3A2);
+      t.want_mux = `LK_MUX_DYNAMIC;
       env.chan[0].ready_mode = READY_15_OF_16;
       env.chan[1].ready_mode = READY_15_OF_16;
       t.count = (name == "perf_std_dynamic") ? 6000 : 20000;
@@ -1157,6 +1209,8 @@ function automatic test_traffic later_traffic(tb_env env, string name);
     end
     "window_stalled_acks_two_stack": begin
       set_caps(env, 12'h3A2);
+      t.want_mux = `LK_MUX_DYNAMIC;
+      t.window_target = 64;
       env.chan[1].ready_mode = READY_RANDOM;
       env.chan[1].ready_pct = 8;
       env.chan[1].latency = 60;
@@ -1166,27 +1220,35 @@ function automatic test_traffic later_traffic(tb_env env, string name);
     end
     "static_nak_one_idle": begin
       set_caps(env, 12'h362);
+      t.want_mux = `LK_MUX_STATIC;
+      t.expect_replay = 1'b1;
       t.stacks = 2'b01;
       env.chan[0].err_ppm = 5000;
     end
     "dynamic_nak_limit50": begin
       set_caps(env, 12'h3A2);
+      t.want_mux = `LK_MUX_DYNAMIC;
+      t.expect_replay = 1'b1;
       env.scfg[1].cap_en = 12'h7A2;
       env.chan[0].err_ppm = 5000;
       t.load = 100;
     end
     "fmt_lat_random": begin
       set_caps(env, 12'h124);
+      t.want_fmt = `LK_FMT_LAT;
       env.chan[0].ready_mode = READY_RANDOM;
       env.chan[0].err_ppm = 2000;
     end
     "fmt_latspare_random": begin
       set_caps(env, 12'h128);
+      t.want_fmt = `LK_FMT_LATSPARE;
       env.chan[1].ready_mode = READY_RANDOM;
       env.chan[1].err_ppm = 2000;
     end
     "lat_second_half_error": begin
       set_caps(env, 12'h124);
+      t.want_fmt = `LK_FMT_LAT;
+      t.expect_replay = 1'b1;
       t.stacks = 2'b01;
       for (int i = 0; i < 8; i++) env.chan[0].add_hit(HIT_BEAT, 200 + 37 * i, 200);
     end
@@ -1228,6 +1290,7 @@ function automatic test_traffic later_traffic(tb_env env, string name);
     end
     "retrain_lat_halves", "parity_68b_retrain": begin
       set_caps(env, name == "retrain_lat_halves" ? 12'h124 : 12'h130);
+      if (name == "retrain_lat_halves") t.want_fmt = `LK_FMT_LAT;
       t.stacks = 2'b01;
       for (int s = 0; s < 2; s++) begin
         env.scfg[s].par_enable = 1'b1;
@@ -1241,6 +1304,7 @@ function automatic test_traffic later_traffic(tb_env env, string name);
     end
     "latency_lat", "latency_68b", "latency_parity": begin
       set_caps(env, name == "latency_lat" ? 12'h124 : (name == "latency_68b" ? 12'h130 : 12'h122));
+      if (name == "latency_lat") t.want_fmt = `LK_FMT_LAT;
       t.stacks = 2'b01;
       t.count = 80;
       t.load = 3;

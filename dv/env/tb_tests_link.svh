@@ -28,6 +28,8 @@ class test_link extends test_traffic;
   int       early_exits;
   int       exit_requests[2];
   int       retrains_seen[2];
+  int       reach_cycle[2][2];
+  int       first_exit[2];
 
   function new(tb_env env, string name);
     super.new(env, name);
@@ -90,6 +92,10 @@ class test_link extends test_traffic;
   // still show for two cycles.
   function void observe_retrain(int s);
     if (env.vif[s].raw_state_sts != `LK_ST_RETRAIN) begin
+      if (in_retrain[s])
+        tb_log::note(name, $sformatf("%s retrain %0d: stacks Active at entry %b reached RETRAIN after %0d/%0d cycles, exit first requested at cycle %0d",
+                                     side_name(s), retrains_seen[s], active_at_entry[s], reach_cycle[s][0],
+                                     reach_cycle[s][1], first_exit[s]));
       in_retrain[s] = 1'b0;
       return;
     end
@@ -99,11 +105,18 @@ class test_link extends test_traffic;
       retrains_seen[s]++;
       for (int k = 0; k < 2; k++) active_at_entry[s][k] = (env.vif[s].flit_state_sts[k] == `LK_ST_ACTIVE);
       reached_retrain[s] = '0;
+      reach_cycle[s][0] = -1;
+      reach_cycle[s][1] = -1;
+      first_exit[s] = -1;
     end
     retrain_cycles[s]++;
     for (int k = 0; k < 2; k++)
-      if (env.vif[s].flit_state_sts[k] == `LK_ST_RETRAIN) reached_retrain[s][k] = 1'b1;
+      if (env.vif[s].flit_state_sts[k] == `LK_ST_RETRAIN && !reached_retrain[s][k]) begin
+        reached_retrain[s][k] = 1'b1;
+        reach_cycle[s][k] = retrain_cycles[s];
+      end
     if (env.vif[s].raw_state_req == `LK_ST_ACTIVE && retrain_cycles[s] > 2) begin
+      if (first_exit[s] < 0) first_exit[s] = retrain_cycles[s];
       exit_requests[s]++;
       for (int k = 0; k < 2; k++)
         if (active_at_entry[s][k] && !reached_retrain[s][k]) begin
