@@ -8,6 +8,10 @@ class tb_lm_rec;
   bit [3:0] state;
 endclass
 
+// Receive latency limit: a unit already in the receive pipeline may still be delivered this
+// long after the stack status changes
+localparam int RX_DRAIN_CYCLES = 7;
+
 // Stack and raw state scenarios on two adapters, with a per-cycle observer
 class test_link extends test_traffic;
   string    scenario;
@@ -17,9 +21,9 @@ class test_link extends test_traffic;
   int       pm_nak_pulses[2][2];
   int       pm_nak_len[2][2];
   int       pm_nak_edge[2][2];
-  bit [2:0] watch_active;          // bit 0 on, checks stack watch_stack of side watch_side
-  int       watch_side;
-  int       watch_stack;
+  bit [1:0] watch_active[2];       // stacks that must stay Active, per side
+  int       down_cycles[2][2];
+  int       late_deliveries;
   bit [15:0] raw_req_seen[2];
   bit       in_retrain[2];
   int       retrain_cycles[2];
@@ -78,11 +82,27 @@ class test_link extends test_traffic;
             tb_log::error(name, $sformatf("%s flit%0d_pm_nak high for more than one cycle", side_name(s), k));
         end else pm_nak_len[s][k] = 0;
       end
-      if (watch_active[0] && env.vif[s].flit_state_sts[watch_stack] != `LK_ST_ACTIVE && s == watch_side) begin
-        tb_log::error(name, $sformatf("%s stack %0d left Active (%s) during a refused power request", side_name(s),
-                                      watch_stack, state_name(env.vif[s].flit_state_sts[watch_stack])));
-        watch_active = '0;
+      // A stack in LINKRESET or DISABLED delivers nothing once the receive pipeline has drained
+      for (int k = 0; k < 2; k++) begin
+        if (env.vif[s].flit_state_sts[k] inside {`LK_ST_LINKRESET, `LK_ST_DISABLED}) down_cycles[s][k]++;
+        else down_cycles[s][k] = 0;
+        if (down_cycles[s][k] > 0 && env.vif[s].m_flit_valid[k] === 1'b1) begin
+          if (down_cycles[s][k] > RX_DRAIN_CYCLES)
+            tb_log::error(name, $sformatf("%s stack %0d delivered a flit %0d cycles into %s", side_name(s), k,
+                                          down_cycles[s][k], state_name(env.vif[s].flit_state_sts[k])));
+          else begin
+            late_deliveries++;
+            tb_log::note(name, $sformatf("%s stack %0d delivered a flit %0d cycles after its status became %s", side_name(s),
+                                         k, down_cycles[s][k], state_name(env.vif[s].flit_state_sts[k])));
+          end
+        end
       end
+      for (int k = 0; k < 2; k++)
+        if (watch_active[s][k] && env.vif[s].flit_state_sts[k] != `LK_ST_ACTIVE) begin
+          tb_log::error(name, $sformatf("%s stack %0d left Active (%s) during a refused power request", side_name(s),
+                                        k, state_name(env.vif[s].flit_state_sts[k])));
+          watch_active[s][k] = 1'b0;
+        end
       observe_retrain(s);
     end
   endfunction
@@ -409,9 +429,7 @@ class test_link extends test_traffic;
     expect_true(units > 0, "no stack 1 unit unacknowledged, so the case stimulus was not reached");
     from = lm_log.size();
     request(0, 1, `LK_ST_L1);
-    watch_side = 0;
-    watch_stack = 1;
-    watch_active = 3'b001;
+    watch_active[0] = 2'b10;
     ready_high = 0;
     for (int i = 0; i < 200; i++) begin
       env.cycles(1);
@@ -443,7 +461,7 @@ class test_link extends test_traffic;
     env.cycles(400);
     expect_true(lm_count(0, 1, `LK_OPC_LM_REQ, `LK_ST_L1, from) == 1,
                 $sformatf("A sent LM_REQ(L1) %0d times for one request", lm_count(0, 1, `LK_OPC_LM_REQ, `LK_ST_L1, from)));
-    watch_active = '0;
+    watch_active[0] = 2'b00;
     request(0, 1, `LK_ST_ACTIVE);
     for (int s = 0; s < 2; s++) env.start_traffic(s, 1, 300, 100);
     env.wait_delivered(drain_limit);
@@ -461,6 +479,8 @@ class test_link extends test_traffic;
     tb_log::note(name, "A requests L1 and B requests L2 on stack 1 in the same cycle");
     request(0, 1, `LK_ST_L1);
     request(1, 1, `LK_ST_L2);
+    watch_active[0] = 2'b10;
+    watch_active[1] = 2'b10;
     wait_lm(0, 1, `LK_OPC_LM_REQ, `LK_ST_L1, from, 5000, edge_seen);
     wait_lm(1, 1, `LK_OPC_LM_REQ, `LK_ST_L2, from, 5000, edge_seen);
     wait_lm(0, 1, `LK_OPC_LM_PMNAK, `LK_ST_L2, from, 5000, edge_seen);
@@ -478,6 +498,8 @@ class test_link extends test_traffic;
     expect_true(lm_count(0, 1, `LK_OPC_LM_REQ, `LK_ST_L1, from) == 1, "A repeated its refused L1 request");
     expect_true(lm_count(1, 1, `LK_OPC_LM_REQ, `LK_ST_L2, from) == 1, "B repeated its refused L2 request");
     expect_true(env.phy.state == PHY_ACTIVE, "raw interface left Active");
+    watch_active[0] = 2'b00;
+    watch_active[1] = 2'b00;
     request(0, 1, `LK_ST_ACTIVE);
     request(1, 1, `LK_ST_ACTIVE);
     for (int s = 0; s < 2; s++) env.start_traffic(s, 1, 300, 100);
@@ -485,18 +507,47 @@ class test_link extends test_traffic;
     env.cycles(200);
   endtask
 
-  // Stack 1 to LINKRESET or DISABLED and back while stack 0 streams
+  // Stack 1 to LINKRESET or DISABLED and back while stack 0 streams. The acks are held back
+  // around the request, so the stack has old units unacknowledged when it asks for ACTIVE again.
   task automatic down_one_stack(bit [3:0] st);
     int delivered0[2];
+    int from;
+    int edge_seen;
+    int units;
     bringup_and_stream(4000, 3000);
     env.cycles(400);
     raw_req_seen[0] = '0;
     raw_req_seen[1] = '0;
-    tb_log::note(name, $sformatf("stack 1 requests %s on both sides while stack 0 streams", state_name(st)));
+    env.chan[1].ready_mode = READY_NEVER;
+    env.cycles(20);
+    units = unacked_units(0, 1);
+    tb_log::note(name, $sformatf("stack 1 requests %s on both sides with %0d of A's stack 1 units unacknowledged",
+                                 state_name(st), units));
+    expect_true(units > 0, "no stack 1 unit unacknowledged, so the case stimulus was not reached");
     stack_down(1);
     request(0, 1, st);
     request(1, 1, st);
-    wait_both(1, st, 20000);
+    wait_both(1, st, 2000);
+    env.cycles(RX_DRAIN_CYCLES + 1);
+    stack_restart(1);
+
+    // A request for ACTIVE waits for the old units' acks
+    from = lm_log.size();
+    reactivate(1);
+    for (int i = 0; i < 100; i++) begin
+      env.cycles(1);
+      if (lm_count(0, 1, `LK_OPC_LM_REQ, `LK_ST_ACTIVE, from) != 0) break;
+    end
+    units = unacked_units(0, 1);
+    tb_log::note(name, $sformatf("A protocol layer requests ACTIVE again, %0d old stack 1 units still unacknowledged", units));
+    expect_true(units > 0, "the old units were acknowledged while B's transmitter was held");
+    expect_true(lm_count(0, 1, `LK_OPC_LM_REQ, `LK_ST_ACTIVE, from) == 0,
+                "A asked for ACTIVE on stack 1 with old units unacknowledged");
+    for (int s = 0; s < 2; s++) request(s, 1, st);
+    env.chan[1].ready_mode = READY_ALWAYS;
+    env.cycles(100);
+    expect_true(env.vif[0].flit_state_sts[1] == st && env.vif[1].flit_state_sts[1] == st,
+                $sformatf("stack 1 left %s", state_name(st)));
     for (int d = 0; d < 2; d++) delivered0[d] = env.sb[d][0].delivered;
     env.cycles(1000);
     for (int d = 0; d < 2; d++) begin
@@ -511,10 +562,13 @@ class test_link extends test_traffic;
       expect_true(env.vif[s].flit_state_sts[0] == `LK_ST_ACTIVE, $sformatf("%s stack 0 left Active", side_name(s)));
     end
     expect_true(env.phy.state == PHY_ACTIVE, "raw interface left Active");
-    stack_restart(1);
     tb_log::note(name, "stack 1 protocol layers return to NOP and request ACTIVE");
+    from = lm_log.size();
     reactivate(1);
+    wait_lm(0, 1, `LK_OPC_LM_REQ, `LK_ST_ACTIVE, from, 2000, edge_seen);
+    expect_true(unacked_units(0, 1) == 0, "A asked for ACTIVE on stack 1 with old units unacknowledged");
     wait_both(1, `LK_ST_ACTIVE, 20000);
+    stack_restart(1);
     for (int s = 0; s < 2; s++) env.start_traffic(s, 1, 400, 100);
     env.wait_delivered(drain_limit);
     env.cycles(200);
@@ -622,6 +676,7 @@ class test_link extends test_traffic;
     request(0, 1, `LK_ST_LINKRESET);
     request(1, 1, `LK_ST_LINKRESET);
     wait_both(1, `LK_ST_LINKRESET, 20000);
+    env.cycles(RX_DRAIN_CYCLES + 1);
     stack_restart(1);
     env.proto[1][1].ack_delay = 800;
     reactivate(1);
