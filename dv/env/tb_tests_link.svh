@@ -23,6 +23,7 @@ class test_link extends test_traffic;
   int       pm_nak_edge[2][2];
   bit [1:0] watch_active[2];       // stacks that must stay Active, per side
   int       down_cycles[2][2];
+  int       early_raw_req[2];
   int       late_deliveries;
   bit [15:0] raw_req_seen[2];
   bit       in_retrain[2];
@@ -104,6 +105,37 @@ class test_link extends test_traffic;
           watch_active[s][k] = 1'b0;
         end
       observe_retrain(s);
+      observe_raw_request(s);
+    end
+  endfunction
+
+  // A raw L1, L2, LINKRESET or DISABLED request needs every enabled stack in a matching state.
+  // The request may show one cycle ahead of the last stack status.
+  function void observe_raw_request(int s);
+    bit [3:0] req;
+    bit       ok;
+    req = env.vif[s].raw_state_req;
+    ok = 1'b1;
+    if (!env.cfg_known) return;
+    for (int k = 0; k < 2; k++) begin
+      bit [3:0] st;
+      st = env.vif[s].flit_state_sts[k];
+      if (!env.cfg.stack_en[k]) continue;
+      case (req)
+        `LK_ST_L1:        if (!(st inside {`LK_ST_L1, `LK_ST_L2})) ok = 1'b0;
+        `LK_ST_L2:        if (st != `LK_ST_L2) ok = 1'b0;
+        `LK_ST_LINKRESET: if (!(st inside {`LK_ST_LINKRESET, `LK_ST_DISABLED})) ok = 1'b0;
+        `LK_ST_DISABLED:  if (!(st inside {`LK_ST_LINKRESET, `LK_ST_DISABLED})) ok = 1'b0;
+        default: ;
+      endcase
+    end
+    if (env.vif[s].raw_state_sts == req) ok = 1'b1;
+    if (ok) early_raw_req[s] = 0;
+    else begin
+      early_raw_req[s]++;
+      if (early_raw_req[s] == 2)
+        tb_log::error(name, $sformatf("%s requests raw %s with stacks %s/%s", side_name(s), state_name(req),
+                                      state_name(env.vif[s].flit_state_sts[0]), state_name(env.vif[s].flit_state_sts[1])));
     end
   endfunction
 
@@ -260,6 +292,7 @@ class test_link extends test_traffic;
     case (scenario)
       "l1_streaming_share":        l1_share();
       "l2_entry_exit":             l2_entry_exit();
+      "l1_both_stacks":            l1_both_stacks();
       "pm_nak_unacked":            pm_nak_unacked();
       "pm_nak_crossing":           pm_nak_crossing();
       "linkreset_one_stack":       down_one_stack(`LK_ST_LINKRESET);
@@ -372,7 +405,7 @@ class test_link extends test_traffic;
     env.cycles(400);
     raw_req_seen[0] = '0;
     raw_req_seen[1] = '0;
-    tb_log::note(name, "both stacks request L2 on both sides in mid-traffic");
+    tb_log::note(name, $sformatf("both stacks request L2 on both sides in mid-traffic, for the edge after %0d", tb_log::cyc));
     for (int s = 0; s < 2; s++)
       for (int k = 0; k < 2; k++) request(s, k, `LK_ST_L2);
     for (int k = 0; k < 2; k++) wait_both(k, `LK_ST_L2, 20000);
@@ -388,6 +421,9 @@ class test_link extends test_traffic;
                     $sformatf("%s stack %0d is %s in raw L2", side_name(s), k, state_name(env.vif[s].flit_state_sts[k])));
         expect_true(env.sb[s][k].exp_q.size() == 0,
                     $sformatf("%s: %0d flits outstanding in L2", env.sb[s][k].name, env.sb[s][k].exp_q.size()));
+        foreach (env.sb[s][k].exp_q[i])
+          tb_log::note(name, $sformatf("%s: flit #%0d taken at edge %0d not delivered before L2", env.sb[s][k].name,
+                                       env.sb[s][k].exp_q[i].idx, env.sb[s][k].exp_q[i].accept_edge));
         expect_true(env.vif[s].s_flit_ready[k] !== 1'b1, $sformatf("%s flit%0d ready in L2", side_name(s), k));
       end
     tb_log::note(name, $sformatf("raw interface in L2, A sent %0d and B sent %0d stack 0 flits", env.proto[0][0].sent,
@@ -407,6 +443,36 @@ class test_link extends test_traffic;
     expect_mode(`LK_FMT_STD, `LK_MUX_DYNAMIC);
     for (int s = 0; s < 2; s++)
       for (int k = 0; k < 2; k++) env.start_traffic(s, k, 300, 80);
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+  endtask
+
+  // Both stacks to L1 in mid-traffic, so the raw interface follows, then A's stack 0 wakes the link
+  task automatic l1_both_stacks();
+    bringup_and_stream(600, 600);
+    env.cycles(400);
+    raw_req_seen[0] = '0;
+    raw_req_seen[1] = '0;
+    tb_log::note(name, "both stacks request L1 on both sides in mid-traffic");
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) request(s, k, `LK_ST_L1);
+    for (int k = 0; k < 2; k++) wait_both(k, `LK_ST_L1, 20000);
+    wait_phy(PHY_L1, 2000);
+    for (int s = 0; s < 2; s++) begin
+      expect_true(!raw_req_seen[s][`LK_ST_L2], $sformatf("%s requested L2 on the raw interface", side_name(s)));
+      expect_true(raw_req_seen[s][`LK_ST_L1], $sformatf("%s never requested L1 on the raw interface", side_name(s)));
+    end
+    env.cycles(300);
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) begin
+        expect_true(env.vif[s].flit_state_sts[k] == `LK_ST_L1,
+                    $sformatf("%s stack %0d is %s in raw L1", side_name(s), k, state_name(env.vif[s].flit_state_sts[k])));
+        tb_log::note(name, $sformatf("%s: %0d flits taken and not yet delivered in L1", env.sb[s][k].name,
+                                     env.sb[s][k].exp_q.size()));
+      end
+    wake_l1(0, 0);
+    wake_l1(1, 1);
+    tb_log::note(name, $sformatf("%0d retrains on the way out of L1", env.phy.retrains));
     env.wait_delivered(drain_limit);
     env.cycles(200);
   endtask
@@ -883,7 +949,7 @@ endclass
 // Build a link management test by name, or return null
 function automatic tb_test make_link_test(tb_env env, string name);
   case (name)
-    "l1_streaming_share", "l2_entry_exit", "pm_nak_unacked", "pm_nak_crossing", "linkreset_one_stack",
+    "l1_streaming_share", "l1_both_stacks", "l2_entry_exit", "pm_nak_unacked", "pm_nak_crossing", "linkreset_one_stack",
     "disabled_one_stack", "linkreset_disabled_same_time", "linkerror_over_disabled", "retrain_slow_stack",
     "apb_reset_access": begin
       test_link t;
