@@ -43,7 +43,8 @@ class tb_partner;
   bit                retrain_now;
   int                ack_skew;
   int                fault;        // testbench self-test only: 1 no replay NOP, 2 window 70, 3 drop a delivery,
-                                   // 4 bad CRC, 5 explicit on every flit, 6 NOP body not zero
+                                   // 4 bad CRC, 5 explicit on every flit, 6 NOP body not zero,
+                                   // 8 status kept Active in a retrain
   int                fault_count;
   bit                fin_dp_bit = 1;
   bit                apply_on_fin;
@@ -409,7 +410,7 @@ class tb_partner;
         continue;
       end
       if (raw_sts == `LK_ST_RETRAIN) begin
-        if (st_sts[s] == `LK_ST_ACTIVE) begin
+        if (st_sts[s] == `LK_ST_ACTIVE && fault != 8) begin
           st_sts[s] = `LK_ST_RETRAIN;
           tx_open[s] = 0;
           req_sent[s] = 0;

@@ -946,6 +946,36 @@ class test_retimer_link extends test_traffic;
   endtask
 endclass
 
+// Testbench self-test: a partner whose stack stays Active through a retrain must be reported
+class test_active_selftest extends test_traffic;
+  function new(tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    env.set_partner(1, 1'b1);
+    env.partner[1].fault = 8;
+    start_reset();
+    bring_up();
+    env.start_traffic(0, 0, 200, 50);
+    env.start_traffic(1, 0, 200, 50);
+    env.cycles(300);
+    tb_log::expect_who = "proto B";
+    env.phy.force_retrain = 1'b1;
+    env.cycles(200);
+    tb_log::expect_who = "";
+    tb_log::note(name, $sformatf("partner status kept Active in the retrain reported %0d times", tb_log::expected_hits));
+    expect_true(tb_log::expected_hits > 0, "the Active invariant did not report a stack Active in raw RETRAIN");
+
+    // The faulty partner never finishes its handshake, so the traffic is dropped
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) begin
+        env.sb[s][k].drop_outstanding("self-test end");
+        env.proto[s][k].withdraw();
+      end
+  endtask
+endclass
+
 // Build a link management test by name, or return null
 function automatic tb_test make_link_test(tb_env env, string name);
   case (name)
@@ -963,6 +993,11 @@ function automatic tb_test make_link_test(tb_env env, string name);
       t = new(env, name, name.substr(0, 14) == "retimer_retrain", name.substr(name.len() - 3, name.len() - 1) == "68b");
       t.drain_limit = 100000;
       if (name == "retimer_retrain_in_flight") t.channel_latency = 24;
+      return t;
+    end
+    "selftest_active_invariant": begin
+      test_active_selftest t;
+      t = new(env, name);
       return t;
     end
     default: return null;
