@@ -299,6 +299,7 @@ class test_link extends test_traffic;
       "disabled_one_stack":        down_one_stack(`LK_ST_DISABLED);
       "linkreset_disabled_same_time": linkreset_disabled();
       "linkerror_over_disabled":   linkerror_over_disabled();
+      "linkerror_kept_request":    linkerror_kept_request();
       "retrain_slow_stack":        retrain_slow_stack();
       "apb_reset_access":          apb_reset_access();
       default: tb_log::error(name, "no such link scenario");
@@ -666,6 +667,31 @@ class test_link extends test_traffic;
       for (int k = 0; k < 2; k++) env.start_traffic(s, k, 300, 80);
     env.wait_delivered(drain_limit);
     env.cycles(200);
+
+    // Crossing requests on one stack: both sides get the higher state
+    begin
+      int from;
+      int edge_seen;
+      from = lm_log.size();
+      tb_log::note(name, "on stack 1 A requests LINKRESET and B DISABLED in the same cycle");
+      request(0, 1, `LK_ST_LINKRESET);
+      request(1, 1, `LK_ST_DISABLED);
+      wait_lm(1, 1, `LK_OPC_LM_RSP, `LK_ST_DISABLED, from, 5000, edge_seen);
+      wait_lm(0, 1, `LK_OPC_LM_RSP, `LK_ST_DISABLED, from, 5000, edge_seen);
+      wait_both(1, `LK_ST_DISABLED, 5000);
+      env.cycles(100);
+      expect_true(lm_count(1, 1, `LK_OPC_LM_RSP, `LK_ST_LINKRESET, from) == 0 && lm_count(0, 1, `LK_OPC_LM_RSP, `LK_ST_LINKRESET, from) == 0,
+                  "a LINKRESET was granted although the other side asked for DISABLED");
+      for (int s = 0; s < 2; s++)
+        expect_true(env.vif[s].flit_state_sts[1] == `LK_ST_DISABLED,
+                    $sformatf("%s stack 1 is %s, expected DISABLED", side_name(s), state_name(env.vif[s].flit_state_sts[1])));
+      expect_true(env.phy.state == PHY_ACTIVE, "raw interface left Active with stack 0 Active");
+      reactivate(1);
+      wait_both(1, `LK_ST_ACTIVE, 20000);
+      for (int s = 0; s < 2; s++) env.start_traffic(s, 1, 200, 80);
+      env.wait_delivered(drain_limit);
+      env.cycles(200);
+    end
   endtask
 
   // An uncorrectable PHY error while stack 0 is DISABLED and stack 1 is on its way there
@@ -699,6 +725,38 @@ class test_link extends test_traffic;
     end
     expect_true(env.phy.state == PHY_LINKERROR, $sformatf("raw interface left LINKERROR for %s", env.phy.state.name()));
     log_bit_expect(0, REG_UE_LOG, `LK_UE_PHY, 1'b1, "PHY uncorrectable log");
+    tb_log::note(name, "protocol layers return to NOP and request ACTIVE");
+    for (int k = 0; k < 2; k++) reactivate(k);
+    env.wait_link_up(40000);
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) env.start_traffic(s, k, 300, 80);
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+  endtask
+
+  // After a LinkError a kept ACTIVE request does not count, so the LinkError request stays
+  task automatic linkerror_kept_request();
+    int n;
+    bringup_and_stream(2000, 2000);
+    env.cycles(400);
+    for (int k = 0; k < 2; k++) stack_down(k);
+    tb_log::note(name, "uncorrectable PHY error on B in mid-traffic, protocol layers keep requesting ACTIVE");
+    env.phy.ue_pulse[1] = 1'b1;
+    wait_phy(PHY_LINKERROR, 200);
+    env.cycles(RX_DRAIN_CYCLES + 1);
+    for (int k = 0; k < 2; k++) stack_restart(k);
+    n = 0;
+    for (int i = 0; i < 2000; i++) begin
+      env.cycles(1);
+      if (env.vif[1].raw_linkerror_req !== 1'b1) n++;
+    end
+    tb_log::note(name, $sformatf("raw %s, B LinkError request low in %0d of 2000 cycles", env.phy.state.name(), n));
+    expect_true(n == 0, "B dropped its LinkError request on a kept ACTIVE request");
+    expect_true(env.phy.state == PHY_LINKERROR, $sformatf("raw interface left LINKERROR for %s", env.phy.state.name()));
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++)
+        expect_true(env.vif[s].flit_state_sts[k] == `LK_ST_LINKERROR,
+                    $sformatf("%s stack %0d is %s", side_name(s), k, state_name(env.vif[s].flit_state_sts[k])));
     tb_log::note(name, "protocol layers return to NOP and request ACTIVE");
     for (int k = 0; k < 2; k++) reactivate(k);
     env.wait_link_up(40000);
@@ -981,6 +1039,7 @@ function automatic tb_test make_link_test(tb_env env, string name);
   case (name)
     "l1_streaming_share", "l1_both_stacks", "l2_entry_exit", "pm_nak_unacked", "pm_nak_crossing", "linkreset_one_stack",
     "disabled_one_stack", "linkreset_disabled_same_time", "linkerror_over_disabled", "retrain_slow_stack",
+    "linkerror_kept_request",
     "apb_reset_access": begin
       test_link t;
       t = new(env, name);
