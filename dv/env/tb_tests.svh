@@ -89,6 +89,8 @@ class test_traffic extends tb_test;
   int          want_fmt = -1;
   int          want_mux = -1;
   int          window_target;
+  int          count1;          // stack 1 count when it differs from count
+  real         slot_max[2];     // highest payload share per direction, 0 for none
 
   function new(tb_env env, string name);
     super.new(env, name);
@@ -110,7 +112,7 @@ class test_traffic extends tb_test;
     for (int s = 0; s < 2; s++)
       for (int k = 0; k < 2; k++) begin
         env.proto[s][k].lanes_68b = lanes_68b;
-        if (dirs[s] && stacks[k] && env.cfg.stack_en[k]) env.start_traffic(s, k, count, load);
+        if (dirs[s] && stacks[k] && env.cfg.stack_en[k]) env.start_traffic(s, k, (k == 1 && count1 > 0) ? count1 : count, load);
         else env.proto[s][k].enabled = 1'b1;
       end
     for (int r = 0; r < mid_retrains; r++) begin
@@ -168,6 +170,13 @@ class test_traffic extends tb_test;
         if (slot_target > 0 || goodput_target > 0 || lanes_target > 0)
           tb_log::error(name, $sformatf("%s: no slot measured, so the target was not checked", m.name));
         continue;
+      end
+      if (slot_max[d] > 0) begin
+        tb_log::note("measure", $sformatf("%s %s: payload share %0.2f%% with one limited stack streaming (limit %0.1f%%)", name,
+                                          m.name, 100.0 * m.m_payload_slots / m.m_slots, slot_max[d]));
+        if (100.0 * m.m_payload_slots / m.m_slots > slot_max[d] + 0.5)
+          tb_log::error(name, $sformatf("%s payload share %0.2f%% above the 50%% limit", m.name,
+                                        100.0 * m.m_payload_slots / m.m_slots));
       end
       if (slot_target > 0 && 100.0 * m.m_payload_slots / m.m_slots < slot_target)
         tb_log::error(name, $sformatf("%s payload slot fraction %0.2f%% below %0.1f%%", m.name,
@@ -243,6 +252,8 @@ class test_errors extends test_traffic;
         env.chan[0].add_hit(HIT_NEXT_PAYLOAD);
         env.cycles(400);
         expect_true(env.mon[0].replayed_units > 2, "second corruption did not cause a second replay");
+        expect_true(env.mon[0].naks >= 2, $sformatf("B sent %0d NAK headers, so no NAK reached A during the replay",
+                                                    env.mon[0].naks));
       end
       default: begin
         // The NAK may ride in more than one header, so every NAK header of the episode is hit
@@ -1190,6 +1201,11 @@ function automatic test_traffic later_traffic(tb_env env, string name);
       t.want_mux = `LK_MUX_DYNAMIC;
       env.scfg[1].cap_en = 12'h7A2;
       t.load = 100;
+
+      // Stack 1 stops early, so stack 0 streams alone against B's 50% limit in the window
+      t.count1 = 60;
+      t.perf_window = 1000;
+      t.slot_max[0] = 50.0;
     end
     "perf_std_dynamic", "goodput_std_dynamic": begin
       set_caps(env, 12'h3A2);
