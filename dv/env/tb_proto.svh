@@ -53,6 +53,7 @@ class tb_scoreboard;
   bit     lenient;
   int     loss_edge_limit;  // items accepted at or after this edge must not be lost
   int     half_open;       // first half delivered, second pending
+  int     first_halves;    // first halves delivered ahead of their second half
   int     arrival[int];    // tag -> edge of the raw beat with the last byte at the receiver
   int     arrival_half[int];
   int     rx_lat_max;
@@ -171,6 +172,7 @@ class tb_scoreboard;
           if (item != null) begin
             note_latency(item, 1);
             half_open = 1;
+            first_halves++;
           end
         end else if (lanes[1:0] != 2'b00) tb_log::error(name, $sformatf("bad lane valid %b", lanes));
         return;
@@ -190,6 +192,7 @@ class tb_scoreboard;
           if (item != null) begin
             note_latency(item, 1);
             half_open = 1;
+            first_halves++;
           end
         end
         default: tb_log::error(name, $sformatf("lane valid %b with no first half open", lanes));

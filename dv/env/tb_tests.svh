@@ -90,6 +90,7 @@ class test_traffic extends tb_test;
   int          want_mux = -1;
   int          window_target;
   int          count1;          // stack 1 count when it differs from count
+  bit          expect_split;    // a first half must reach the flit port ahead of its second half
   real         slot_max[2];     // highest payload share per direction, 0 for none
 
   function new(tb_env env, string name);
@@ -137,6 +138,12 @@ class test_traffic extends tb_test;
         if (env.mon[d].parity_on && env.mon[d].data_count / 256 > 65536 * env.mon[d].parity_n / 256 &&
             env.mon[d].parity_blocks == 0)
           tb_log::error(name, $sformatf("%s: no parity block checked", env.mon[d].name));
+    if (expect_split) begin
+      tb_log::note(name, $sformatf("%s: %0d first halves delivered ahead of their second half", env.sb[0][0].name,
+                                   env.sb[0][0].first_halves));
+      if (env.sb[0][0].first_halves == 0)
+        tb_log::error(name, "no first half was delivered alone, so the split-flit case was not reached");
+    end
     if (expect_no_replay) begin
       bit [31:0] data;
       for (int s = 0; s < 2; s++) begin
@@ -1265,6 +1272,7 @@ function automatic test_traffic later_traffic(tb_env env, string name);
       set_caps(env, 12'h124);
       t.want_fmt = `LK_FMT_LAT;
       t.expect_replay = 1'b1;
+      t.expect_split = 1'b1;
       t.stacks = 2'b01;
       for (int i = 0; i < 8; i++) env.chan[0].add_hit(HIT_BEAT, 200 + 37 * i, 200);
     end
@@ -1306,7 +1314,10 @@ function automatic test_traffic later_traffic(tb_env env, string name);
     end
     "retrain_lat_halves", "parity_68b_retrain": begin
       set_caps(env, name == "retrain_lat_halves" ? 12'h124 : 12'h130);
-      if (name == "retrain_lat_halves") t.want_fmt = `LK_FMT_LAT;
+      if (name == "retrain_lat_halves") begin
+        t.want_fmt = `LK_FMT_LAT;
+        t.expect_split = 1'b1;
+      end
       t.stacks = 2'b01;
       for (int s = 0; s < 2; s++) begin
         env.scfg[s].par_enable = 1'b1;
