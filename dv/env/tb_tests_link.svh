@@ -872,6 +872,8 @@ class test_link extends test_traffic;
       expect_true(wr.done_edge == wr.issue_edge + 1 && !wr.slverr,
                   $sformatf("write in the first cycle after reset took %0d cycles, slverr %0d", wr.done_edge - wr.issue_edge, wr.slverr));
       expect_true(op.rdata == 32'h0000_0041 && !op.slverr, $sformatf("CE_IRQ_EN reads %h after the write", op.rdata));
+      tb_log::note(name, $sformatf("%s: write in the first cycle after reset (edge %0d) done at edge %0d, read back %h",
+                                   side_name(s), wr.issue_edge, wr.done_edge, op.rdata));
       env.apb[s].write(REG_CE_IRQ_EN, 32'h0);
 
       // Bring the link back and continue the traffic
