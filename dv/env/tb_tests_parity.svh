@@ -860,6 +860,7 @@ class test_parity_lat_split extends test_parity;
                                  env.mon[0].split_flits, joined, split_half));
     expect_true(env.mon[0].split_flits > 0, "no flit started at phase 128, so the case was not reached");
     expect_true(joined > 0, "no receive port beat carried halves of two flits");
+    expect_true(env.sb[0][0].first_halves > 0, "no first half reached B's port ahead of its second half");
   endtask
 endclass
 
@@ -1008,6 +1009,10 @@ class test_parity_lat_episode extends test_parity;
     first_half();
     second_half_twice();
 
+    tb_log::note(name, $sformatf("%0d first halves reached B's port ahead of their second half",
+                                 env.sb[0][0].first_halves));
+    expect_true(env.sb[0][0].first_halves > 0, "no first half reached B's port ahead of its second half");
+
     // Random errors both ways
     start_all(count, load);
     env.chan[0].err_ppm = 2000;
@@ -1057,6 +1062,7 @@ class test_parity_lat_retrain extends test_parity;
     env.cycles(200);
     tb_log::note(name, $sformatf("%0d of 4 retrains found a first half released and its second half pending", cut));
     expect_true(cut > 0, "no retrain came between the halves of a flit");
+    expect_true(env.sb[0][0].first_halves > 0, "no first half reached B's port ahead of its second half");
     for (int s = 0; s < 2; s++) read_expect(s, REG_NAK_CNT, 32'h0, '1, $sformatf("NAK_CNT of %s", side_name(s)));
     require_blocks();
     check_parity_log();
@@ -1129,7 +1135,7 @@ class test_parity_selftest extends test_parity;
     env.set_partner(1, 1'b1);
     env.partner[0].fault = fault;
     set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
-    if (fault == 9) set_caps(env, 12'h130);
+    if (fault == 11) set_caps(env, 12'h130);
     tb_log::expect_who = "mon A>B";
     start_reset();
     bring_up();
@@ -1251,7 +1257,7 @@ function automatic tb_test make_parity_test(tb_env env, string name);
     end
     "selftest_parity_byte", "selftest_parity_68b_rule": begin
       test_parity_selftest q;
-      q = new(env, name, (name == "selftest_parity_byte") ? 8 : 9);
+      q = new(env, name, (name == "selftest_parity_byte") ? 10 : 11);
       return q;
     end
     "parity_l1_wake": begin
