@@ -210,7 +210,8 @@ NOP flits
    A NOP has type NOP, stack 0, numkind 1, the current ack number and NAK bit, and an all-zero
    body. A retimer partner puts its full 16-bit cumulative credit count in NOP body bytes 2 and
    3 (little-endian), in addition to the 3-bit count in every header. In 68B format a NOP lane is
-   a 68B flit of type NOP with zero payload. NOPs never reach a flit port.
+   a 68B flit of type NOP with zero payload, except that a retimer partner puts its full count in
+   bytes 2 and 3 of the flit, as in a 256B NOP. NOPs never reach a flit port.
 
 68B groups
    A group is the unit of retry in 68B format. Its four payload lanes fill one replay entry, and
