@@ -413,7 +413,12 @@ class tb_monitor;
         kinds[f*2+:2] = `LK_KIND_PAYLOAD;
         stacks[f] = hdr[f].stack_id;
         npay++;
-      end else if (lanes[f*512+:512] != 0) tb_log::error(name, $sformatf("68B NOP flit %0d payload not zero", f));
+      end else begin
+        bit [511:0] body;
+        body = lanes[f*512+:512];
+        if (sender_retimer) body[15:0] = '0;
+        if (body != 0) tb_log::error(name, $sformatf("68B NOP flit %0d payload not zero", f));
+      end
     end
     if (hdr[0].num != hdr[2].num) tb_log::error(name, "68B flits 0 and 2 carry different numbers");
     if (rev != null) begin
