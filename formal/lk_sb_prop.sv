@@ -12,6 +12,7 @@ module lk_sb_prop (
     input logic [3:0] lm_tx_state,
     input logic par_tx_valid,
     input logic [5:0] par_tx_opc,
+    input logic [1:0] par_tx_req_n,
     input logic cap_tx_valid,
     input logic [5:0] cap_tx_opc,
     input logic [23:0] cap_tx_word,
@@ -53,6 +54,7 @@ module lk_sb_prop (
   logic rx_par_req;
   logic rx_par_ack;
   logic rx_par_nak;
+  logic [1:0] rx_par_n;
   logic ce_sb;
 
   lk_sb u_dut (
@@ -71,6 +73,7 @@ module lk_sb_prop (
       .par_tx_valid  (par_tx_valid),
       .par_tx_ready  (par_tx_ready),
       .par_tx_opc    (par_tx_opc),
+      .par_tx_req_n  (par_tx_req_n),
       .cap_tx_valid  (cap_tx_valid),
       .cap_tx_ready  (cap_tx_ready),
       .cap_tx_opc    (cap_tx_opc),
@@ -89,6 +92,7 @@ module lk_sb_prop (
       .rx_par_req    (rx_par_req),
       .rx_par_ack    (rx_par_ack),
       .rx_par_nak    (rx_par_nak),
+      .rx_par_n      (rx_par_n),
       .ce_sb         (ce_sb)
   );
 
@@ -152,7 +156,7 @@ module lk_sb_prop (
   assign take[STALL] = stall_tx_valid && stall_tx_ready;
   assign take[CAP] = cap_tx_valid && cap_tx_ready;
   assign take_msg[LM] = message(lm_tx_opc, lm_tx_stack, {52'd0, lm_tx_state});
-  assign take_msg[PAR] = message(par_tx_opc, 1'b0, 56'd0);
+  assign take_msg[PAR] = message(par_tx_opc, 1'b0, {54'd0, par_tx_req_n});
   assign take_msg[STALL] = message(OPC_ADV_STALL, 1'b0, 56'd0);
   assign take_msg[CAP] = message(cap_tx_opc, 1'b0, {32'd0, cap_tx_word});
   assign sent = m_sb_valid && m_sb_ready;
@@ -304,7 +308,7 @@ module lk_sb_prop (
   assign buf_msg[LM] = message(
       u_dut.lm_buf_opc_reg, u_dut.lm_buf_stack_reg, {52'd0, u_dut.lm_buf_state_reg}
   );
-  assign buf_msg[PAR] = message(u_dut.par_buf_opc_reg, 1'b0, 56'd0);
+  assign buf_msg[PAR] = message(u_dut.par_buf_opc_reg, 1'b0, {54'd0, u_dut.par_buf_n_reg});
   assign buf_msg[STALL] = message(OPC_ADV_STALL, 1'b0, 56'd0);
   assign buf_msg[CAP] = message(u_dut.cap_buf_opc_reg, 1'b0, {32'd0, u_dut.cap_buf_word_reg});
 
@@ -379,6 +383,7 @@ module lk_sb_prop (
     if (started && !rst) begin
       assert (rx_pulses == pulse_expect_q2);
       if (rx_adv_cap || rx_fin_cap) assert (rx_cap_word == in_data_q2[30:7]);
+      if (rx_par_req) assert (rx_par_n == in_data_q2[8:7]);
       if (rx_lm_req || rx_lm_rsp || rx_lm_pmnak) begin
         assert ((rx_lm_stack == in_data_q2[6]) && (rx_lm_state == in_data_q2[10:7]));
       end

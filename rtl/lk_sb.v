@@ -16,6 +16,7 @@ module lk_sb (
     par_tx_valid,
     par_tx_ready,
     par_tx_opc,
+    par_tx_req_n,
     cap_tx_valid,
     cap_tx_ready,
     cap_tx_opc,
@@ -34,6 +35,7 @@ module lk_sb (
     rx_par_req,
     rx_par_ack,
     rx_par_nak,
+    rx_par_n,
     ce_sb
 );
 
@@ -60,6 +62,7 @@ module lk_sb (
   input wire par_tx_valid;
   output wire par_tx_ready;
   input wire [`LK_OPC_W-1:0] par_tx_opc;
+  input wire [`LK_PAR_N_W-1:0] par_tx_req_n;
 
   // Capability requests
   input wire cap_tx_valid;
@@ -84,6 +87,7 @@ module lk_sb (
   output wire rx_par_req;
   output wire rx_par_ack;
   output wire rx_par_nak;
+  output wire [`LK_PAR_N_W-1:0] rx_par_n;
   output wire ce_sb;
 
   localparam BODY_W = `LK_SB_W - 1;
@@ -108,6 +112,7 @@ module lk_sb (
   reg  [`LK_STATE_W-1:0] lm_buf_state_reg;
   reg                    par_buf_valid_reg;
   reg  [  `LK_OPC_W-1:0] par_buf_opc_reg;
+  reg  [`LK_PAR_N_W-1:0] par_buf_n_reg;
   reg                    stall_buf_valid_reg;
   reg                    cap_buf_valid_reg;
   reg  [  `LK_OPC_W-1:0] cap_buf_opc_reg;
@@ -162,7 +167,8 @@ module lk_sb (
         }
       );
     end else if (load_par) begin
-      load_data = sb_message(par_buf_opc_reg, 1'b0, {`LK_SB_PAYLOAD_W{1'b0}});
+      load_data = sb_message(par_buf_opc_reg, 1'b0,
+                             {{(`LK_SB_PAYLOAD_W - `LK_PAR_N_W) {1'b0}}, par_buf_n_reg});
     end else if (load_stall) begin
       load_data = sb_message(`LK_OPC_ADV_STALL, 1'b0, {`LK_SB_PAYLOAD_W{1'b0}});
     end else begin
@@ -180,6 +186,7 @@ module lk_sb (
       lm_buf_state_reg    <= {`LK_STATE_W{1'b0}};
       par_buf_valid_reg   <= 1'b0;
       par_buf_opc_reg     <= {`LK_OPC_W{1'b0}};
+      par_buf_n_reg       <= {`LK_PAR_N_W{1'b0}};
       stall_buf_valid_reg <= 1'b0;
       cap_buf_valid_reg   <= 1'b0;
       cap_buf_opc_reg     <= {`LK_OPC_W{1'b0}};
@@ -197,6 +204,7 @@ module lk_sb (
       if (par_take) begin
         par_buf_valid_reg <= 1'b1;
         par_buf_opc_reg   <= par_tx_opc;
+        par_buf_n_reg     <= par_tx_req_n;
       end else if (load_par) begin
         par_buf_valid_reg <= 1'b0;
       end
@@ -293,6 +301,7 @@ module lk_sb (
   reg                   rx_par_req_reg;
   reg                   rx_par_ack_reg;
   reg                   rx_par_nak_reg;
+  reg [`LK_PAR_N_W-1:0] rx_par_n_reg;
   reg                   ce_sb_reg;
 
   always @(posedge clk) begin
@@ -309,6 +318,7 @@ module lk_sb (
       rx_par_req_reg  <= 1'b0;
       rx_par_ack_reg  <= 1'b0;
       rx_par_nak_reg  <= 1'b0;
+      rx_par_n_reg    <= {`LK_PAR_N_W{1'b0}};
       ce_sb_reg       <= 1'b0;
     end else begin
       rx_adv_cap_reg <= in_good && (in_opc == `LK_OPC_ADV_CAP);
@@ -326,6 +336,7 @@ module lk_sb (
         rx_cap_word_reg <= in_data_reg[PAYLOAD_LSB+:`LK_CAP_W];
         rx_lm_stack_reg <= in_data_reg[`LK_SB_STACK];
         rx_lm_state_reg <= in_data_reg[PAYLOAD_LSB+:`LK_STATE_W];
+        rx_par_n_reg    <= in_data_reg[PAYLOAD_LSB+:`LK_PAR_N_W];
       end
     end
   end
@@ -342,6 +353,7 @@ module lk_sb (
   assign rx_par_req  = rx_par_req_reg;
   assign rx_par_ack  = rx_par_ack_reg;
   assign rx_par_nak  = rx_par_nak_reg;
+  assign rx_par_n    = rx_par_n_reg;
   assign ce_sb       = ce_sb_reg;
 
 endmodule

@@ -16,6 +16,7 @@ module lk_sb_chk (
     par_tx_valid,
     par_tx_ready,
     par_tx_opc,
+    par_tx_req_n,
     cap_tx_valid,
     cap_tx_ready,
     cap_tx_opc,
@@ -31,6 +32,7 @@ module lk_sb_chk (
     rx_par_req,
     rx_par_ack,
     rx_par_nak,
+    rx_par_n,
     ce_sb,
     lm_buf_valid_reg,
     par_buf_valid_reg,
@@ -57,6 +59,7 @@ module lk_sb_chk (
   input logic par_tx_valid;
   input logic par_tx_ready;
   input logic [`LK_OPC_W-1:0] par_tx_opc;
+  input logic [`LK_PAR_N_W-1:0] par_tx_req_n;
   input logic cap_tx_valid;
   input logic cap_tx_ready;
   input logic [`LK_OPC_W-1:0] cap_tx_opc;
@@ -72,6 +75,7 @@ module lk_sb_chk (
   input logic rx_par_req;
   input logic rx_par_ack;
   input logic rx_par_nak;
+  input logic [`LK_PAR_N_W-1:0] rx_par_n;
   input logic ce_sb;
   input logic lm_buf_valid_reg;
   input logic par_buf_valid_reg;
@@ -136,6 +140,8 @@ module lk_sb_chk (
   assert property (@(posedge clk) disable iff (rst)
       (par_tx_valid && !par_tx_ready) |=> (par_tx_valid && $stable(
       par_tx_opc
+  ) && $stable(
+      par_tx_req_n
   )));
 
   a_cap_hold :
@@ -191,6 +197,12 @@ module lk_sb_chk (
   a_rx_bad :
   assert property (@(posedge clk) disable iff (rst) (s_sb_valid && !in_good) |-> ##2 ce_sb);
 
+  a_rx_par_n :
+  assert property (@(posedge clk) disable iff (rst)
+      (in_good && (s_sb_data[`LK_SB_OPC] == `LK_OPC_PAR_REQ)) |-> ##2 (rx_par_n == $past(
+      s_sb_data[`LK_SB_STACK+1+:`LK_PAR_N_W], 2
+  )));
+
   a_rx_idle :
   assert property (@(posedge clk) disable iff (rst) !s_sb_valid |-> ##2 (rx_pulses == 10'd0));
 
@@ -236,6 +248,7 @@ bind lk_sb lk_sb_chk u_lk_sb_chk (
     .par_tx_valid(par_tx_valid),
     .par_tx_ready(par_tx_ready),
     .par_tx_opc(par_tx_opc),
+    .par_tx_req_n(par_tx_req_n),
     .cap_tx_valid(cap_tx_valid),
     .cap_tx_ready(cap_tx_ready),
     .cap_tx_opc(cap_tx_opc),
@@ -251,6 +264,7 @@ bind lk_sb lk_sb_chk u_lk_sb_chk (
     .rx_par_req(rx_par_req),
     .rx_par_ack(rx_par_ack),
     .rx_par_nak(rx_par_nak),
+    .rx_par_n(rx_par_n),
     .ce_sb(ce_sb),
     .lm_buf_valid_reg(lm_buf_valid_reg),
     .par_buf_valid_reg(par_buf_valid_reg),
