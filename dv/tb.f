@@ -4,6 +4,7 @@
 dv/models/fakeram7_64x256.v
 dv/checkers/lk_capx_chk.sv
 dv/checkers/lk_lsm_chk.sv
+dv/checkers/lk_parity_chk.sv
 dv/checkers/lk_ram_1p_chk.sv
 dv/checkers/lk_regs_chk.sv
 dv/checkers/lk_rxdefmt_chk.sv

@@ -1,0 +1,233 @@
+// Parity unit checker
+
+module lk_parity_chk (
+    clk,
+    rst,
+    tick,
+    raw_state_sts,
+    raw_active,
+    par_en,
+    par_tx_valid,
+    par_tx_ready,
+    par_tx_opc,
+    par_tx_req_n,
+    rx_par_req,
+    rx_par_ack,
+    rx_par_nak,
+    par_done,
+    par_tx_en,
+    par_rx_en,
+    par_rx_n,
+    rx_par_beat_valid,
+    rx_par_block,
+    rx_par_block_chunk,
+    ce_parity
+);
+  `include "lk_defs.vh"
+
+  // The receive check logs three cycles after the block's beat
+  localparam int LOG_DELAY = 3;
+
+  input logic clk;
+  input logic rst;
+  input logic tick;
+  input logic [`LK_STATE_W-1:0] raw_state_sts;
+  input logic raw_active;
+  input logic par_en;
+  input logic par_tx_valid;
+  input logic par_tx_ready;
+  input logic [`LK_OPC_W-1:0] par_tx_opc;
+  input logic [`LK_PAR_N_W-1:0] par_tx_req_n;
+  input logic rx_par_req;
+  input logic rx_par_ack;
+  input logic rx_par_nak;
+  input logic par_done;
+  input logic par_tx_en;
+  input logic par_rx_en;
+  input logic [`LK_PAR_N_W-1:0] par_rx_n;
+  input logic rx_par_beat_valid;
+  input logic rx_par_block;
+  input logic [`LK_PHASE_W-1:0] rx_par_block_chunk;
+  input logic ce_parity;
+
+  logic retrain;
+  logic active;
+  logic was_active_q;
+  logic was_retrain_q;
+  logic leave_active;
+  logic req_taken;
+  logic answer_taken;
+  logic [1:0] req_count_q;
+  logic [3:0] answers_owed_q;
+  logic [`LK_TICK_CNT_W-1:0] wait_ticks_q;
+  logic chunk_aligned;
+
+  assign retrain = raw_state_sts == `LK_ST_RETRAIN;
+  assign active = raw_state_sts == `LK_ST_ACTIVE;
+  assign leave_active = was_active_q && !active;
+  assign req_taken = par_tx_valid && par_tx_ready && (par_tx_opc == `LK_OPC_PAR_REQ);
+  assign answer_taken = par_tx_valid && par_tx_ready && (par_tx_opc != `LK_OPC_PAR_REQ);
+
+  // Block start is a multiple of 4N chunks
+  always_comb begin
+    case (par_rx_n)
+      `LK_PAR_N1: chunk_aligned = rx_par_block_chunk[1:0] == 2'd0;
+      `LK_PAR_N2: chunk_aligned = rx_par_block_chunk[2:0] == 3'd0;
+      default: chunk_aligned = rx_par_block_chunk == '0;
+    endcase
+  end
+
+  // Count own requests per retrain, answers owed and ticks waited
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      was_active_q   <= 1'b0;
+      was_retrain_q  <= 1'b0;
+      req_count_q    <= '0;
+      answers_owed_q <= '0;
+      wait_ticks_q   <= '0;
+    end else begin
+      was_active_q  <= active;
+      was_retrain_q <= retrain;
+      if (retrain && !was_retrain_q) req_count_q <= {1'b0, req_taken};
+      else if (req_taken && (req_count_q != 2'd3)) req_count_q <= req_count_q + 2'd1;
+      answers_owed_q <= answers_owed_q + 4'(rx_par_req) - 4'(answer_taken);
+      if (par_done) wait_ticks_q <= '0;
+      else if (tick) wait_ticks_q <= wait_ticks_q + 1'b1;
+    end
+  end
+
+  // Sideband handshake
+  a_tx_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      (par_tx_valid && !par_tx_ready) |=>
+      (par_tx_valid && $stable(
+      par_tx_opc
+  ) && $stable(
+      par_tx_req_n
+  )));
+
+  a_tx_opc :
+  assert property (@(posedge clk) disable iff (rst)
+      par_tx_valid |-> ((par_tx_opc == `LK_OPC_PAR_REQ) || (par_tx_opc == `LK_OPC_PAR_ACK) ||
+                        (par_tx_opc == `LK_OPC_PAR_NAK)));
+
+  a_answer_zero_payload :
+  assert property (@(posedge clk) disable iff (rst)
+      (par_tx_valid && (par_tx_opc != `LK_OPC_PAR_REQ)) |-> (par_tx_req_n == '0));
+
+  // One own request per retrain, and no answer without a request
+  a_one_request :
+  assert property (@(posedge clk) disable iff (rst) req_count_q <= 2'd1);
+
+  a_answer_owed :
+  assert property (@(posedge clk) disable iff (rst) answer_taken |-> (answers_owed_q != '0));
+
+  // par_done is low only while a request of this retrain waits
+  a_done_in_retrain :
+  assert property (@(posedge clk) disable iff (rst) !par_done |-> $past(retrain));
+
+  a_done_falls :
+  assert property (@(posedge clk) disable iff (rst) (retrain && !$past(
+      retrain
+  ) && par_en) |=> !par_done);
+
+  a_done_bounded :
+  assert property (@(posedge clk) disable iff (rst) wait_ticks_q <= (`LK_TIMEOUT_TICKS));
+
+  a_done_rises :
+  assert property (@(posedge clk) disable iff (rst) $rose(
+      par_done
+  ) |-> $past(
+      rx_par_ack || rx_par_nak || !retrain || (tick && (wait_ticks_q == (`LK_TIMEOUT_TICKS - 1)))
+  ));
+
+  // Negotiated states set only by a handshake in Retrain
+  a_tx_en_set :
+  assert property (@(posedge clk) disable iff (rst) $rose(
+      par_tx_en
+  ) |-> $past(
+      rx_par_ack && !par_done && retrain
+  ));
+
+  a_rx_en_set :
+  assert property (@(posedge clk) disable iff (rst) $rose(
+      par_rx_en
+  ) |-> $past(
+      rx_par_req && par_en && retrain
+  ));
+
+  // Negotiated states clear outside Active and Retrain and on leaving Active
+  a_clear_outside :
+  assert property (@(posedge clk) disable iff (rst)
+      (!active && !retrain) |=> (!par_tx_en && !par_rx_en));
+
+  a_clear_leave_tx :
+  assert property (@(posedge clk) disable iff (rst) leave_active |=> !par_tx_en);
+
+  a_clear_leave_rx :
+  assert property (@(posedge clk) disable iff (rst) (leave_active && !rx_par_req) |=> !par_rx_en);
+
+  // Receive beats follow the gearbox contract
+  a_beat_enabled :
+  assert property (@(posedge clk) disable iff (rst)
+      rx_par_beat_valid |-> (par_rx_en && raw_active));
+
+  a_block_aligned :
+  assert property (@(posedge clk) disable iff (rst)
+      (rx_par_beat_valid && rx_par_block) |-> chunk_aligned);
+
+  a_log_after_block :
+  assert property (@(posedge clk) disable iff (rst) ce_parity |-> $past(
+      rx_par_beat_valid && rx_par_block, LOG_DELAY
+  ));
+
+  // Quiet outputs after reset
+  a_reset_quiet :
+  assert property (@(posedge clk)
+      rst |=> (!par_tx_valid && par_done && !par_tx_en && !par_rx_en && !ce_parity));
+
+  c_acked :
+  cover property (@(posedge clk) disable iff (rst) $rose(par_tx_en));
+
+  c_refused :
+  cover property (@(posedge clk) disable iff (rst) rx_par_nak && !par_done);
+
+  c_timeout :
+  cover property (@(posedge clk) disable iff (rst) $rose(
+      par_done
+  ) && (wait_ticks_q == (`LK_TIMEOUT_TICKS)));
+
+  c_answered :
+  cover property (@(posedge clk) disable iff (rst) answer_taken);
+
+  c_backpressure :
+  cover property (@(posedge clk) disable iff (rst) par_tx_valid && !par_tx_ready);
+
+  c_mismatch :
+  cover property (@(posedge clk) disable iff (rst) ce_parity);
+
+endmodule
+
+bind lk_parity lk_parity_chk u_lk_parity_chk (
+    .clk(clk),
+    .rst(rst),
+    .tick(tick),
+    .raw_state_sts(raw_state_sts),
+    .raw_active(raw_active),
+    .par_en(par_en),
+    .par_tx_valid(par_tx_valid),
+    .par_tx_ready(par_tx_ready),
+    .par_tx_opc(par_tx_opc),
+    .par_tx_req_n(par_tx_req_n),
+    .rx_par_req(rx_par_req),
+    .rx_par_ack(rx_par_ack),
+    .rx_par_nak(rx_par_nak),
+    .par_done(par_done),
+    .par_tx_en(par_tx_en),
+    .par_rx_en(par_rx_en),
+    .par_rx_n(par_rx_n),
+    .rx_par_beat_valid(rx_par_beat_valid),
+    .rx_par_block(rx_par_block),
+    .rx_par_block_chunk(rx_par_block_chunk),
+    .ce_parity(ce_parity)
+);

@@ -1,0 +1,385 @@
+// Parity negotiation and receive check
+
+module lk_parity (
+    clk,
+    rst,
+    tick,
+    raw_state_sts,
+    raw_active,
+    par_en,
+    par_n,
+    par_tx_valid,
+    par_tx_ready,
+    par_tx_opc,
+    par_tx_req_n,
+    rx_par_req,
+    rx_par_ack,
+    rx_par_nak,
+    rx_par_n,
+    par_done,
+    par_tx_en,
+    par_tx_n,
+    par_rx_en,
+    par_rx_n,
+    rx_par_beat_valid,
+    rx_par_beat,
+    rx_par_block,
+    rx_par_block_chunk,
+    ce_parity
+);
+
+  `include "lk_defs.vh"
+
+  // One accumulator bit per beat byte covers the largest block (N=4)
+  localparam BYTE_W = 8;
+  localparam ACC_W = `LK_BEAT_BYTES;
+  localparam HALF_W = ACC_W / 2;
+  localparam QUARTER_W = ACC_W / 4;
+  localparam CHUNK_IDX_W = `LK_PHASE_W + 1;
+  localparam [CHUNK_IDX_W-1:0] BLOCK_CHUNKS_N1 = 5'd4;
+  localparam [CHUNK_IDX_W-1:0] BLOCK_CHUNKS_N2 = 5'd8;
+  localparam [CHUNK_IDX_W-1:0] BLOCK_CHUNKS_N4 = 5'd16;
+
+  input wire clk;
+  input wire rst;
+  input wire tick;
+
+  // Raw interface
+  input wire [`LK_STATE_W-1:0] raw_state_sts;
+  input wire raw_active;
+
+  // Register fields
+  input wire par_en;
+  input wire [`LK_PAR_N_W-1:0] par_n;
+
+  // Sideband requests
+  output wire par_tx_valid;
+  input wire par_tx_ready;
+  output wire [`LK_OPC_W-1:0] par_tx_opc;
+  output wire [`LK_PAR_N_W-1:0] par_tx_req_n;
+
+  // Decoded sideband messages
+  input wire rx_par_req;
+  input wire rx_par_ack;
+  input wire rx_par_nak;
+  input wire [`LK_PAR_N_W-1:0] rx_par_n;
+
+  // Negotiated state
+  output wire par_done;
+  output wire par_tx_en;
+  output wire [`LK_PAR_N_W-1:0] par_tx_n;
+  output wire par_rx_en;
+  output wire [`LK_PAR_N_W-1:0] par_rx_n;
+
+  // Received beats
+  input wire rx_par_beat_valid;
+  input wire [`LK_DATA_W-1:0] rx_par_beat;
+  input wire rx_par_block;
+  input wire [`LK_PHASE_W-1:0] rx_par_block_chunk;
+  output wire ce_parity;
+
+  // Fold byte parities onto the 64N accumulator positions
+  function [ACC_W-1:0] fold;
+    input [ACC_W-1:0] value;
+    input [`LK_PAR_N_W-1:0] code;
+    reg [HALF_W-1:0] half;
+    reg [QUARTER_W-1:0] quarter;
+    begin
+      half    = value[HALF_W-1:0] ^ value[ACC_W-1:HALF_W];
+      quarter = half[QUARTER_W-1:0] ^ half[HALF_W-1:QUARTER_W];
+      case (code)
+        `LK_PAR_N1: fold = {{(ACC_W - QUARTER_W) {1'b0}}, quarter};
+        `LK_PAR_N2: fold = {{(ACC_W - HALF_W) {1'b0}}, half};
+        default:    fold = value;
+      endcase
+    end
+  endfunction
+
+  // Repeat the 64N accumulator positions over a whole beat
+  function [ACC_W-1:0] spread;
+    input [ACC_W-1:0] value;
+    input [`LK_PAR_N_W-1:0] code;
+    begin
+      case (code)
+        `LK_PAR_N1: spread = {4{value[QUARTER_W-1:0]}};
+        `LK_PAR_N2: spread = {2{value[HALF_W-1:0]}};
+        default:    spread = value;
+      endcase
+    end
+  endfunction
+
+  // Raw interface decode
+  wire raw_is_active = raw_state_sts == `LK_ST_ACTIVE;
+  wire raw_is_retrain = raw_state_sts == `LK_ST_RETRAIN;
+
+  reg was_active_reg;
+
+  // Negotiated states hold from Retrain into Active and clear otherwise
+  wire state_clear = !raw_is_active && (was_active_reg || !raw_is_retrain);
+
+  // Own request
+  reg req_issued_reg;
+  reg req_wait_reg;
+  reg req_send_reg;
+  reg [`LK_PAR_N_W-1:0] tx_n_reg;
+  reg [`LK_TICK_CNT_W-1:0] timer_reg;
+
+  // Answer owed to the partner
+  reg answer_pend_reg;
+  reg answer_ack_reg;
+
+  // Negotiated state
+  reg tx_en_reg;
+  reg rx_en_reg;
+  reg [`LK_PAR_N_W-1:0] rx_n_reg;
+
+  // Message offered to the sideband
+  reg out_valid_reg;
+  reg [`LK_OPC_W-1:0] out_opc_reg;
+  reg [`LK_PAR_N_W-1:0] out_n_reg;
+
+  wire req_due = raw_is_retrain && par_en && !req_issued_reg;
+  wire timeout = req_wait_reg && tick && (timer_reg == `LK_TIMEOUT_TICKS - 1'b1);
+  wire answer_in = raw_is_retrain && req_wait_reg && !req_send_reg && (rx_par_ack || rx_par_nak);
+  wire answer_ack = raw_is_retrain && par_en;
+  wire out_free = !out_valid_reg || par_tx_ready;
+  wire load_answer = out_free && answer_pend_reg;
+  wire load_req = out_free && !answer_pend_reg && req_send_reg && raw_is_retrain && !timeout;
+
+  // Issue one request per retrain and wait for its answer
+  // A request that times out before it reaches the sideband is dropped, so that
+  // no answer can come for a request that this side already counts as refused.
+  always @(posedge clk) begin
+    if (rst) begin
+      was_active_reg <= 1'b0;
+      req_issued_reg <= 1'b0;
+      req_wait_reg   <= 1'b0;
+      req_send_reg   <= 1'b0;
+      tx_n_reg       <= `LK_PAR_N1;
+      timer_reg      <= {`LK_TICK_CNT_W{1'b0}};
+    end else begin
+      was_active_reg <= raw_is_active;
+
+      if (!raw_is_retrain) begin
+        req_issued_reg <= 1'b0;
+        req_wait_reg   <= 1'b0;
+        req_send_reg   <= 1'b0;
+      end else if (req_due) begin
+        req_issued_reg <= 1'b1;
+        req_wait_reg   <= 1'b1;
+        req_send_reg   <= 1'b1;
+        tx_n_reg       <= par_n;
+      end else begin
+        if (load_req || timeout) begin
+          req_send_reg <= 1'b0;
+        end
+        if (answer_in || timeout) begin
+          req_wait_reg <= 1'b0;
+        end
+      end
+
+      if (req_due || !req_wait_reg) begin
+        timer_reg <= {`LK_TICK_CNT_W{1'b0}};
+      end else if (tick) begin
+        timer_reg <= timer_reg + 1'b1;
+      end
+    end
+  end
+
+  // Decide the answer when the partner's request arrives
+  always @(posedge clk) begin
+    if (rst) begin
+      answer_pend_reg <= 1'b0;
+      answer_ack_reg  <= 1'b0;
+    end else begin
+      if (rx_par_req) begin
+        answer_pend_reg <= 1'b1;
+        answer_ack_reg  <= answer_ack;
+      end else if (load_answer) begin
+        answer_pend_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Update the negotiated state
+  always @(posedge clk) begin
+    if (rst) begin
+      tx_en_reg <= 1'b0;
+      rx_en_reg <= 1'b0;
+      rx_n_reg  <= `LK_PAR_N1;
+    end else begin
+      if (answer_in && rx_par_ack) begin
+        tx_en_reg <= 1'b1;
+      end else if (state_clear) begin
+        tx_en_reg <= 1'b0;
+      end
+
+      if (rx_par_req && answer_ack) begin
+        rx_en_reg <= 1'b1;
+        rx_n_reg  <= rx_par_n;
+      end else if (state_clear) begin
+        rx_en_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Offer answers ahead of the own request
+  always @(posedge clk) begin
+    if (rst) begin
+      out_valid_reg <= 1'b0;
+      out_opc_reg   <= `LK_OPC_PAR_REQ;
+      out_n_reg     <= `LK_PAR_N1;
+    end else begin
+      if (load_answer) begin
+        out_valid_reg <= 1'b1;
+        out_opc_reg   <= answer_ack_reg ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK;
+        out_n_reg     <= `LK_PAR_N1;
+      end else if (load_req) begin
+        out_valid_reg <= 1'b1;
+        out_opc_reg   <= `LK_OPC_PAR_REQ;
+        out_n_reg     <= tx_n_reg;
+      end else if (par_tx_ready) begin
+        out_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Receive check, stage 1: reduce every byte
+  wire [ACC_W-1:0] byte_sum;
+  wire [ACC_W-1:0] byte_low;
+  wire [ACC_W-1:0] byte_high;
+
+  genvar b;
+  generate
+    for (b = 0; b < ACC_W; b = b + 1) begin : g_byte
+      assign byte_sum[b]  = ^rx_par_beat[b*BYTE_W+:BYTE_W];
+      assign byte_low[b]  = rx_par_beat[b*BYTE_W];
+      assign byte_high[b] = |rx_par_beat[b*BYTE_W+1+:BYTE_W-1];
+    end
+  endgenerate
+
+  // Mark the chunks before, in and after the block
+  reg  [CHUNK_IDX_W-1:0] block_chunks;
+  wire [CHUNK_IDX_W-1:0] block_first = {1'b0, rx_par_block_chunk};
+  wire [CHUNK_IDX_W-1:0] block_end = block_first + block_chunks;
+
+  always @(*) begin
+    case (rx_n_reg)
+      `LK_PAR_N1: block_chunks = BLOCK_CHUNKS_N1;
+      `LK_PAR_N2: block_chunks = BLOCK_CHUNKS_N2;
+      default:    block_chunks = BLOCK_CHUNKS_N4;
+    endcase
+  end
+
+  wire [`LK_CHUNKS-1:0] chunk_before;
+  wire [`LK_CHUNKS-1:0] chunk_in_block;
+  wire [`LK_CHUNKS-1:0] chunk_after;
+
+  genvar c;
+  generate
+    for (c = 0; c < `LK_CHUNKS; c = c + 1) begin : g_chunk
+      localparam [CHUNK_IDX_W-1:0] CHUNK = c;
+      assign chunk_before[c] = !rx_par_block || (CHUNK < block_first);
+      assign chunk_after[c] = rx_par_block && (CHUNK >= block_end);
+      assign chunk_in_block[c] = rx_par_block && !(CHUNK < block_first) && (CHUNK < block_end);
+    end
+  endgenerate
+
+  reg beat_valid_reg;
+  reg beat_block_reg;
+  reg [`LK_CHUNKS-1:0] beat_before_reg;
+  reg [`LK_CHUNKS-1:0] beat_in_block_reg;
+  reg [`LK_CHUNKS-1:0] beat_after_reg;
+  reg [ACC_W-1:0] beat_sum_reg;
+  reg [ACC_W-1:0] beat_low_reg;
+  reg [ACC_W-1:0] beat_high_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      beat_valid_reg    <= 1'b0;
+      beat_block_reg    <= 1'b0;
+      beat_before_reg   <= {`LK_CHUNKS{1'b0}};
+      beat_in_block_reg <= {`LK_CHUNKS{1'b0}};
+      beat_after_reg    <= {`LK_CHUNKS{1'b0}};
+    end else begin
+      beat_valid_reg    <= rx_par_beat_valid;
+      beat_block_reg    <= rx_par_beat_valid && rx_par_block;
+      beat_before_reg   <= chunk_before;
+      beat_in_block_reg <= rx_par_beat_valid ? chunk_in_block : {`LK_CHUNKS{1'b0}};
+      beat_after_reg    <= chunk_after;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rx_par_beat_valid) begin
+      beat_sum_reg  <= byte_sum;
+      beat_low_reg  <= byte_low;
+      beat_high_reg <= byte_high;
+    end
+  end
+
+  // Stage 2: split the beat around the block
+  wire [ACC_W-1:0] sum_before;
+  wire [ACC_W-1:0] sum_after;
+  wire [ACC_W-1:0] in_block;
+
+  generate
+    for (c = 0; c < `LK_CHUNKS; c = c + 1) begin : g_split
+      assign sum_before[c*`LK_CHUNK_BYTES+:`LK_CHUNK_BYTES] =
+          beat_sum_reg[c*`LK_CHUNK_BYTES+:`LK_CHUNK_BYTES] & {`LK_CHUNK_BYTES{beat_before_reg[c]}};
+      assign sum_after[c*`LK_CHUNK_BYTES+:`LK_CHUNK_BYTES] =
+          beat_sum_reg[c*`LK_CHUNK_BYTES+:`LK_CHUNK_BYTES] & {`LK_CHUNK_BYTES{beat_after_reg[c]}};
+      assign in_block[c*`LK_CHUNK_BYTES+:`LK_CHUNK_BYTES] = {`LK_CHUNK_BYTES{beat_in_block_reg[c]}};
+    end
+  endgenerate
+
+  // Accumulate data bytes and compare parity bytes
+  reg [ACC_W-1:0] acc_reg;
+
+  wire [ACC_W-1:0] acc_before = acc_reg ^ fold(sum_before, rx_n_reg);
+  wire [ACC_W-1:0] expected = spread(acc_before, rx_n_reg);
+  wire [ACC_W-1:0] bad_byte = in_block & ((beat_low_reg ^ expected) | beat_high_reg);
+  wire [`LK_CHUNKS-1:0] bad_chunk;
+
+  generate
+    for (c = 0; c < `LK_CHUNKS; c = c + 1) begin : g_bad
+      assign bad_chunk[c] = |bad_byte[c*`LK_CHUNK_BYTES+:`LK_CHUNK_BYTES];
+    end
+  endgenerate
+
+  // The accumulator restarts with every Active, so it clears whenever the raw
+  // interface is elsewhere. A block already in stage 2 is still compared.
+  always @(posedge clk) begin
+    if (rst || !raw_active) begin
+      acc_reg <= {ACC_W{1'b0}};
+    end else if (beat_valid_reg) begin
+      acc_reg <= beat_block_reg ? fold(sum_after, rx_n_reg) : acc_before;
+    end
+  end
+
+  // Stage 3: log a mismatch
+  reg [`LK_CHUNKS-1:0] bad_chunk_reg;
+  reg                  ce_parity_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      bad_chunk_reg <= {`LK_CHUNKS{1'b0}};
+      ce_parity_reg <= 1'b0;
+    end else begin
+      bad_chunk_reg <= bad_chunk;
+      ce_parity_reg <= |bad_chunk_reg;
+    end
+  end
+
+  // Outputs
+  assign par_tx_valid = out_valid_reg;
+  assign par_tx_opc   = out_opc_reg;
+  assign par_tx_req_n = out_n_reg;
+  assign par_done     = !req_wait_reg;
+  assign par_tx_en    = tx_en_reg;
+  assign par_tx_n     = tx_n_reg;
+  assign par_rx_en    = rx_en_reg;
+  assign par_rx_n     = rx_n_reg;
+  assign ce_parity    = ce_parity_reg;
+
+endmodule
