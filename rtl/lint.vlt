@@ -5,13 +5,8 @@
 // left unread.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lk_*.v" -match "*'s_apb_pprot'*"
 
-// Parity feature signals
-// The parity unit is not in this build yet, so the parity register fields and
-// the decoded parity feature messages have no reader. The waiver goes with it.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lk_adapter.v" -match "*'par_en'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lk_adapter.v" -match "*'par_n'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lk_adapter.v" -match "*'par_tx_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lk_adapter.v" -match "*'rx_par_*'*"
+// Negotiated parity N codes
+// The transmit and receive gearboxes read them once their parity insertion
+// and removal are in this build. Until then the codes have no reader.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lk_adapter.v" -match "*'par_tx_n'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lk_adapter.v" -match "*'par_rx_n'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lk_adapter.v" -match "*'par_tx_req_n'*"

@@ -13,6 +13,7 @@ rtl/lk_rxgearbox.v
 rtl/lk_rxretry.v
 rtl/lk_rxdemux.v
 rtl/lk_sb.v
+rtl/lk_parity.v
 rtl/lk_capx.v
 rtl/lk_lsm.v
 rtl/lk_lsm_stack.v

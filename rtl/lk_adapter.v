@@ -261,16 +261,34 @@ module lk_adapter (
     wire [`LK_PHASE_W-1:0]  rx_par_block_chunk;
     wire                    ce_parity;
 
-    // Parity is not built yet: no parity bytes on either direction
-    assign par_done     = 1'b1;
-    assign par_tx_valid = 1'b0;
-    assign par_tx_opc   = `LK_OPC_PAR_REQ;
-    assign par_tx_req_n = `LK_PAR_N1;
-    assign par_tx_en    = 1'b0;
-    assign par_rx_en    = 1'b0;
-    assign par_tx_n     = `LK_PAR_N1;
-    assign par_rx_n     = `LK_PAR_N1;
-    assign ce_parity    = 1'b0;
+    // Parity negotiation and receive check
+    lk_parity u_parity (
+        .clk               (clk),
+        .rst               (rst),
+        .tick              (tick),
+        .raw_state_sts     (raw_state_sts_reg),
+        .raw_active        (raw_active),
+        .par_en            (par_en),
+        .par_n             (par_n),
+        .par_tx_valid      (par_tx_valid),
+        .par_tx_ready      (par_tx_ready),
+        .par_tx_opc        (par_tx_opc),
+        .par_tx_req_n      (par_tx_req_n),
+        .rx_par_req        (rx_par_req),
+        .rx_par_ack        (rx_par_ack),
+        .rx_par_nak        (rx_par_nak),
+        .rx_par_n          (rx_par_n),
+        .par_done          (par_done),
+        .par_tx_en         (par_tx_en),
+        .par_tx_n          (par_tx_n),
+        .par_rx_en         (par_rx_en),
+        .par_rx_n          (par_rx_n),
+        .rx_par_beat_valid (rx_par_beat_valid),
+        .rx_par_beat       (rx_par_beat),
+        .rx_par_block      (rx_par_block),
+        .rx_par_block_chunk(rx_par_block_chunk),
+        .ce_parity         (ce_parity)
+    );
 
     assign ce_set = {
         1'b0,
@@ -523,6 +541,7 @@ module lk_adapter (
         .par_tx_valid  (par_tx_valid),
         .par_tx_ready  (par_tx_ready),
         .par_tx_opc    (par_tx_opc),
+        .par_tx_req_n  (par_tx_req_n),
         .cap_tx_valid  (cap_tx_valid),
         .cap_tx_ready  (cap_tx_ready),
         .cap_tx_opc    (cap_tx_opc),
@@ -541,6 +560,7 @@ module lk_adapter (
         .rx_par_req    (rx_par_req),
         .rx_par_ack    (rx_par_ack),
         .rx_par_nak    (rx_par_nak),
+        .rx_par_n      (rx_par_n),
         .ce_sb         (ce_sb)
     );
 
