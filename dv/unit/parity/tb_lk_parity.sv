@@ -1,0 +1,808 @@
+// Parity unit testbench
+
+module tb_lk_parity;
+  `include "lk_defs.vh"
+
+  localparam int TICK_DIV = 2;
+  localparam int BEAT_BYTES = 256;
+  localparam int CHUNK_BYTES = 16;
+  localparam int TIMEOUT_TICKS = 8192;
+  localparam int ANSWER_CYCLES = 12;
+  localparam int MSG_CYCLES = 400;
+  localparam int DONE_FALL_CYCLES = 3;
+  localparam int LOG_LATENCY_MAX = 8;
+  localparam int RANDOM_ROUNDS = 60;
+  localparam longint WATCHDOG_CYCLES = 6_000_000;
+
+  // Error kinds injected into a block
+  localparam int ERR_NONE = 0;
+  localparam int ERR_BIT0 = 1;
+  localparam int ERR_HIGH = 2;
+  localparam int ERR_DATA = 3;
+
+  typedef struct {
+    logic [`LK_OPC_W-1:0]   opc;
+    logic [`LK_PAR_N_W-1:0] code;
+  } par_msg_t;
+
+  logic clk;
+  logic rst;
+  logic tick;
+  longint cycle;
+  longint tick_count;
+  int errors;
+  int checks;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // DUT and sideband engine connections
+  logic [`LK_STATE_W-1:0] raw_state_sts;
+  logic raw_active;
+  logic par_en;
+  logic [`LK_PAR_N_W-1:0] par_n;
+  logic par_tx_valid;
+  logic par_tx_ready;
+  logic [`LK_OPC_W-1:0] par_tx_opc;
+  logic [`LK_PAR_N_W-1:0] par_tx_req_n;
+  logic rx_par_req;
+  logic rx_par_ack;
+  logic rx_par_nak;
+  logic [`LK_PAR_N_W-1:0] rx_par_n;
+  logic par_done;
+  logic par_tx_en;
+  logic [`LK_PAR_N_W-1:0] par_tx_n;
+  logic par_rx_en;
+  logic [`LK_PAR_N_W-1:0] par_rx_n;
+  logic rx_par_beat_valid;
+  logic [`LK_DATA_W-1:0] rx_par_beat;
+  logic rx_par_block;
+  logic [`LK_PHASE_W-1:0] rx_par_block_chunk;
+  logic ce_parity;
+
+  logic m_sb_valid;
+  logic m_sb_ready;
+  logic [`LK_SB_W-1:0] m_sb_data;
+  logic s_sb_valid;
+  logic [`LK_SB_W-1:0] s_sb_data;
+  logic lm_tx_valid;
+  logic lm_tx_ready;
+  logic [`LK_OPC_W-1:0] lm_tx_opc;
+
+  lk_parity u_dut (
+      .clk(clk),
+      .rst(rst),
+      .tick(tick),
+      .raw_state_sts(raw_state_sts),
+      .raw_active(raw_active),
+      .par_en(par_en),
+      .par_n(par_n),
+      .par_tx_valid(par_tx_valid),
+      .par_tx_ready(par_tx_ready),
+      .par_tx_opc(par_tx_opc),
+      .par_tx_req_n(par_tx_req_n),
+      .rx_par_req(rx_par_req),
+      .rx_par_ack(rx_par_ack),
+      .rx_par_nak(rx_par_nak),
+      .rx_par_n(rx_par_n),
+      .par_done(par_done),
+      .par_tx_en(par_tx_en),
+      .par_tx_n(par_tx_n),
+      .par_rx_en(par_rx_en),
+      .par_rx_n(par_rx_n),
+      .rx_par_beat_valid(rx_par_beat_valid),
+      .rx_par_beat(rx_par_beat),
+      .rx_par_block(rx_par_block),
+      .rx_par_block_chunk(rx_par_block_chunk),
+      .ce_parity(ce_parity)
+  );
+
+  lk_sb u_sb (
+      .clk(clk),
+      .rst(rst),
+      .m_sb_valid(m_sb_valid),
+      .m_sb_ready(m_sb_ready),
+      .m_sb_data(m_sb_data),
+      .s_sb_valid(s_sb_valid),
+      .s_sb_data(s_sb_data),
+      .lm_tx_valid(lm_tx_valid),
+      .lm_tx_ready(lm_tx_ready),
+      .lm_tx_opc(lm_tx_opc),
+      .lm_tx_stack(1'b0),
+      .lm_tx_state(`LK_ST_ACTIVE),
+      .par_tx_valid(par_tx_valid),
+      .par_tx_ready(par_tx_ready),
+      .par_tx_opc(par_tx_opc),
+      .par_tx_req_n(par_tx_req_n),
+      .cap_tx_valid(1'b0),
+      .cap_tx_ready(),
+      .cap_tx_opc(`LK_OPC_ADV_CAP),
+      .cap_tx_word({`LK_CAP_W{1'b0}}),
+      .stall_tx_valid(1'b0),
+      .stall_tx_ready(),
+      .rx_adv_cap(),
+      .rx_fin_cap(),
+      .rx_cap_word(),
+      .rx_stall(),
+      .rx_lm_req(),
+      .rx_lm_rsp(),
+      .rx_lm_pmnak(),
+      .rx_lm_stack(),
+      .rx_lm_state(),
+      .rx_par_req(rx_par_req),
+      .rx_par_ack(rx_par_ack),
+      .rx_par_nak(rx_par_nak),
+      .rx_par_n(rx_par_n),
+      .ce_sb()
+  );
+
+  // Count cycles and ticks, stop a run that hangs
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    tick  <= (cycle % TICK_DIV) == 0;
+    if (tick) tick_count <= tick_count + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("ERROR: watchdog expired at cycle %0d", cycle);
+      $display("TEST FAILED");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("ERROR: cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Move to just after the next clock edge
+  task automatic step(int count = 1);
+    repeat (count) @(posedge clk);
+    #0.2;
+  endtask
+
+  function automatic string opc_name(logic [`LK_OPC_W-1:0] opc);
+    case (opc)
+      `LK_OPC_PAR_REQ: return "PAR_REQ";
+      `LK_OPC_PAR_ACK: return "PAR_ACK";
+      `LK_OPC_PAR_NAK: return "PAR_NAK";
+      default: return $sformatf("opcode %h", opc);
+    endcase
+  endfunction
+
+  // Mirror of the registered raw status, as the state machine derives it
+  always @(posedge clk) begin
+    if (rst) raw_active <= 1'b0;
+    else raw_active <= raw_state_sts == `LK_ST_ACTIVE;
+  end
+
+  // Sideband serializer: random backpressure
+  int ready_pct = 70;
+
+  always @(posedge clk) begin
+    m_sb_ready <= $urandom_range(99) < ready_pct;
+  end
+
+  // Link management traffic that competes for the sideband
+  bit lm_noise;
+  int lm_sent;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lm_tx_valid <= 1'b0;
+      lm_tx_opc   <= `LK_OPC_LM_REQ;
+    end else if (lm_tx_valid && lm_tx_ready) begin
+      lm_tx_valid <= 1'b0;
+    end else if (!lm_tx_valid && lm_noise && ($urandom_range(99) < 20)) begin
+      lm_tx_valid <= 1'b1;
+      lm_tx_opc   <= `LK_OPC_LM_REQ;
+    end
+  end
+
+  // Sideband monitor: every parity message sent, checked against the message layout
+  par_msg_t sent_q[$];
+
+  always @(posedge clk) begin
+    if (!rst && m_sb_valid && m_sb_ready) begin
+      logic [ 5:0] opc;
+      logic [55:0] payload;
+      opc = m_sb_data[5:0];
+      payload = m_sb_data[62:7];
+      check(!(^m_sb_data), $sformatf("sent message %h has odd parity", m_sb_data));
+      if (opc == `LK_OPC_LM_REQ) begin
+        lm_sent++;
+      end else begin
+        check((opc == `LK_OPC_PAR_REQ) || (opc == `LK_OPC_PAR_ACK) || (opc == `LK_OPC_PAR_NAK),
+              $sformatf("unexpected opcode %h", opc));
+        check(!m_sb_data[6], "stack bit set on a parity message");
+        if (opc == `LK_OPC_PAR_REQ) check(payload[55:2] == '0, "PAR_REQ unused payload bits set");
+        else check(payload == '0, $sformatf("%s carries a payload", opc_name(opc)));
+        sent_q.push_back('{opc: opc, code: payload[1:0]});
+      end
+    end
+  end
+
+  // Send a message from the partner
+  task automatic partner_send(logic [`LK_OPC_W-1:0] opc, logic [`LK_PAR_N_W-1:0] code);
+    logic [62:0] body;
+    body = {54'd0, code, 1'b0, opc};
+    s_sb_valid = 1'b1;
+    s_sb_data = {^body, body};
+    step();
+    s_sb_valid = 1'b0;
+    s_sb_data  = '0;
+  endtask
+
+  // Wait for the adapter's next parity message of one opcode
+  task automatic take_msg(logic [`LK_OPC_W-1:0] opc, output logic [`LK_PAR_N_W-1:0] code,
+                          output bit found);
+    int waited = 0;
+    found = 1'b0;
+    code  = '0;
+    while (!found && (waited < MSG_CYCLES)) begin
+      foreach (sent_q[i]) begin
+        if (!found && (sent_q[i].opc == opc)) begin
+          found = 1'b1;
+          code  = sent_q[i].code;
+          sent_q.delete(i);
+        end
+      end
+      if (!found) begin
+        step();
+        waited++;
+      end
+    end
+    check(found, $sformatf("no %s within %0d cycles", opc_name(opc), MSG_CYCLES));
+  endtask
+
+  task automatic expect_no_msg(string where);
+    foreach (sent_q[i]) begin
+      check(1'b0, $sformatf("%s: unexpected %s", where, opc_name(sent_q[i].opc)));
+    end
+    sent_q.delete();
+  endtask
+
+  task automatic check_states(bit tx_en, bit rx_en, string where);
+    check(par_tx_en == tx_en, $sformatf("%s: par_tx_en %0b, expected %0b", where, par_tx_en, tx_en
+          ));
+    check(par_rx_en == rx_en, $sformatf("%s: par_rx_en %0b, expected %0b", where, par_rx_en, rx_en
+          ));
+  endtask
+
+  // Enter Retrain and check that par_done falls in time for the retrain exit
+  task automatic enter_retrain(bit own_en);
+    raw_state_sts = `LK_ST_RETRAIN;
+    for (int i = 0; i < DONE_FALL_CYCLES; i++) begin
+      step();
+      if (!own_en) check(par_done, "par_done low with parity disabled");
+    end
+    if (own_en) check(!par_done, "par_done still high in the third cycle of Retrain");
+  endtask
+
+  // Measure every wait of par_done in ticks
+  longint done_fall_ticks;
+  longint done_wait_ticks;
+  logic   par_done_q;
+
+  always @(posedge clk) begin
+    par_done_q <= par_done;
+    if (par_done_q && !par_done) done_fall_ticks <= tick_count;
+    if (!par_done_q && par_done) done_wait_ticks <= tick_count - done_fall_ticks;
+  end
+
+  // Wait for par_done and return the ticks it was low
+  task automatic wait_done(int limit_cycles, output longint ticks);
+    int waited = 0;
+    while (!par_done && (waited < limit_cycles)) begin
+      step();
+      waited++;
+    end
+    step(2);
+    ticks = done_wait_ticks;
+    check(par_done, $sformatf("par_done still low after %0d cycles", limit_cycles));
+  endtask
+
+  // Answer modes of the partner
+  typedef enum int {
+    ANSWER_ACK,
+    ANSWER_NAK,
+    ANSWER_NONE
+  } answer_t;
+
+  // One retrain with a negotiation, checked against the rules
+  task automatic negotiate(bit own_en, logic [`LK_PAR_N_W-1:0] own_code, answer_t answer,
+                           bit partner_req, logic [`LK_PAR_N_W-1:0] partner_code, bit partner_first,
+                           string where);
+    logic [`LK_PAR_N_W-1:0] code;
+    bit found;
+    longint ticks;
+    bit tx_expect;
+    bit rx_expect;
+
+    par_en = own_en;
+    par_n  = own_code;
+    enter_retrain(own_en);
+    check_states(1'b0, 1'b0, {where, ": entering Retrain"});
+
+    // Partner request, before or after the own one
+    if (partner_req && partner_first) begin
+      step($urandom_range(4));
+      partner_send(`LK_OPC_PAR_REQ, partner_code);
+    end
+
+    if (own_en) begin
+      take_msg(`LK_OPC_PAR_REQ, code, found);
+      if (found)
+        check(code == own_code, $sformatf(
+              "%s: PAR_REQ carries N code %0d, expected %0d", where, code, own_code));
+      step($urandom_range(30));
+      check(!par_done, {where, ": par_done high before the answer"});
+    end
+
+    if (partner_req && !partner_first) begin
+      partner_send(`LK_OPC_PAR_REQ, partner_code);
+    end
+
+    if (own_en && (answer != ANSWER_NONE)) begin
+      partner_send((answer == ANSWER_ACK) ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK, 2'd0);
+      wait_done(ANSWER_CYCLES, ticks);
+    end else if (own_en) begin
+      wait_done((TIMEOUT_TICKS + 8) * TICK_DIV, ticks);
+      check((ticks >= TIMEOUT_TICKS - 1) && (ticks <= TIMEOUT_TICKS + 1), $sformatf(
+            "%s: timeout after %0d ticks, expected %0d", where, ticks, TIMEOUT_TICKS));
+    end
+
+    if (partner_req) begin
+      take_msg(own_en ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK, code, found);
+    end
+    step(ANSWER_CYCLES);
+
+    tx_expect = own_en && (answer == ANSWER_ACK);
+    rx_expect = partner_req && own_en;
+    check(par_done, {where, ": par_done low after the negotiation"});
+    check_states(tx_expect, rx_expect, {where, ": end of Retrain"});
+    if (tx_expect) check(par_tx_n == own_code, {where, ": par_tx_n differs from the request"});
+    if (rx_expect) check(par_rx_n == partner_code, {where, ": par_rx_n differs from the request"});
+    expect_no_msg(where);
+
+    // Back to Active: the states hold and no message follows
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(ANSWER_CYCLES);
+    check_states(tx_expect, rx_expect, {where, ": in Active"});
+    check(par_done, {where, ": par_done low in Active"});
+    expect_no_msg({where, ": in Active"});
+  endtask
+
+  // Leave Active to one state and check that the states clear
+  task automatic leave_active(logic [`LK_STATE_W-1:0] state, string where);
+    raw_state_sts = state;
+    step(2);
+    check_states(1'b0, 1'b0, where);
+  endtask
+
+  task automatic reset_dut();
+    rst = 1'b1;
+    raw_state_sts = `LK_ST_RESET;
+    par_en = 1'b0;
+    par_n = `LK_PAR_N1;
+    s_sb_valid = 1'b0;
+    s_sb_data = '0;
+    rx_par_beat_valid = 1'b0;
+    rx_par_beat = '0;
+    rx_par_block = 1'b0;
+    rx_par_block_chunk = '0;
+    lm_noise = 1'b0;
+    step(4);
+    rst = 1'b0;
+    step(2);
+    sent_q.delete();
+    check(par_done && !par_tx_valid, "outputs not quiet after reset");
+    check_states(1'b0, 1'b0, "after reset");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Negotiation cases
+  // ---------------------------------------------------------------------
+
+  task automatic case_negotiation();
+    logic [`LK_PAR_N_W-1:0] code;
+    bit found;
+    longint ticks;
+
+    $display("[%0d] case: enable off, no request and par_done high", cycle);
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(4);
+    negotiate(1'b0, `LK_PAR_N1, ANSWER_NONE, 1'b0, `LK_PAR_N1, 1'b0, "enable off");
+
+    $display("[%0d] case: request and ack, every N code", cycle);
+    for (int n = 0; n < 4; n++) begin
+      negotiate(1'b1, n[1:0], ANSWER_ACK, 1'b0, `LK_PAR_N1, 1'b0, $sformatf("ack N code %0d", n));
+    end
+
+    $display("[%0d] case: request and nak", cycle);
+    negotiate(1'b1, `LK_PAR_N2, ANSWER_NAK, 1'b0, `LK_PAR_N1, 1'b0, "nak");
+
+    $display("[%0d] case: no answer, timeout", cycle);
+    negotiate(1'b1, `LK_PAR_N4, ANSWER_NONE, 1'b0, `LK_PAR_N1, 1'b0, "timeout");
+
+    $display("[%0d] case: late ack after the timeout is ignored", cycle);
+    par_en = 1'b1;
+    par_n  = `LK_PAR_N1;
+    enter_retrain(1'b1);
+    take_msg(`LK_OPC_PAR_REQ, code, found);
+    wait_done((TIMEOUT_TICKS + 8) * TICK_DIV, ticks);
+    partner_send(`LK_OPC_PAR_ACK, 2'd0);
+    step(ANSWER_CYCLES);
+    check_states(1'b0, 1'b0, "late ack");
+    check(par_done, "late ack: par_done low");
+    expect_no_msg("late ack");
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(ANSWER_CYCLES);
+
+    $display("[%0d] case: answers outside Retrain are ignored", cycle);
+    partner_send(`LK_OPC_PAR_ACK, 2'd0);
+    step(ANSWER_CYCLES);
+    check_states(1'b0, 1'b0, "ack in Active");
+    partner_send(`LK_OPC_PAR_NAK, 2'd0);
+    step(ANSWER_CYCLES);
+    check(par_done, "nak in Active: par_done low");
+    expect_no_msg("answers in Active");
+
+    $display("[%0d] case: answer in Retrain with no request outstanding is ignored", cycle);
+    par_en = 1'b0;
+    enter_retrain(1'b0);
+    partner_send(`LK_OPC_PAR_ACK, 2'd0);
+    step(ANSWER_CYCLES);
+    check_states(1'b0, 1'b0, "ack without a request");
+    check(par_done, "ack without a request: par_done low");
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(ANSWER_CYCLES);
+    expect_no_msg("ack without a request");
+
+    $display("[%0d] case: PAR_REQ outside Retrain gets PAR_NAK", cycle);
+    par_en = 1'b1;
+    partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N2);
+    take_msg(`LK_OPC_PAR_NAK, code, found);
+    step(ANSWER_CYCLES);
+    check_states(1'b0, 1'b0, "PAR_REQ in Active");
+    raw_state_sts = `LK_ST_L1;
+    step(2);
+    partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N1);
+    take_msg(`LK_OPC_PAR_NAK, code, found);
+    step(ANSWER_CYCLES);
+    check_states(1'b0, 1'b0, "PAR_REQ in L1");
+    check(par_done, "PAR_REQ in L1: par_done low");
+    expect_no_msg("PAR_REQ outside Retrain");
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(4);
+
+    $display("[%0d] case: partner request, enable on and off", cycle);
+    negotiate(1'b1, `LK_PAR_N1, ANSWER_ACK, 1'b1, `LK_PAR_N4, 1'b1, "both directions");
+    negotiate(1'b0, `LK_PAR_N1, ANSWER_NONE, 1'b1, `LK_PAR_N2, 1'b1, "own enable off");
+    negotiate(1'b1, `LK_PAR_N2, ANSWER_NAK, 1'b1, 2'd3, 1'b0, "partner enable off");
+
+    $display("[%0d] case: leaving Active clears the states", cycle);
+    for (int s = 0; s < 5; s++) begin
+      logic [`LK_STATE_W-1:0] state;
+      case (s)
+        0: state = `LK_ST_L1;
+        1: state = `LK_ST_L2;
+        2: state = `LK_ST_LINKERROR;
+        3: state = `LK_ST_LINKRESET;
+        default: state = `LK_ST_RESET;
+      endcase
+      negotiate(1'b1, `LK_PAR_N2, ANSWER_ACK, 1'b1, `LK_PAR_N1, 1'b0, "before leaving Active");
+      leave_active(state, $sformatf("leaving Active to state %h", state));
+      raw_state_sts = `LK_ST_ACTIVE;
+      step(4);
+      check_states(1'b0, 1'b0, "back in Active without a retrain");
+    end
+    negotiate(1'b1, `LK_PAR_N2, ANSWER_ACK, 1'b1, `LK_PAR_N1, 1'b0, "before a retrain");
+    par_en = 1'b0;
+    enter_retrain(1'b0);
+    check_states(1'b0, 1'b0, "entering Retrain from Active");
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(4);
+
+    $display("[%0d] case: Retrain ends with the request outstanding", cycle);
+    par_en = 1'b1;
+    enter_retrain(1'b1);
+    take_msg(`LK_OPC_PAR_REQ, code, found);
+    raw_state_sts = `LK_ST_LINKERROR;
+    step(2);
+    check(par_done, "par_done low after Retrain ended");
+    partner_send(`LK_OPC_PAR_ACK, 2'd0);
+    step(ANSWER_CYCLES);
+    check_states(1'b0, 1'b0, "ack after Retrain ended");
+    raw_state_sts = `LK_ST_RESET;
+    step(2);
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(4);
+    expect_no_msg("Retrain ended");
+
+    $display("[%0d] case: %0d random retrains with link management traffic", cycle, RANDOM_ROUNDS);
+    lm_noise  = 1'b1;
+    ready_pct = 40;
+    for (int r = 0; r < RANDOM_ROUNDS; r++) begin
+      answer_t answer;
+      int pick;
+      pick   = $urandom_range(99);
+      answer = (pick < 60) ? ANSWER_ACK : ANSWER_NAK;
+      if (r % 20 == 19) answer = ANSWER_NONE;
+      negotiate($urandom_range(3) != 0, 2'($urandom_range(3)), answer, $urandom_range(1),
+                2'($urandom_range(3)), $urandom_range(1), $sformatf("random round %0d", r));
+      par_en = 1'b0;
+      leave_active(`LK_ST_RETRAIN, $sformatf("random round %0d: next Retrain", r));
+      raw_state_sts = `LK_ST_ACTIVE;
+      step(4);
+      expect_no_msg($sformatf("random round %0d", r));
+    end
+    lm_noise  = 1'b0;
+    ready_pct = 70;
+    step(20);
+    check(lm_sent > 0, "no link management message competed for the sideband");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Receive check
+  // ---------------------------------------------------------------------
+
+  // Stream model: data bytes since the last block, folded by offset in the block
+  int n_blocks;
+  int block_bytes;
+  bit [BEAT_BYTES-1:0] model_acc;
+  longint block_offset;
+  bit block_corrupt;
+
+  // Beat under construction
+  logic [7:0] beat_bytes[BEAT_BYTES];
+  int beat_fill;
+  bit beat_has_block;
+  int beat_block_chunk;
+  bit beat_block_bad;
+
+  // Expected log per beat, by the cycle in which the beat is offered
+  bit expect_bad[longint];
+  int blocks_sent;
+  int blocks_bad;
+  int log_latency;
+  int logs_seen;
+  bit checking_logs;
+
+  // Check every log pulse against the blocks, once the latency is known
+  always @(posedge clk) begin
+    if (!rst && checking_logs) begin
+      if (log_latency == 0) begin
+        if (ce_parity) begin
+          for (int l = LOG_LATENCY_MAX; l >= 1; l--) begin
+            if (expect_bad.exists(cycle - l) && expect_bad[cycle-l]) log_latency = l;
+          end
+          check(log_latency != 0, "parity log with no bad block before it");
+          if (log_latency != 0) $display("[%0d] parity log latency %0d cycles", cycle, log_latency);
+          logs_seen++;
+        end
+      end else begin
+        bit want;
+        want = expect_bad.exists(cycle - log_latency) && expect_bad[cycle-log_latency];
+        check(ce_parity == want, $sformatf(
+              "parity log %0b, expected %0b for the beat of cycle %0d",
+              ce_parity,
+              want,
+              cycle - log_latency
+              ));
+        if (ce_parity) logs_seen++;
+      end
+    end
+  end
+
+  function automatic int n_of(logic [`LK_PAR_N_W-1:0] code);
+    return (code == `LK_PAR_N1) ? 1 : ((code == `LK_PAR_N2) ? 2 : 4);
+  endfunction
+
+  task automatic stream_start(logic [`LK_PAR_N_W-1:0] code);
+    n_blocks = n_of(code);
+    block_bytes = 64 * n_blocks;
+    model_acc = '0;
+    block_offset = 0;
+    block_corrupt = 1'b0;
+    beat_fill = 0;
+    beat_has_block = 1'b0;
+  endtask
+
+  // Offer the finished beat, after a random gap
+  task automatic emit_beat(int gap_pct);
+    while ($urandom_range(99) < gap_pct) step();
+    rx_par_beat_valid = 1'b1;
+    for (int i = 0; i < BEAT_BYTES; i++) rx_par_beat[i*8+:8] = beat_bytes[i];
+    rx_par_block = beat_has_block;
+    rx_par_block_chunk = beat_has_block ? beat_block_chunk[3:0] : 4'($urandom_range(15));
+    expect_bad[cycle] = beat_has_block && beat_block_bad;
+    step();
+    rx_par_beat_valid = 1'b0;
+    rx_par_block = 1'b0;
+    rx_par_beat = {64{$urandom}};
+    beat_fill = 0;
+    beat_has_block = 1'b0;
+  endtask
+
+  task automatic put_byte(logic [7:0] value, int gap_pct);
+    beat_bytes[beat_fill] = value;
+    beat_fill++;
+    if (beat_fill == BEAT_BYTES) emit_beat(gap_pct);
+  endtask
+
+  // Send data bytes, one of them corrupted on the wire when asked
+  task automatic put_data(longint count, longint corrupt_at, int gap_pct);
+    for (longint i = 0; i < count; i++) begin
+      logic [7:0] value;
+      value = 8'($urandom);
+      model_acc[block_offset%block_bytes] ^= ^value;
+      block_offset++;
+      if (i == corrupt_at) begin
+        value ^= 8'(1 << $urandom_range(7));
+        block_corrupt = 1'b1;
+      end
+      put_byte(value, gap_pct);
+    end
+  endtask
+
+  // Send the block that closes the data so far, with one error of the given kind
+  task automatic put_block(int kind, int gap_pct);
+    logic [7:0] parity[];
+    int victim;
+    check(beat_fill % block_bytes == 0, "stream model placed a block off its alignment");
+    parity = new[block_bytes];
+    for (int k = 0; k < block_bytes; k++) parity[k] = {7'd0, model_acc[k]};
+    victim = $urandom_range(block_bytes - 1);
+    if (kind == ERR_BIT0) parity[victim][0] = !parity[victim][0];
+    if (kind == ERR_HIGH) parity[victim] |= 8'($urandom_range(127, 1) << 1);
+    beat_has_block   = 1'b1;
+    beat_block_chunk = beat_fill / CHUNK_BYTES;
+    beat_block_bad   = (kind != ERR_NONE) || block_corrupt;
+    blocks_sent++;
+    if (beat_block_bad) blocks_bad++;
+    model_acc = '0;
+    block_offset = 0;
+    block_corrupt = 1'b0;
+    for (int k = 0; k < block_bytes; k++) put_byte(parity[k], gap_pct);
+  endtask
+
+  // Data up to the next block at a chosen chunk of a later beat, then the block
+  task automatic put_unit(int target_chunk, int extra_beats, int kind, int gap_pct);
+    longint count;
+    longint corrupt_at;
+    count = longint'(extra_beats) * BEAT_BYTES +
+        ((target_chunk * CHUNK_BYTES - beat_fill + BEAT_BYTES) % BEAT_BYTES);
+    corrupt_at = (kind == ERR_DATA) ? longint'($urandom_range(int'(count) - 1)) : -1;
+    put_data(count, corrupt_at, gap_pct);
+    put_block((kind == ERR_DATA) ? ERR_NONE : kind, gap_pct);
+  endtask
+
+  // Negotiate the receive direction for one N code and enter Active
+  task automatic open_receive(logic [`LK_PAR_N_W-1:0] code);
+    logic [`LK_PAR_N_W-1:0] got;
+    bit found;
+    par_en = 1'b1;
+    enter_retrain(1'b1);
+    partner_send(`LK_OPC_PAR_REQ, code);
+    take_msg(`LK_OPC_PAR_REQ, got, found);
+    partner_send(`LK_OPC_PAR_NAK, 2'd0);
+    take_msg(`LK_OPC_PAR_ACK, got, found);
+    step(ANSWER_CYCLES);
+    check(par_rx_en && (par_rx_n == code), $sformatf("receive parity not open for N code %0d", code
+          ));
+    expect_no_msg("opening the receive check");
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(2);
+    stream_start(code);
+  endtask
+
+  // Complete the open beat with data and wait for its log
+  task automatic drain_logs();
+    if (beat_fill != 0) put_data(BEAT_BYTES - beat_fill, -1, 0);
+    step(LOG_LATENCY_MAX + 4);
+  endtask
+
+  task automatic case_receive();
+    logic [`LK_PAR_N_W-1:0] code;
+
+    $display("[%0d] case: first bad block sets the log latency", cycle);
+    open_receive(`LK_PAR_N1);
+    checking_logs = 1'b1;
+    put_unit(4, 1, ERR_BIT0, 0);
+    drain_logs();
+    check(log_latency != 0, "no log for a block with a bit 0 error");
+
+    for (int n = 0; n < 4; n++) begin
+      int step_chunks;
+      code = n[1:0];
+      $display("[%0d] case: N code %0d, blocks at every allowed chunk, clean and with errors",
+               cycle, code);
+      open_receive(code);
+      step_chunks = 4 * n_blocks;
+      for (int c = 0; c < 16; c += step_chunks) begin
+        for (int kind = ERR_NONE; kind <= ERR_DATA; kind++) begin
+          put_unit(c, $urandom_range(2, 1), kind, 0);
+          put_unit(c, 1, ERR_NONE, 30);
+        end
+      end
+      $display("[%0d] case: N code %0d, random blocks with gaps", cycle, code);
+      for (int i = 0; i < 60; i++) begin
+        int pick;
+        int kind;
+        pick = $urandom_range(99);
+        kind = (pick < 55) ? ERR_NONE : ((pick < 70) ? ERR_BIT0 :
+            ((pick < 85) ? ERR_HIGH : ERR_DATA));
+        put_unit($urandom_range(16 / step_chunks - 1) * step_chunks, $urandom_range(3, 1), kind,
+                 $urandom_range(40));
+      end
+      $display("[%0d] case: N code %0d, blocks at the specified spacing", cycle, code);
+      for (int i = 0; i < 4; i++) begin
+        longint count;
+        count = 65536 * longint'(n_blocks);
+        put_data(count, (i == 2) ? longint'($urandom_range(65535)) : -1, 5);
+        put_block((i == 1) ? ERR_HIGH : ERR_NONE, 5);
+      end
+      drain_logs();
+    end
+
+    $display("[%0d] case: leaving Active clears the accumulator", cycle);
+    for (int r = 0; r < 6; r++) begin
+      code = 2'($urandom_range(2));
+      put_data(longint'($urandom_range(3000, 1)), -1, 10);
+      drain_logs();
+      par_en = 1'b0;
+      raw_state_sts = (r % 2 == 0) ? `LK_ST_RETRAIN : `LK_ST_L1;
+      step(3);
+      check_states(1'b0, 1'b0, "receive parity still open after leaving Active");
+      if (r % 2 == 1) begin
+        raw_state_sts = `LK_ST_ACTIVE;
+        step(3);
+      end
+      open_receive(code);
+      put_unit($urandom_range(16 / (4 * n_blocks) - 1) * 4 * n_blocks, 1, ERR_NONE, 10);
+      put_unit(0, 2, (r == 3) ? ERR_BIT0 : ERR_NONE, 10);
+      drain_logs();
+    end
+    checking_logs = 1'b0;
+    $display("[%0d] receive check: %0d blocks, %0d bad, %0d logs", cycle, blocks_sent, blocks_bad,
+             logs_seen);
+    check(logs_seen == blocks_bad, $sformatf("%0d logs for %0d bad blocks", logs_seen, blocks_bad));
+  endtask
+
+  initial begin
+    cycle = 0;
+    tick_count = 0;
+    tick = 1'b0;
+    errors = 0;
+    checks = 0;
+    log_latency = 0;
+    checking_logs = 1'b0;
+    $display("[%0d] tb_lk_parity start", cycle);
+    reset_dut();
+    case_negotiation();
+    reset_dut();
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(4);
+    case_receive();
+
+    $display("[%0d] case: reset in mid-stream", cycle);
+    put_data(1000, -1, 0);
+    reset_dut();
+    check(!ce_parity, "parity log after reset");
+
+    $display("[%0d] %0d checks", cycle, checks);
+    if (errors == 0) begin
+      $display("[%0d] TEST PASSED", cycle);
+      $finish;
+    end else begin
+      $display("[%0d] %0d errors", cycle, errors);
+      $display("TEST FAILED");
+      $fatal(1, "errors");
+    end
+  end
+
+endmodule
