@@ -484,6 +484,26 @@ module tb_lk_parity;
     negotiate(1'b0, `LK_PAR_N1, ANSWER_NONE, 1'b1, `LK_PAR_N2, 1'b1, "own enable off");
     negotiate(1'b1, `LK_PAR_N2, ANSWER_NAK, 1'b1, 2'd3, 1'b0, "partner enable off");
 
+    $display("[%0d] case: two partner requests back to back get two answers", cycle);
+    par_en = 1'b1;
+    par_n = `LK_PAR_N1;
+    ready_pct = 10;
+    enter_retrain(1'b1);
+    partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N2);
+    partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N4);
+    take_msg(`LK_OPC_PAR_ACK, code, found);
+    take_msg(`LK_OPC_PAR_ACK, code, found);
+    take_msg(`LK_OPC_PAR_REQ, code, found);
+    partner_send(`LK_OPC_PAR_NAK, 2'd0);
+    step(ANSWER_CYCLES);
+    check(par_done, "two requests: par_done low after the answer");
+    check_states(1'b0, 1'b1, "two requests");
+    check(par_rx_n == `LK_PAR_N4, "two requests: par_rx_n is not that of the last request");
+    expect_no_msg("two requests");
+    ready_pct = 70;
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(4);
+
     $display("[%0d] case: leaving Active clears the states", cycle);
     for (int s = 0; s < 5; s++) begin
       logic [`LK_STATE_W-1:0] state;
