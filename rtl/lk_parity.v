@@ -17,6 +17,7 @@ module lk_parity (
     rx_par_nak,
     rx_par_n,
     par_done,
+    par_timeout,
     par_tx_en,
     par_tx_n,
     par_rx_en,
@@ -39,6 +40,10 @@ module lk_parity (
   localparam [CHUNK_IDX_W-1:0] BLOCK_CHUNKS_N1 = 5'd4;
   localparam [CHUNK_IDX_W-1:0] BLOCK_CHUNKS_N2 = 5'd8;
   localparam [CHUNK_IDX_W-1:0] BLOCK_CHUNKS_N4 = 5'd16;
+
+  // Request resend period, a power of two
+  localparam [`LK_TICK_CNT_W-1:0] RESEND_TICKS = 14'd2048;
+  localparam [`LK_TICK_CNT_W-1:0] RESEND_MASK = RESEND_TICKS - 1'b1;
 
   input wire clk;
   input wire rst;
@@ -66,6 +71,7 @@ module lk_parity (
 
   // Negotiated state
   output wire par_done;
+  output wire par_timeout;
   output wire par_tx_en;
   output wire [`LK_PAR_N_W-1:0] par_tx_n;
   output wire par_rx_en;
@@ -112,21 +118,27 @@ module lk_parity (
   wire raw_is_active = raw_state_sts == `LK_ST_ACTIVE;
   wire raw_is_retrain = raw_state_sts == `LK_ST_RETRAIN;
 
-  reg was_active_reg;
+  reg was_retrain_reg;
 
-  // Negotiated states hold from Retrain into Active and clear otherwise
-  wire state_clear = !raw_is_active && (was_active_reg || !raw_is_retrain);
+  // Negotiated states clear on Retrain entry and outside Active and Retrain
+  wire retrain_entry = raw_is_retrain && !was_retrain_reg;
+  wire state_clear = retrain_entry || (!raw_is_active && !raw_is_retrain);
 
   // Own request
   reg req_issued_reg;
   reg req_wait_reg;
+  reg req_sent_reg;
   reg req_send_reg;
+  reg req_failed_reg;
   reg [`LK_PAR_N_W-1:0] tx_n_reg;
   reg [`LK_TICK_CNT_W-1:0] timer_reg;
+  reg timeout_reg;
 
-  // Answer owed to the partner
+  // Answer owed to the partner, and a request held from Active
   reg answer_pend_reg;
   reg answer_ack_reg;
+  reg held_reg;
+  reg [`LK_PAR_N_W-1:0] held_n_reg;
 
   // Negotiated state
   reg tx_en_reg;
@@ -138,70 +150,115 @@ module lk_parity (
   reg [`LK_OPC_W-1:0] out_opc_reg;
   reg [`LK_PAR_N_W-1:0] out_n_reg;
 
-  wire req_due = raw_is_retrain && par_en && !req_issued_reg;
-  wire timeout = req_wait_reg && tick && (timer_reg == `LK_TIMEOUT_TICKS - 1'b1);
-  wire answer_in = raw_is_retrain && req_wait_reg && !req_send_reg && (rx_par_ack || rx_par_nak);
-  wire answer_ack = raw_is_retrain && par_en;
   wire out_free = !out_valid_reg || par_tx_ready;
+  wire out_is_req = out_opc_reg == `LK_OPC_PAR_REQ;
+  wire req_taken = out_valid_reg && par_tx_ready && out_is_req;
+  wire answer_waiting = answer_pend_reg || (out_valid_reg && !out_is_req && !par_tx_ready);
+
+  // Own request timing
+  // An answer counts only once a copy of the request went to the sideband. After
+  // a timeout par_done stays low, so the retrain cannot exit before LinkError.
+  wire req_due = raw_is_retrain && par_en && !req_issued_reg;
+  wire answer_in = raw_is_retrain && req_wait_reg && req_sent_reg && (rx_par_ack || rx_par_nak);
+  wire timer_last = timer_reg == `LK_TIMEOUT_TICKS - 1'b1;
+  wire timeout = req_wait_reg && !answer_in && tick && timer_last;
+  wire resend = req_wait_reg && !answer_in && tick && !timer_last &&
+      ((timer_reg & RESEND_MASK) == RESEND_MASK);
+
+  // Partner request, answered now, held or merged into the waiting answer
+  wire req_arrives = rx_par_req && !answer_waiting;
+  wire held_release = held_reg && !raw_is_active;
+  wire answer_decide = held_release || (req_arrives && !raw_is_active);
+  wire answer_ack = raw_is_retrain && par_en;
+  wire [`LK_PAR_N_W-1:0] answer_n = held_reg ? held_n_reg : rx_par_n;
+
   wire load_answer = out_free && answer_pend_reg;
   wire load_req = out_free && !answer_pend_reg && req_send_reg && raw_is_retrain && !timeout;
 
-  // Issue one request per retrain and wait for its answer
-  // A request that times out before it reaches the sideband is dropped, so that
-  // no answer can come for a request that this side already counts as refused.
+  // Track the own request through one retrain
   always @(posedge clk) begin
     if (rst) begin
-      was_active_reg <= 1'b0;
-      req_issued_reg <= 1'b0;
-      req_wait_reg   <= 1'b0;
-      req_send_reg   <= 1'b0;
-      tx_n_reg       <= `LK_PAR_N1;
-      timer_reg      <= {`LK_TICK_CNT_W{1'b0}};
+      was_retrain_reg <= 1'b0;
+      req_issued_reg  <= 1'b0;
+      req_wait_reg    <= 1'b0;
+      req_sent_reg    <= 1'b0;
+      req_send_reg    <= 1'b0;
+      req_failed_reg  <= 1'b0;
+      tx_n_reg        <= `LK_PAR_N1;
+      timeout_reg     <= 1'b0;
     end else begin
-      was_active_reg <= raw_is_active;
+      was_retrain_reg <= raw_is_retrain;
+      timeout_reg     <= timeout;
 
       if (!raw_is_retrain) begin
         req_issued_reg <= 1'b0;
         req_wait_reg   <= 1'b0;
+        req_sent_reg   <= 1'b0;
         req_send_reg   <= 1'b0;
+        req_failed_reg <= 1'b0;
       end else if (req_due) begin
         req_issued_reg <= 1'b1;
         req_wait_reg   <= 1'b1;
         req_send_reg   <= 1'b1;
-        tx_n_reg       <= par_n;
+        // Send code 3 as the N=4 code it stands for
+        tx_n_reg       <= (par_n > `LK_PAR_N4) ? `LK_PAR_N4 : par_n;
       end else begin
-        if (load_req || timeout) begin
+        if (req_taken) begin
+          req_sent_reg <= 1'b1;
+        end
+
+        if (resend) begin
+          req_send_reg <= 1'b1;
+        end else if (load_req || answer_in || timeout) begin
           req_send_reg <= 1'b0;
         end
+
         if (answer_in || timeout) begin
           req_wait_reg <= 1'b0;
         end
-      end
 
-      if (req_due || !req_wait_reg) begin
-        timer_reg <= {`LK_TICK_CNT_W{1'b0}};
-      end else if (tick) begin
-        timer_reg <= timer_reg + 1'b1;
+        if (timeout) begin
+          req_failed_reg <= 1'b1;
+        end
       end
     end
   end
 
-  // Decide the answer when the partner's request arrives
+  // Count ticks from the request
+  always @(posedge clk) begin
+    if (rst || req_due || !req_wait_reg) begin
+      timer_reg <= {`LK_TICK_CNT_W{1'b0}};
+    end else if (tick) begin
+      timer_reg <= timer_reg + 1'b1;
+    end
+  end
+
+  // Decide the answer to the partner
   always @(posedge clk) begin
     if (rst) begin
       answer_pend_reg <= 1'b0;
       answer_ack_reg  <= 1'b0;
+      held_reg        <= 1'b0;
+      held_n_reg      <= `LK_PAR_N1;
     end else begin
-      if (rx_par_req) begin
+      if (answer_decide) begin
         answer_pend_reg <= 1'b1;
         answer_ack_reg  <= answer_ack;
       end else if (load_answer) begin
         answer_pend_reg <= 1'b0;
       end
+
+      if (req_arrives && raw_is_active) begin
+        held_reg   <= 1'b1;
+        held_n_reg <= rx_par_n;
+      end else if (held_release) begin
+        held_reg <= 1'b0;
+      end
     end
   end
 
   // Update the negotiated state
+  // An ack decided on Retrain entry wins over the clear of that cycle.
   always @(posedge clk) begin
     if (rst) begin
       tx_en_reg <= 1'b0;
@@ -214,9 +271,9 @@ module lk_parity (
         tx_en_reg <= 1'b0;
       end
 
-      if (rx_par_req && answer_ack) begin
+      if (answer_decide && answer_ack) begin
         rx_en_reg <= 1'b1;
-        rx_n_reg  <= rx_par_n;
+        rx_n_reg  <= answer_n;
       end else if (state_clear) begin
         rx_en_reg <= 1'b0;
       end
@@ -375,7 +432,8 @@ module lk_parity (
   assign par_tx_valid = out_valid_reg;
   assign par_tx_opc   = out_opc_reg;
   assign par_tx_req_n = out_n_reg;
-  assign par_done     = !req_wait_reg;
+  assign par_done     = !req_wait_reg && !req_failed_reg;
+  assign par_timeout  = timeout_reg;
   assign par_tx_en    = tx_en_reg;
   assign par_tx_n     = tx_n_reg;
   assign par_rx_en    = rx_en_reg;
