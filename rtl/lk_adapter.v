@@ -131,6 +131,7 @@ module lk_adapter (
     wire [1:0] stack_flush;
     wire       cap_fail;
     wire       par_done;
+    wire       par_timeout;
     wire       par_tx_en;
     wire       par_rx_en;
 
@@ -279,6 +280,7 @@ module lk_adapter (
         .rx_par_nak        (rx_par_nak),
         .rx_par_n          (rx_par_n),
         .par_done          (par_done),
+        .par_timeout       (par_timeout),
         .par_tx_en         (par_tx_en),
         .par_tx_n          (par_tx_n),
         .par_rx_en         (par_rx_en),
@@ -307,7 +309,8 @@ module lk_adapter (
         ue_closed_stack,
         ue_slot_rule,
         ue_resolve,
-        ue_hs_timeout,
+        // State handshake and parity request timeouts share a bit
+        ue_hs_timeout | par_timeout,
         ue_cap_timeout,
         ue_ack_window
     };
@@ -611,7 +614,8 @@ module lk_adapter (
         .raw_phy_ue         (raw_phy_ue),
         .retrain_req        (retry_retrain_req),
         .ue_ack_window      (ue_ack_window),
-        .cap_fail           (cap_fail),
+        // An unanswered parity request ends in LinkError like a failed exchange
+        .cap_fail           (cap_fail | par_timeout),
         .par_done           (par_done),
         .cfg_valid          (cfg_valid),
         .cfg_stack_en       (cfg_stack_en),
