@@ -15,6 +15,7 @@ module lk_parity_chk (
     rx_par_ack,
     rx_par_nak,
     par_done,
+    par_timeout,
     par_tx_en,
     par_rx_en,
     par_rx_n,
@@ -42,6 +43,7 @@ module lk_parity_chk (
   input logic rx_par_ack;
   input logic rx_par_nak;
   input logic par_done;
+  input logic par_timeout;
   input logic par_tx_en;
   input logic par_rx_en;
   input logic [`LK_PAR_N_W-1:0] par_rx_n;
@@ -50,23 +52,30 @@ module lk_parity_chk (
   input logic [`LK_PHASE_W-1:0] rx_par_block_chunk;
   input logic ce_parity;
 
+  // Own requests per retrain: the first and three resends
+  localparam int REQUESTS_MAX = 4;
+
   logic retrain;
   logic active;
-  logic was_active_q;
+  logic retrain_entry;
   logic was_retrain_q;
-  logic leave_active;
-  logic req_taken;
+  logic tx_stuck_q;
+  logic req_fresh;
   logic answer_taken;
-  logic [1:0] req_count_q;
-  logic [3:0] answers_owed_q;
+  logic partner_req_active_q;
+  logic [2:0] req_loads_q;
+  logic [1:0] timeouts_q;
+  logic [7:0] answers_owed_q;
   logic [`LK_TICK_CNT_W-1:0] wait_ticks_q;
+  logic timeout_tick;
   logic chunk_aligned;
 
   assign retrain = raw_state_sts == `LK_ST_RETRAIN;
   assign active = raw_state_sts == `LK_ST_ACTIVE;
-  assign leave_active = was_active_q && !active;
-  assign req_taken = par_tx_valid && par_tx_ready && (par_tx_opc == `LK_OPC_PAR_REQ);
+  assign retrain_entry = retrain && !was_retrain_q;
+  assign req_fresh = par_tx_valid && !tx_stuck_q && (par_tx_opc == `LK_OPC_PAR_REQ);
   assign answer_taken = par_tx_valid && par_tx_ready && (par_tx_opc != `LK_OPC_PAR_REQ);
+  assign timeout_tick = retrain && !par_done && tick && (wait_ticks_q == `LK_TIMEOUT_TICKS - 1'b1);
 
   // Block start is a multiple of 4N chunks
   always_comb begin
@@ -77,30 +86,43 @@ module lk_parity_chk (
     endcase
   end
 
-  // Count own requests per retrain, answers owed and ticks waited
+  // Count requests and timeouts per retrain, answers owed and ticks waited
   always_ff @(posedge clk) begin
     if (rst) begin
-      was_active_q   <= 1'b0;
-      was_retrain_q  <= 1'b0;
-      req_count_q    <= '0;
-      answers_owed_q <= '0;
-      wait_ticks_q   <= '0;
+      was_retrain_q        <= 1'b0;
+      tx_stuck_q           <= 1'b0;
+      partner_req_active_q <= 1'b0;
+      req_loads_q          <= '0;
+      timeouts_q           <= '0;
+      answers_owed_q       <= '0;
+      wait_ticks_q         <= '0;
     end else begin
-      was_active_q  <= active;
       was_retrain_q <= retrain;
-      if (retrain && !was_retrain_q) req_count_q <= {1'b0, req_taken};
-      else if (req_taken && (req_count_q != 2'd3)) req_count_q <= req_count_q + 2'd1;
-      answers_owed_q <= answers_owed_q + 4'(rx_par_req) - 4'(answer_taken);
+      tx_stuck_q    <= par_tx_valid && !par_tx_ready;
+
+      if (!active) partner_req_active_q <= 1'b0;
+      else if (rx_par_req) partner_req_active_q <= 1'b1;
+
+      if (!retrain) req_loads_q <= '0;
+      else if (req_fresh && (req_loads_q != '1)) req_loads_q <= req_loads_q + 1'b1;
+
+      if (!retrain) timeouts_q <= '0;
+      else if (par_timeout && (timeouts_q != '1)) timeouts_q <= timeouts_q + 1'b1;
+
+      if (rx_par_req && !answer_taken && (answers_owed_q != '1))
+        answers_owed_q <= answers_owed_q + 1'b1;
+      else if (answer_taken && !rx_par_req && (answers_owed_q != '0))
+        answers_owed_q <= answers_owed_q - 1'b1;
+
       if (par_done) wait_ticks_q <= '0;
-      else if (tick) wait_ticks_q <= wait_ticks_q + 1'b1;
+      else if (tick && (wait_ticks_q != '1)) wait_ticks_q <= wait_ticks_q + 1'b1;
     end
   end
 
   // Sideband handshake
   a_tx_hold :
   assert property (@(posedge clk) disable iff (rst)
-      (par_tx_valid && !par_tx_ready) |=>
-      (par_tx_valid && $stable(
+      (par_tx_valid && !par_tx_ready) |=> (par_tx_valid && $stable(
       par_tx_opc
   ) && $stable(
       par_tx_req_n
@@ -115,31 +137,50 @@ module lk_parity_chk (
   assert property (@(posedge clk) disable iff (rst)
       (par_tx_valid && (par_tx_opc != `LK_OPC_PAR_REQ)) |-> (par_tx_req_n == '0));
 
-  // One own request per retrain, and no answer without a request
-  a_one_request :
-  assert property (@(posedge clk) disable iff (rst) req_count_q <= 2'd1);
+  // Code 3 goes out as the N=4 code
+  a_req_code :
+  assert property (@(posedge clk) disable iff (rst)
+      (par_tx_valid && (par_tx_opc == `LK_OPC_PAR_REQ)) |-> (par_tx_req_n <= `LK_PAR_N4));
 
+  // Requests start in Retrain, at most four per retrain
+  a_req_in_retrain :
+  assert property (@(posedge clk) disable iff (rst) req_fresh |-> $past(retrain));
+
+  a_req_count :
+  assert property (@(posedge clk) disable iff (rst) req_loads_q <= 3'(REQUESTS_MAX));
+
+  // No answer without a request
   a_answer_owed :
   assert property (@(posedge clk) disable iff (rst) answer_taken |-> (answers_owed_q != '0));
 
-  // par_done is low only while a request of this retrain waits
+  // par_done is low only in Retrain, from its start until the answer
   a_done_in_retrain :
   assert property (@(posedge clk) disable iff (rst) !par_done |-> $past(retrain));
 
   a_done_falls :
-  assert property (@(posedge clk) disable iff (rst) (retrain && !$past(
-      retrain
-  ) && par_en) |=> !par_done);
-
-  a_done_bounded :
-  assert property (@(posedge clk) disable iff (rst) wait_ticks_q <= (`LK_TIMEOUT_TICKS));
+  assert property (@(posedge clk) disable iff (rst) (retrain_entry && par_en) |=> !par_done);
 
   a_done_rises :
   assert property (@(posedge clk) disable iff (rst) $rose(
       par_done
   ) |-> $past(
-      rx_par_ack || rx_par_nak || !retrain || (tick && (wait_ticks_q == (`LK_TIMEOUT_TICKS - 1)))
+      rx_par_ack || rx_par_nak || !retrain
   ));
+
+  // Timeout 8192 ticks after the request, once, and par_done stays low after it
+  a_timeout_when :
+  assert property (@(posedge clk) disable iff (rst) par_timeout |-> $past(timeout_tick));
+
+  a_timeout_fires :
+  assert property (@(posedge clk) disable iff (rst)
+      (timeout_tick && (timeouts_q == '0) && !par_timeout && !rx_par_ack && !rx_par_nak) |=>
+      par_timeout);
+
+  a_timeout_once :
+  assert property (@(posedge clk) disable iff (rst) timeouts_q <= 2'd1);
+
+  a_timeout_holds :
+  assert property (@(posedge clk) disable iff (rst) (retrain && (timeouts_q != '0)) |-> !par_done);
 
   // Negotiated states set only by a handshake in Retrain
   a_tx_en_set :
@@ -153,19 +194,27 @@ module lk_parity_chk (
   assert property (@(posedge clk) disable iff (rst) $rose(
       par_rx_en
   ) |-> $past(
-      rx_par_req && par_en && retrain
+      retrain && par_en && (rx_par_req || retrain_entry)
   ));
 
-  // Negotiated states clear outside Active and Retrain and on leaving Active
+  a_rx_n_active :
+  assert property (@(posedge clk) disable iff (rst) (active && $past(
+      active
+  )) |-> $stable(
+      par_rx_n
+  ));
+
+  // Negotiated states clear on Retrain entry and outside Active and Retrain
   a_clear_outside :
   assert property (@(posedge clk) disable iff (rst)
       (!active && !retrain) |=> (!par_tx_en && !par_rx_en));
 
-  a_clear_leave_tx :
-  assert property (@(posedge clk) disable iff (rst) leave_active |=> !par_tx_en);
+  a_clear_entry_tx :
+  assert property (@(posedge clk) disable iff (rst) retrain_entry |=> !par_tx_en);
 
-  a_clear_leave_rx :
-  assert property (@(posedge clk) disable iff (rst) (leave_active && !rx_par_req) |=> !par_rx_en);
+  a_clear_entry_rx :
+  assert property (@(posedge clk) disable iff (rst)
+      (retrain_entry && !rx_par_req && !partner_req_active_q) |=> !par_rx_en);
 
   // Receive beats follow the gearbox contract
   a_beat_enabled :
@@ -184,7 +233,7 @@ module lk_parity_chk (
   // Quiet outputs after reset
   a_reset_quiet :
   assert property (@(posedge clk)
-      rst |=> (!par_tx_valid && par_done && !par_tx_en && !par_rx_en && !ce_parity));
+      rst |=> (!par_tx_valid && par_done && !par_timeout && !par_tx_en && !par_rx_en && !ce_parity));
 
   c_acked :
   cover property (@(posedge clk) disable iff (rst) $rose(par_tx_en));
@@ -192,10 +241,18 @@ module lk_parity_chk (
   c_refused :
   cover property (@(posedge clk) disable iff (rst) rx_par_nak && !par_done);
 
+  c_resent :
+  cover property (@(posedge clk) disable iff (rst) req_fresh && (req_loads_q != '0));
+
   c_timeout :
-  cover property (@(posedge clk) disable iff (rst) $rose(
-      par_done
-  ) && (wait_ticks_q == (`LK_TIMEOUT_TICKS)));
+  cover property (@(posedge clk) disable iff (rst) par_timeout);
+
+  c_held :
+  cover property (@(posedge clk) disable iff (rst) rx_par_req && active);
+
+  c_merged :
+  cover property (@(posedge clk) disable iff (rst)
+      rx_par_req && par_tx_valid && !par_tx_ready && (par_tx_opc != `LK_OPC_PAR_REQ));
 
   c_answered :
   cover property (@(posedge clk) disable iff (rst) answer_taken);
@@ -223,6 +280,7 @@ bind lk_parity lk_parity_chk u_lk_parity_chk (
     .rx_par_ack(rx_par_ack),
     .rx_par_nak(rx_par_nak),
     .par_done(par_done),
+    .par_timeout(par_timeout),
     .par_tx_en(par_tx_en),
     .par_rx_en(par_rx_en),
     .par_rx_n(par_rx_n),
