@@ -7,6 +7,8 @@ module tb_lk_parity;
   localparam int BEAT_BYTES = 256;
   localparam int CHUNK_BYTES = 16;
   localparam int TIMEOUT_TICKS = 8192;
+  localparam int RESEND_TICKS = 2048;
+  localparam int REQUESTS_MAX = 4;
   localparam int ANSWER_CYCLES = 12;
   localparam int MSG_CYCLES = 400;
   localparam int DONE_FALL_CYCLES = 3;
@@ -23,6 +25,7 @@ module tb_lk_parity;
   typedef struct {
     logic [`LK_OPC_W-1:0]   opc;
     logic [`LK_PAR_N_W-1:0] code;
+    longint                 at_tick;
   } par_msg_t;
 
   logic clk;
@@ -52,6 +55,7 @@ module tb_lk_parity;
   logic rx_par_nak;
   logic [`LK_PAR_N_W-1:0] rx_par_n;
   logic par_done;
+  logic par_timeout;
   logic par_tx_en;
   logic [`LK_PAR_N_W-1:0] par_tx_n;
   logic par_rx_en;
@@ -88,6 +92,7 @@ module tb_lk_parity;
       .rx_par_nak(rx_par_nak),
       .rx_par_n(rx_par_n),
       .par_done(par_done),
+      .par_timeout(par_timeout),
       .par_tx_en(par_tx_en),
       .par_tx_n(par_tx_n),
       .par_rx_en(par_rx_en),
@@ -220,9 +225,30 @@ module tb_lk_parity;
         check(!m_sb_data[6], "stack bit set on a parity message");
         if (opc == `LK_OPC_PAR_REQ) check(payload[55:2] == '0, "PAR_REQ unused payload bits set");
         else check(payload == '0, $sformatf("%s carries a payload", opc_name(opc)));
-        sent_q.push_back('{opc: opc, code: payload[1:0]});
+        sent_q.push_back('{opc: opc, code: payload[1:0], at_tick: tick_count});
       end
     end
+  end
+
+  // Timeout monitor: pulses, their tick and their width
+  int timeouts_seen;
+  longint timeout_at_tick;
+  logic par_timeout_q;
+
+  always @(posedge clk) begin
+    par_timeout_q <= par_timeout;
+    if (!rst && par_timeout) begin
+      timeouts_seen++;
+      timeout_at_tick = tick_count;
+      check(!par_timeout_q, "par_timeout high for more than one cycle");
+    end
+  end
+
+  // Answers handed from the unit to the sideband engine
+  int answers_handed;
+
+  always @(posedge clk) begin
+    if (!rst && par_tx_valid && par_tx_ready && (par_tx_opc != `LK_OPC_PAR_REQ)) answers_handed++;
   end
 
   // Send a message from the partner
@@ -237,16 +263,19 @@ module tb_lk_parity;
   endtask
 
   // Wait for the adapter's next parity message of one opcode
+  longint taken_at_tick;
+
   task automatic take_msg(logic [`LK_OPC_W-1:0] opc, output logic [`LK_PAR_N_W-1:0] code,
-                          output bit found);
+                          output bit found, input int limit = MSG_CYCLES);
     int waited = 0;
     found = 1'b0;
     code  = '0;
-    while (!found && (waited < MSG_CYCLES)) begin
+    while (!found && (waited < limit)) begin
       foreach (sent_q[i]) begin
         if (!found && (sent_q[i].opc == opc)) begin
           found = 1'b1;
-          code  = sent_q[i].code;
+          code = sent_q[i].code;
+          taken_at_tick = sent_q[i].at_tick;
           sent_q.delete(i);
         end
       end
@@ -255,8 +284,20 @@ module tb_lk_parity;
         waited++;
       end
     end
-    check(found, $sformatf("no %s within %0d cycles", opc_name(opc), MSG_CYCLES));
+    check(found, $sformatf("no %s within %0d cycles", opc_name(opc), limit));
   endtask
+
+  // Remove and count the messages of one opcode
+  function automatic int count_msgs(logic [`LK_OPC_W-1:0] opc);
+    int count = 0;
+    for (int i = sent_q.size() - 1; i >= 0; i--) begin
+      if (sent_q[i].opc == opc) begin
+        count++;
+        sent_q.delete(i);
+      end
+    end
+    return count;
+  endfunction
 
   task automatic expect_no_msg(string where);
     foreach (sent_q[i]) begin
@@ -272,9 +313,18 @@ module tb_lk_parity;
           ));
   endtask
 
+  // Code sent in PAR_REQ for a register code
+  function automatic logic [`LK_PAR_N_W-1:0] sent_code(logic [`LK_PAR_N_W-1:0] code);
+    return (code == 2'd3) ? 2'd2 : code;
+  endfunction
+
   // Enter Retrain and check that par_done falls in time for the retrain exit
+  longint retrain_tick;
+
   task automatic enter_retrain(bit own_en);
+    // The unit first sees Retrain at the next edge, and a tick taken there is not counted
     raw_state_sts = `LK_ST_RETRAIN;
+    retrain_tick  = tick_count + longint'(tick);
     for (int i = 0; i < DONE_FALL_CYCLES; i++) begin
       step();
       if (!own_en) check(par_done, "par_done low with parity disabled");
@@ -282,91 +332,153 @@ module tb_lk_parity;
     if (own_en) check(!par_done, "par_done still high in the third cycle of Retrain");
   endtask
 
-  // Measure every wait of par_done in ticks
-  longint done_fall_ticks;
-  longint done_wait_ticks;
-  logic   par_done_q;
+  // Take the own requests first to last of this retrain and check their ticks
+  task automatic take_requests(int first, int last, logic [`LK_PAR_N_W-1:0] code_expect,
+                               int slack_ticks, string where);
+    logic [`LK_PAR_N_W-1:0] code;
+    bit found;
+    for (int i = first; i <= last; i++) begin
+      longint offset;
+      take_msg(`LK_OPC_PAR_REQ, code, found, (RESEND_TICKS + slack_ticks + 8) * TICK_DIV);
+      if (!found) return;
+      offset = taken_at_tick - retrain_tick;
+      $display("[%0d] %s: PAR_REQ %0d sent %0d ticks into Retrain", cycle, where, i, offset);
+      check(code == code_expect, $sformatf(
+            "%s: PAR_REQ %0d carries N code %0d, expected %0d", where, i, code, code_expect));
+      check((offset >= i * RESEND_TICKS) && (offset <= i * RESEND_TICKS + slack_ticks), $sformatf(
+            "%s: PAR_REQ %0d sent %0d ticks into Retrain, expected %0d",
+            where,
+            i,
+            offset,
+            i * RESEND_TICKS
+            ));
+    end
+  endtask
 
-  always @(posedge clk) begin
-    par_done_q <= par_done;
-    if (par_done_q && !par_done) done_fall_ticks <= tick_count;
-    if (!par_done_q && par_done) done_wait_ticks <= tick_count - done_fall_ticks;
-  end
+  // Wait for the timeout and check its tick
+  task automatic wait_timeout(int prior, string where);
+    int waited = 0;
+    while ((timeouts_seen == prior) && (waited < (TIMEOUT_TICKS + 16) * TICK_DIV)) begin
+      step();
+      waited++;
+    end
+    $display("[%0d] %s: timeout %0d ticks into Retrain", cycle, where,
+             timeout_at_tick - retrain_tick);
+    check(timeouts_seen == prior + 1, $sformatf(
+          "%s: %0d timeouts, expected one", where, timeouts_seen - prior));
+    check(
+        (timeout_at_tick - retrain_tick >= TIMEOUT_TICKS) &&
+              (timeout_at_tick - retrain_tick <= TIMEOUT_TICKS + 1),
+        $sformatf(
+        "%s: timeout %0d ticks into Retrain, expected %0d",
+        where,
+        timeout_at_tick - retrain_tick,
+        TIMEOUT_TICKS
+        ));
+  endtask
 
-  // Wait for par_done and return the ticks it was low
-  task automatic wait_done(int limit_cycles, output longint ticks);
+  // Wait for par_done
+  task automatic wait_done(int limit_cycles);
     int waited = 0;
     while (!par_done && (waited < limit_cycles)) begin
       step();
       waited++;
     end
-    step(2);
-    ticks = done_wait_ticks;
     check(par_done, $sformatf("par_done still low after %0d cycles", limit_cycles));
   endtask
 
-  // Answer modes of the partner
+  // Partner behaviour in one retrain
   typedef enum int {
     ANSWER_ACK,
     ANSWER_NAK,
     ANSWER_NONE
   } answer_t;
 
+  typedef enum int {
+    PARTNER_NONE,
+    PARTNER_IN_ACTIVE,
+    PARTNER_FIRST,
+    PARTNER_AFTER
+  } partner_t;
+
   // One retrain with a negotiation, checked against the rules
   task automatic negotiate(bit own_en, logic [`LK_PAR_N_W-1:0] own_code, answer_t answer,
-                           bit partner_req, logic [`LK_PAR_N_W-1:0] partner_code, bit partner_first,
-                           string where);
+                           partner_t partner, logic [`LK_PAR_N_W-1:0] partner_code, string where);
     logic [`LK_PAR_N_W-1:0] code;
     bit found;
-    longint ticks;
     bit tx_expect;
     bit rx_expect;
+    bit timeout_expect;
+    int timeouts_before;
 
+    tx_expect = own_en && (answer == ANSWER_ACK);
+    rx_expect = own_en && (partner != PARTNER_NONE);
+    timeout_expect = own_en && (answer == ANSWER_NONE);
+    timeouts_before = timeouts_seen;
     par_en = own_en;
-    par_n  = own_code;
-    enter_retrain(own_en);
-    check_states(1'b0, 1'b0, {where, ": entering Retrain"});
+    par_n = own_code;
 
-    // Partner request, before or after the own one
-    if (partner_req && partner_first) begin
+    // A request from a partner that entered Retrain first waits for this side
+    if (partner == PARTNER_IN_ACTIVE) begin
+      check(raw_state_sts == `LK_ST_ACTIVE, {where, ": test must start in Active"});
+      partner_send(`LK_OPC_PAR_REQ, partner_code);
+      step($urandom_range(20, 1));
+      partner_send(`LK_OPC_PAR_NAK, 2'd0);
+      step($urandom_range(20, 1));
+      expect_no_msg({where, ": request held in Active"});
+    end
+
+    enter_retrain(own_en);
+    check(!par_tx_en, {where, ": par_tx_en still set in Retrain"});
+    check(par_rx_en == (partner == PARTNER_IN_ACTIVE && own_en), {
+          where, ": par_rx_en after Retrain entry"});
+
+    if (partner == PARTNER_FIRST) begin
       step($urandom_range(4));
       partner_send(`LK_OPC_PAR_REQ, partner_code);
     end
 
     if (own_en) begin
-      take_msg(`LK_OPC_PAR_REQ, code, found);
-      if (found)
-        check(code == own_code, $sformatf(
-              "%s: PAR_REQ carries N code %0d, expected %0d", where, code, own_code));
+      take_requests(0, 0, sent_code(own_code), 24, where);
       step($urandom_range(30));
       check(!par_done, {where, ": par_done high before the answer"});
     end
 
-    if (partner_req && !partner_first) begin
-      partner_send(`LK_OPC_PAR_REQ, partner_code);
-    end
+    if (partner == PARTNER_AFTER) partner_send(`LK_OPC_PAR_REQ, partner_code);
 
-    if (own_en && (answer != ANSWER_NONE)) begin
+    if (own_en && !timeout_expect) begin
       partner_send((answer == ANSWER_ACK) ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK, 2'd0);
-      wait_done(ANSWER_CYCLES, ticks);
-    end else if (own_en) begin
-      wait_done((TIMEOUT_TICKS + 8) * TICK_DIV, ticks);
-      check((ticks >= TIMEOUT_TICKS - 1) && (ticks <= TIMEOUT_TICKS + 1), $sformatf(
-            "%s: timeout after %0d ticks, expected %0d", where, ticks, TIMEOUT_TICKS));
+      wait_done(ANSWER_CYCLES);
+    end else if (timeout_expect) begin
+      take_requests(1, REQUESTS_MAX - 1, sent_code(own_code), 24, where);
+      wait_timeout(timeouts_before, where);
+      check(!par_done, {where, ": par_done high after the timeout"});
     end
 
-    if (partner_req) begin
+    if (partner != PARTNER_NONE) begin
       take_msg(own_en ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK, code, found);
     end
     step(ANSWER_CYCLES);
 
-    tx_expect = own_en && (answer == ANSWER_ACK);
-    rx_expect = partner_req && own_en;
-    check(par_done, {where, ": par_done low after the negotiation"});
     check_states(tx_expect, rx_expect, {where, ": end of Retrain"});
-    if (tx_expect) check(par_tx_n == own_code, {where, ": par_tx_n differs from the request"});
-    if (rx_expect) check(par_rx_n == partner_code, {where, ": par_rx_n differs from the request"});
+    if (tx_expect) begin
+      check(par_tx_n == sent_code(own_code), {where, ": par_tx_n differs from the request"});
+    end
+    if (rx_expect) begin
+      check(par_rx_n == partner_code, {where, ": par_rx_n differs from the request"});
+    end
     expect_no_msg(where);
+    check(timeouts_seen == timeouts_before + int'(timeout_expect), {where, ": timeout count"});
+
+    // The timeout leads to LinkError, which clears both states
+    if (timeout_expect) begin
+      raw_state_sts = `LK_ST_LINKERROR;
+      step(2);
+      check(par_done, {where, ": par_done low in LinkError"});
+      tx_expect = 1'b0;
+      rx_expect = 1'b0;
+      check_states(1'b0, 1'b0, {where, ": in LinkError"});
+    end
 
     // Back to Active: the states hold and no message follows
     raw_state_sts = `LK_ST_ACTIVE;
@@ -376,10 +488,10 @@ module tb_lk_parity;
     expect_no_msg({where, ": in Active"});
   endtask
 
-  // Leave Active to one state and check that the states clear
+  // Move to one state and check that the states clear at once
   task automatic leave_active(logic [`LK_STATE_W-1:0] state, string where);
     raw_state_sts = state;
-    step(2);
+    step();
     check_states(1'b0, 1'b0, where);
   endtask
 
@@ -399,9 +511,20 @@ module tb_lk_parity;
     rst = 1'b0;
     step(2);
     sent_q.delete();
-    check(par_done && !par_tx_valid, "outputs not quiet after reset");
+    check(par_done && !par_tx_valid && !par_timeout, "outputs not quiet after reset");
     check_states(1'b0, 1'b0, "after reset");
   endtask
+
+  function automatic logic [`LK_STATE_W-1:0] other_state(int index);
+    case (index)
+      0: return `LK_ST_L1;
+      1: return `LK_ST_L2;
+      2: return `LK_ST_LINKERROR;
+      3: return `LK_ST_LINKRESET;
+      4: return `LK_ST_DISABLED;
+      default: return `LK_ST_RESET;
+    endcase
+  endfunction
 
   // ---------------------------------------------------------------------
   // Negotiation cases
@@ -410,122 +533,224 @@ module tb_lk_parity;
   task automatic case_negotiation();
     logic [`LK_PAR_N_W-1:0] code;
     bit found;
-    longint ticks;
+    int prior;
 
     $display("[%0d] case: enable off, no request and par_done high", cycle);
     raw_state_sts = `LK_ST_ACTIVE;
     step(4);
-    negotiate(1'b0, `LK_PAR_N1, ANSWER_NONE, 1'b0, `LK_PAR_N1, 1'b0, "enable off");
+    negotiate(1'b0, `LK_PAR_N1, ANSWER_NONE, PARTNER_NONE, `LK_PAR_N1, "enable off");
 
-    $display("[%0d] case: request and ack, every N code", cycle);
+    $display("[%0d] case: request and ack, every N code, code 3 sent as 2", cycle);
     for (int n = 0; n < 4; n++) begin
-      negotiate(1'b1, n[1:0], ANSWER_ACK, 1'b0, `LK_PAR_N1, 1'b0, $sformatf("ack N code %0d", n));
+      negotiate(1'b1, n[1:0], ANSWER_ACK, PARTNER_NONE, `LK_PAR_N1, $sformatf("ack N code %0d", n));
     end
 
     $display("[%0d] case: request and nak", cycle);
-    negotiate(1'b1, `LK_PAR_N2, ANSWER_NAK, 1'b0, `LK_PAR_N1, 1'b0, "nak");
+    negotiate(1'b1, `LK_PAR_N2, ANSWER_NAK, PARTNER_NONE, `LK_PAR_N1, "nak");
 
-    $display("[%0d] case: no answer, timeout", cycle);
-    negotiate(1'b1, `LK_PAR_N4, ANSWER_NONE, 1'b0, `LK_PAR_N1, 1'b0, "timeout");
-
-    $display("[%0d] case: late ack after the timeout is ignored", cycle);
+    $display("[%0d] case: resend cadence and timeout, sideband always ready", cycle);
+    ready_pct = 100;
+    prior = timeouts_seen;
     par_en = 1'b1;
-    par_n  = `LK_PAR_N1;
+    par_n = 2'd3;
     enter_retrain(1'b1);
-    take_msg(`LK_OPC_PAR_REQ, code, found);
-    wait_done((TIMEOUT_TICKS + 8) * TICK_DIV, ticks);
+    take_requests(0, REQUESTS_MAX - 1, 2'd2, 3, "cadence");
+    check(timeouts_seen == prior, "cadence: timeout before the last resend");
+    wait_timeout(prior, "cadence");
+    check(!par_done, "cadence: par_done high after the timeout");
+    check_states(1'b0, 1'b0, "cadence: after the timeout");
+
+    $display("[%0d] case: no resend after the timeout, late ack ignored", cycle);
+    step((RESEND_TICKS + 64) * TICK_DIV);
+    check(count_msgs(`LK_OPC_PAR_REQ) == 0, "PAR_REQ sent after the timeout");
     partner_send(`LK_OPC_PAR_ACK, 2'd0);
     step(ANSWER_CYCLES);
     check_states(1'b0, 1'b0, "late ack");
-    check(par_done, "late ack: par_done low");
+    check(!par_done, "late ack: par_done high in Retrain");
+    check(timeouts_seen == prior + 1, "more than one timeout in one retrain");
     expect_no_msg("late ack");
+    raw_state_sts = `LK_ST_LINKERROR;
+    step(2);
+    check(par_done, "par_done low in LinkError after the timeout");
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(ANSWER_CYCLES);
+    ready_pct = 70;
+
+    $display("[%0d] case: lost answer, resent request and its answer", cycle);
+    par_en = 1'b1;
+    par_n  = `LK_PAR_N4;
+    enter_retrain(1'b1);
+    take_requests(0, 1, `LK_PAR_N4, 24, "lost answer");
+    check(!par_done, "lost answer: par_done high without an answer");
+    partner_send(`LK_OPC_PAR_ACK, 2'd0);
+    wait_done(ANSWER_CYCLES);
+    step(ANSWER_CYCLES);
+    check_states(1'b1, 1'b0, "lost answer");
+    check(par_tx_n == `LK_PAR_N4, "lost answer: par_tx_n");
+    step((RESEND_TICKS + 64) * TICK_DIV);
+    check(count_msgs(`LK_OPC_PAR_REQ) == 0, "lost answer: PAR_REQ sent after the answer");
+    check(par_done && par_tx_en, "lost answer: state changed after the answer");
+    expect_no_msg("lost answer");
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(ANSWER_CYCLES);
+    check_states(1'b1, 1'b0, "lost answer: in Active");
+
+    $display("[%0d] case: late answer to the first request, answer to the resend ignored", cycle);
+    par_en = 1'b1;
+    par_n  = `LK_PAR_N1;
+    enter_retrain(1'b1);
+    take_requests(0, 1, `LK_PAR_N1, 24, "two answers");
+    partner_send(`LK_OPC_PAR_NAK, 2'd0);
+    wait_done(ANSWER_CYCLES);
+    partner_send(`LK_OPC_PAR_ACK, 2'd0);
+    step(ANSWER_CYCLES);
+    check_states(1'b0, 1'b0, "two answers: second answer taken");
+    check(par_done, "two answers: par_done low");
+    expect_no_msg("two answers");
     raw_state_sts = `LK_ST_ACTIVE;
     step(ANSWER_CYCLES);
 
-    $display("[%0d] case: answers outside Retrain are ignored", cycle);
+    $display("[%0d] case: answers with no request outstanding are ignored", cycle);
     partner_send(`LK_OPC_PAR_ACK, 2'd0);
     step(ANSWER_CYCLES);
     check_states(1'b0, 1'b0, "ack in Active");
     partner_send(`LK_OPC_PAR_NAK, 2'd0);
     step(ANSWER_CYCLES);
     check(par_done, "nak in Active: par_done low");
-    expect_no_msg("answers in Active");
-
-    $display("[%0d] case: answer in Retrain with no request outstanding is ignored", cycle);
     par_en = 1'b0;
     enter_retrain(1'b0);
     partner_send(`LK_OPC_PAR_ACK, 2'd0);
     step(ANSWER_CYCLES);
-    check_states(1'b0, 1'b0, "ack without a request");
+    check_states(1'b0, 1'b0, "ack in Retrain without a request");
     check(par_done, "ack without a request: par_done low");
-    raw_state_sts = `LK_ST_ACTIVE;
-    step(ANSWER_CYCLES);
-    expect_no_msg("ack without a request");
-
-    $display("[%0d] case: PAR_REQ outside Retrain gets PAR_NAK", cycle);
-    par_en = 1'b1;
-    partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N2);
-    take_msg(`LK_OPC_PAR_NAK, code, found);
-    step(ANSWER_CYCLES);
-    check_states(1'b0, 1'b0, "PAR_REQ in Active");
     raw_state_sts = `LK_ST_L1;
     step(2);
-    partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N1);
-    take_msg(`LK_OPC_PAR_NAK, code, found);
+    partner_send(`LK_OPC_PAR_ACK, 2'd0);
     step(ANSWER_CYCLES);
-    check_states(1'b0, 1'b0, "PAR_REQ in L1");
-    check(par_done, "PAR_REQ in L1: par_done low");
-    expect_no_msg("PAR_REQ outside Retrain");
+    check_states(1'b0, 1'b0, "ack in L1");
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(ANSWER_CYCLES);
+    expect_no_msg("answers without a request");
+
+    $display("[%0d] case: PAR_REQ in a state other than Active or Retrain gets PAR_NAK", cycle);
+    par_en = 1'b1;
+    for (int s = 0; s < 6; s++) begin
+      raw_state_sts = other_state(s);
+      step(2);
+      partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N2);
+      take_msg(`LK_OPC_PAR_NAK, code, found);
+      step(ANSWER_CYCLES);
+      check_states(1'b0, 1'b0, $sformatf("PAR_REQ in state %h", other_state(s)));
+      check(par_done, $sformatf("PAR_REQ in state %h: par_done low", other_state(s)));
+      expect_no_msg($sformatf("PAR_REQ in state %h", other_state(s)));
+    end
     raw_state_sts = `LK_ST_ACTIVE;
     step(4);
 
     $display("[%0d] case: partner request, enable on and off", cycle);
-    negotiate(1'b1, `LK_PAR_N1, ANSWER_ACK, 1'b1, `LK_PAR_N4, 1'b1, "both directions");
-    negotiate(1'b0, `LK_PAR_N1, ANSWER_NONE, 1'b1, `LK_PAR_N2, 1'b1, "own enable off");
-    negotiate(1'b1, `LK_PAR_N2, ANSWER_NAK, 1'b1, 2'd3, 1'b0, "partner enable off");
+    negotiate(1'b1, `LK_PAR_N1, ANSWER_ACK, PARTNER_FIRST, `LK_PAR_N4, "both directions");
+    negotiate(1'b0, `LK_PAR_N1, ANSWER_NONE, PARTNER_FIRST, `LK_PAR_N2, "own enable off");
+    negotiate(1'b1, `LK_PAR_N2, ANSWER_NAK, PARTNER_AFTER, 2'd3, "partner enable off");
 
-    $display("[%0d] case: two partner requests back to back get two answers", cycle);
-    par_en = 1'b1;
-    par_n = `LK_PAR_N1;
-    ready_pct = 10;
-    enter_retrain(1'b1);
+    $display("[%0d] case: PAR_REQ in Active held and answered on Retrain entry", cycle);
+    negotiate(1'b1, `LK_PAR_N1, ANSWER_ACK, PARTNER_FIRST, `LK_PAR_N1, "before the held request");
+    negotiate(1'b1, `LK_PAR_N2, ANSWER_ACK, PARTNER_IN_ACTIVE, `LK_PAR_N4, "held, enable on");
+    negotiate(1'b0, `LK_PAR_N1, ANSWER_NONE, PARTNER_IN_ACTIVE, `LK_PAR_N2, "held, enable off");
+
+    $display("[%0d] case: held request answered with the enable at Retrain entry", cycle);
+    par_en = 1'b0;
     partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N2);
-    partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N4);
+    partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N2);
+    step(20);
+    expect_no_msg("held with enable off");
+    par_en = 1'b1;
+    par_n  = `LK_PAR_N1;
+    enter_retrain(1'b1);
     take_msg(`LK_OPC_PAR_ACK, code, found);
-    take_msg(`LK_OPC_PAR_ACK, code, found);
-    take_msg(`LK_OPC_PAR_REQ, code, found);
+    take_requests(0, 0, `LK_PAR_N1, 24, "held with enable off");
     partner_send(`LK_OPC_PAR_NAK, 2'd0);
+    wait_done(ANSWER_CYCLES);
     step(ANSWER_CYCLES);
-    check(par_done, "two requests: par_done low after the answer");
-    check_states(1'b0, 1'b1, "two requests");
-    check(par_rx_n == `LK_PAR_N4, "two requests: par_rx_n is not that of the last request");
-    expect_no_msg("two requests");
-    ready_pct = 70;
+    check_states(1'b0, 1'b1, "held, enable set before Retrain entry");
+    check(par_rx_n == `LK_PAR_N2, "held, enable set before Retrain entry: par_rx_n");
+    expect_no_msg("two held requests get one answer");
     raw_state_sts = `LK_ST_ACTIVE;
     step(4);
 
-    $display("[%0d] case: leaving Active clears the states", cycle);
-    for (int s = 0; s < 5; s++) begin
-      logic [`LK_STATE_W-1:0] state;
-      case (s)
-        0: state = `LK_ST_L1;
-        1: state = `LK_ST_L2;
-        2: state = `LK_ST_LINKERROR;
-        3: state = `LK_ST_LINKRESET;
-        default: state = `LK_ST_RESET;
-      endcase
-      negotiate(1'b1, `LK_PAR_N2, ANSWER_ACK, 1'b1, `LK_PAR_N1, 1'b0, "before leaving Active");
-      leave_active(state, $sformatf("leaving Active to state %h", state));
+    $display("[%0d] case: held request and L1 instead of Retrain gets PAR_NAK", cycle);
+    par_en = 1'b1;
+    partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N1);
+    step(10);
+    expect_no_msg("held before L1");
+    raw_state_sts = `LK_ST_L1;
+    take_msg(`LK_OPC_PAR_NAK, code, found);
+    step(ANSWER_CYCLES);
+    check_states(1'b0, 1'b0, "held before L1");
+    expect_no_msg("held before L1");
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(4);
+
+    $display("[%0d] case: requests while an answer waits keep that one answer", cycle);
+    for (int v = 0; v < 2; v++) begin
+      int handed;
+      int answers;
+      bit stuck;
+      logic [`LK_OPC_W-1:0] answer_opc;
+      answer_opc = v ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK;
+      par_en = v[0];
+      par_n = `LK_PAR_N1;
+      enter_retrain(v[0]);
+      step(20);
+      ready_pct = 0;
+      step(4);
+      handed = answers_handed;
+      stuck  = 1'b0;
+      for (int i = 0; (i < 6) && !stuck; i++) begin
+        partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N2);
+        step(6);
+        stuck = par_tx_valid && !par_tx_ready && (par_tx_opc == answer_opc);
+      end
+      check(stuck, "merge: no answer waits at the sideband port");
+      for (int i = 0; i < 3; i++) begin
+        partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N2);
+        step(3);
+      end
+      check(par_tx_valid && (par_tx_opc == answer_opc), "merge: waiting answer changed");
+      handed = answers_handed - handed;
+      ready_pct = 100;
+      step(40);
+      answers = count_msgs(answer_opc);
+      void'(count_msgs(`LK_OPC_PAR_REQ));
+      check(answers == handed + 1, $sformatf(
+            "merge: %0d answers sent, expected %0d handed over and one waiting", answers, handed + 1
+            ));
+      check(par_rx_en == v[0], "merge: par_rx_en");
+      if (v) check(par_rx_n == `LK_PAR_N2, "merge: par_rx_n");
+      expect_no_msg("merge");
+      ready_pct = 70;
+      raw_state_sts = `LK_ST_ACTIVE;
+      step(4);
+    end
+
+    $display("[%0d] case: states clear on Retrain entry and in every other state", cycle);
+    for (int s = 0; s < 6; s++) begin
+      negotiate(1'b1, `LK_PAR_N2, ANSWER_ACK, PARTNER_AFTER, `LK_PAR_N1, "before leaving Active");
+      leave_active(other_state(s), $sformatf("leaving Active to state %h", other_state(s)));
+      step(ANSWER_CYCLES);
+      check_states(1'b0, 1'b0, $sformatf("staying in state %h", other_state(s)));
       raw_state_sts = `LK_ST_ACTIVE;
       step(4);
       check_states(1'b0, 1'b0, "back in Active without a retrain");
+      expect_no_msg("back in Active without a retrain");
     end
-    negotiate(1'b1, `LK_PAR_N2, ANSWER_ACK, 1'b1, `LK_PAR_N1, 1'b0, "before a retrain");
+    negotiate(1'b1, `LK_PAR_N2, ANSWER_ACK, PARTNER_AFTER, `LK_PAR_N1, "before a retrain");
     par_en = 1'b0;
-    enter_retrain(1'b0);
-    check_states(1'b0, 1'b0, "entering Retrain from Active");
+    leave_active(`LK_ST_RETRAIN, "entering Retrain from Active");
+    step(ANSWER_CYCLES);
+    check_states(1'b0, 1'b0, "in Retrain with enable off");
     raw_state_sts = `LK_ST_ACTIVE;
     step(4);
+    expect_no_msg("entering Retrain from Active");
 
     $display("[%0d] case: Retrain ends with the request outstanding", cycle);
     par_en = 1'b1;
@@ -547,13 +772,13 @@ module tb_lk_parity;
     lm_noise  = 1'b1;
     ready_pct = 40;
     for (int r = 0; r < RANDOM_ROUNDS; r++) begin
-      answer_t answer;
-      int pick;
-      pick   = $urandom_range(99);
-      answer = (pick < 60) ? ANSWER_ACK : ANSWER_NAK;
+      answer_t  answer;
+      partner_t partner;
+      answer  = ($urandom_range(99) < 60) ? ANSWER_ACK : ANSWER_NAK;
+      partner = partner_t'($urandom_range(3));
       if (r % 20 == 19) answer = ANSWER_NONE;
-      negotiate($urandom_range(3) != 0, 2'($urandom_range(3)), answer, $urandom_range(1),
-                2'($urandom_range(3)), $urandom_range(1), $sformatf("random round %0d", r));
+      negotiate($urandom_range(3) != 0, 2'($urandom_range(3)), answer, partner, 2'($urandom_range(2
+                )), $sformatf("random round %0d", r));
       par_en = 1'b0;
       leave_active(`LK_ST_RETRAIN, $sformatf("random round %0d: next Retrain", r));
       raw_state_sts = `LK_ST_ACTIVE;
@@ -801,6 +1026,8 @@ module tb_lk_parity;
     checks = 0;
     log_latency = 0;
     checking_logs = 1'b0;
+    timeouts_seen = 0;
+    answers_handed = 0;
     $display("[%0d] tb_lk_parity start", cycle);
     reset_dut();
     case_negotiation();
