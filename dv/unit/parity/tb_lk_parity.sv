@@ -345,13 +345,15 @@ module tb_lk_parity;
       $display("[%0d] %s: PAR_REQ %0d sent %0d ticks into Retrain", cycle, where, i, offset);
       check(code == code_expect, $sformatf(
             "%s: PAR_REQ %0d carries N code %0d, expected %0d", where, i, code, code_expect));
-      check((offset >= i * RESEND_TICKS) && (offset <= i * RESEND_TICKS + slack_ticks), $sformatf(
-            "%s: PAR_REQ %0d sent %0d ticks into Retrain, expected %0d",
-            where,
-            i,
-            offset,
-            i * RESEND_TICKS
-            ));
+      check(
+          (offset >= longint'(i * RESEND_TICKS)) && (offset <= longint'(i * RESEND_TICKS + slack_ticks)),
+          $sformatf(
+          "%s: PAR_REQ %0d sent %0d ticks into Retrain, expected %0d",
+          where,
+          i,
+          offset,
+          i * RESEND_TICKS
+          ));
     end
   endtask
 
@@ -367,8 +369,8 @@ module tb_lk_parity;
     check(timeouts_seen == prior + 1, $sformatf(
           "%s: %0d timeouts, expected one", where, timeouts_seen - prior));
     check(
-        (timeout_at_tick - retrain_tick >= TIMEOUT_TICKS) &&
-              (timeout_at_tick - retrain_tick <= TIMEOUT_TICKS + 1),
+        (timeout_at_tick - retrain_tick >= longint'(TIMEOUT_TICKS)) &&
+              (timeout_at_tick - retrain_tick <= longint'(TIMEOUT_TICKS + 1)),
         $sformatf(
         "%s: timeout %0d ticks into Retrain, expected %0d",
         where,
@@ -696,7 +698,7 @@ module tb_lk_parity;
       int answers;
       bit stuck;
       logic [`LK_OPC_W-1:0] answer_opc;
-      answer_opc = v ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK;
+      answer_opc = v[0] ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK;
       par_en = v[0];
       par_n = `LK_PAR_N1;
       enter_retrain(v[0]);
@@ -725,7 +727,7 @@ module tb_lk_parity;
             "merge: %0d answers sent, expected %0d handed over and one waiting", answers, handed + 1
             ));
       check(par_rx_en == v[0], "merge: par_rx_en");
-      if (v) check(par_rx_n == `LK_PAR_N2, "merge: par_rx_n");
+      if (v[0]) check(par_rx_n == `LK_PAR_N2, "merge: par_rx_n");
       expect_no_msg("merge");
       ready_pct = 70;
       raw_state_sts = `LK_ST_ACTIVE;
