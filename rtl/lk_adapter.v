@@ -131,6 +131,7 @@ module lk_adapter (
     wire [1:0] stack_flush;
     wire       cap_fail;
     wire       par_done;
+    wire       par_timeout;
     wire       par_tx_en;
     wire       par_rx_en;
 
@@ -261,16 +262,35 @@ module lk_adapter (
     wire [`LK_PHASE_W-1:0]  rx_par_block_chunk;
     wire                    ce_parity;
 
-    // Parity is not built yet: no parity bytes on either direction
-    assign par_done     = 1'b1;
-    assign par_tx_valid = 1'b0;
-    assign par_tx_opc   = `LK_OPC_PAR_REQ;
-    assign par_tx_req_n = `LK_PAR_N1;
-    assign par_tx_en    = 1'b0;
-    assign par_rx_en    = 1'b0;
-    assign par_tx_n     = `LK_PAR_N1;
-    assign par_rx_n     = `LK_PAR_N1;
-    assign ce_parity    = 1'b0;
+    // Parity negotiation and receive check
+    lk_parity u_parity (
+        .clk               (clk),
+        .rst               (rst),
+        .tick              (tick),
+        .raw_state_sts     (raw_state_sts_reg),
+        .raw_active        (raw_active),
+        .par_en            (par_en),
+        .par_n             (par_n),
+        .par_tx_valid      (par_tx_valid),
+        .par_tx_ready      (par_tx_ready),
+        .par_tx_opc        (par_tx_opc),
+        .par_tx_req_n      (par_tx_req_n),
+        .rx_par_req        (rx_par_req),
+        .rx_par_ack        (rx_par_ack),
+        .rx_par_nak        (rx_par_nak),
+        .rx_par_n          (rx_par_n),
+        .par_done          (par_done),
+        .par_timeout       (par_timeout),
+        .par_tx_en         (par_tx_en),
+        .par_tx_n          (par_tx_n),
+        .par_rx_en         (par_rx_en),
+        .par_rx_n          (par_rx_n),
+        .rx_par_beat_valid (rx_par_beat_valid),
+        .rx_par_beat       (rx_par_beat),
+        .rx_par_block      (rx_par_block),
+        .rx_par_block_chunk(rx_par_block_chunk),
+        .ce_parity         (ce_parity)
+    );
 
     assign ce_set = {
         1'b0,
@@ -289,7 +309,8 @@ module lk_adapter (
         ue_closed_stack,
         ue_slot_rule,
         ue_resolve,
-        ue_hs_timeout,
+        // State handshake and parity request timeouts share a bit
+        ue_hs_timeout | par_timeout,
         ue_cap_timeout,
         ue_ack_window
     };
@@ -515,6 +536,7 @@ module lk_adapter (
         .par_tx_valid  (par_tx_valid),
         .par_tx_ready  (par_tx_ready),
         .par_tx_opc    (par_tx_opc),
+        .par_tx_req_n  (par_tx_req_n),
         .cap_tx_valid  (cap_tx_valid),
         .cap_tx_ready  (cap_tx_ready),
         .cap_tx_opc    (cap_tx_opc),
@@ -533,6 +555,7 @@ module lk_adapter (
         .rx_par_req    (rx_par_req),
         .rx_par_ack    (rx_par_ack),
         .rx_par_nak    (rx_par_nak),
+        .rx_par_n      (rx_par_n),
         .ce_sb         (ce_sb)
     );
 
@@ -583,7 +606,8 @@ module lk_adapter (
         .raw_phy_ue         (raw_phy_ue),
         .retrain_req        (retry_retrain_req),
         .ue_ack_window      (ue_ack_window),
-        .cap_fail           (cap_fail),
+        // An unanswered parity request ends in LinkError like a failed exchange
+        .cap_fail           (cap_fail | par_timeout),
         .par_done           (par_done),
         .cfg_valid          (cfg_valid),
         .cfg_stack_en       (cfg_stack_en),
