@@ -441,14 +441,15 @@ Negotiation
    its request was acked, and a receiver expects parity, with the N of the request it acked,
    only after it acked. The requester sends PAR_REQ again every 2048 ticks until it gets an
    answer, because a lost answer would leave the two sides disagreeing. The adapter does not
-   request the retrain exit until its request is answered. When 8192 ticks pass after RETRAIN
-   entry without an answer, it requests LINKERROR and logs a handshake timeout (UE bit 2).
+   request the retrain exit until its request is answered. When 8192 ticks pass after the first
+   request became due without an answer, it requests LINKERROR and logs a handshake timeout (UE
+   bit 2).
 
    Parity states clear when the raw interface enters RETRAIN and whenever it is in a state other
    than ACTIVE or RETRAIN, so each retrain negotiates them again. A PAR_REQ that arrives while
    the raw interface is still ACTIVE (the partner's PHY entered RETRAIN first) is held and
-   answered when RETRAIN is entered. One that arrives in any other state is answered with
-   PAR_NAK. An answer that arrives while no request is outstanding is ignored. STATE bits 12 and
+   answered when RETRAIN is entered, or with PAR_NAK if the raw interface goes to another state
+   instead. One that arrives in any other state is answered with PAR_NAK. An answer that arrives while no request is outstanding is ignored. STATE bits 12 and
    13 show the states. Because L1 and L2 clear the states, a link that wakes from a power state
    runs without parity until the next retrain.
 

@@ -114,6 +114,7 @@ module tb_ctl;
       .par_tx_valid(sa_par_valid),
       .par_tx_ready(sa_par_ready),
       .par_tx_opc(sa_par_opc),
+      .par_tx_req_n(`LK_PAR_N1),
       .cap_tx_valid(sa_cap_valid),
       .cap_tx_ready(sa_cap_ready),
       .cap_tx_opc(sa_cap_opc),
@@ -132,6 +133,7 @@ module tb_ctl;
       .rx_par_req(),
       .rx_par_ack(),
       .rx_par_nak(),
+      .rx_par_n(),
       .ce_sb(unused_sa)
   );
 
@@ -151,6 +153,7 @@ module tb_ctl;
       .par_tx_valid(1'b0),
       .par_tx_ready(),
       .par_tx_opc(`LK_OPC_PAR_REQ),
+      .par_tx_req_n(`LK_PAR_N1),
       .cap_tx_valid(1'b0),
       .cap_tx_ready(),
       .cap_tx_opc(`LK_OPC_ADV_CAP),
@@ -169,6 +172,7 @@ module tb_ctl;
       .rx_par_req(sb_rx_par_req),
       .rx_par_ack(sb_rx_par_ack),
       .rx_par_nak(sb_rx_par_nak),
+      .rx_par_n(),
       .ce_sb(sb_ce)
   );
 
@@ -986,6 +990,7 @@ module tb_ctl;
         .par_tx_valid(1'b0),
         .par_tx_ready(),
         .par_tx_opc(`LK_OPC_PAR_REQ),
+        .par_tx_req_n(`LK_PAR_N1),
         .cap_tx_valid(x_cap_valid[s]),
         .cap_tx_ready(x_cap_ready[s]),
         .cap_tx_opc(x_cap_opc[s]),
@@ -1004,6 +1009,7 @@ module tb_ctl;
         .rx_par_req(),
         .rx_par_ack(),
         .rx_par_nak(),
+        .rx_par_n(),
         .ce_sb(x_ce_sb[s])
     );
   end
