@@ -1090,7 +1090,7 @@ class tb_partner;
       par_req_sent = 0;
       par_acked = 0;
       par_rx_acked = 0;
-      par_held = 0;
+      for (; par_held > 0; par_held--) par_answer(par_held_code);
     end
     if (raw_sts == `LK_ST_RETRAIN && prev_raw != `LK_ST_RETRAIN) begin
       par_req_sent = 0;
