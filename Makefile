@@ -11,12 +11,12 @@ TEST_LIST   := dv/tests/list.txt
 DPI_LIST    := dv/dpi.list
 UNIT_LIST   := dv/unit/list.txt
 KNOWN_LIST  := dv/tests/known_failures.txt
-UNIT_RUNS   := $(shell awk '$$1 !~ /^\#/ && NF >= 5 {n += NF - 4} END {print n + 0}' $(UNIT_LIST) 2>/dev/null)
 DPI_SRCS     = $(shell sed -e 's/#.*//' $(DPI_LIST) 2>/dev/null)
 
 SIM          ?= sim
 SIM_START    ?= random
 TESTS        ?=
+UNITS        ?=
 SEED         ?=
 TEST_TIMEOUT ?= 600
 TEST_JOBS    ?= $(shell nproc)
@@ -67,22 +67,34 @@ endif
 vl_run = $(SIM_DIR)/Vtb +verilator+seed+$(2) +verilator+rand+reset+2 +test=$(1) +seed=$(2)
 run_cmd = $(if $(filter verilator,$(SIM)),$(call vl_run,$(1),$(2)),$(call sim_run,$(1),$(2)))
 
-# Test selection: rows "name seed" of the list, by TESTS, with SEED over the listed seeds
+# Test selection: rows "name seed" of the list by TESTS, unit testbenches by
+# UNITS, with SEED over the listed seeds, and everything when neither is set
 TEST_ROWS := $(shell awk '$$1 !~ /^\#/ && NF >= 2 {print $$1 "." $$2}' $(TEST_LIST) 2>/dev/null)
 ifneq ($(TESTS),)
 TEST_MISSING := $(filter-out $(basename $(TEST_ROWS)),$(TESTS))
 TEST_ROWS := $(foreach row,$(TEST_ROWS),$(if $(filter $(basename $(row)),$(TESTS)),$(row)))
+else ifneq ($(UNITS),)
+TEST_ROWS :=
 endif
 ifneq ($(SEED),)
 TEST_ROWS := $(sort $(addsuffix .$(SEED),$(basename $(TEST_ROWS))))
 endif
 TEST_RESULTS := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TEST_ROWS)))
+UNIT_SELECTED := $(if $(TESTS),$(if $(UNITS),yes),yes)
+UNIT_RUNS := $(if $(UNIT_SELECTED),$(shell awk -v keep="$(UNITS)" -v seed="$(SEED)" ' \
+  BEGIN { n = split(keep, names, " "); for (i = 1; i <= n; i++) want[names[i]] = 1 } \
+  $$1 !~ /^\#/ && NF >= 5 && (n == 0 || $$1 in want) { runs += (seed == "") ? NF - 4 : 1; found[$$1] = 1 } \
+  END { for (name in want) if (!(name in found)) runs++; print runs + 0 }' $(UNIT_LIST) 2>/dev/null),0)
 
-# Run every selected test; a run that fails to build, times out or prints no verdict fails
+# Run every selected test
+# dv/verdict.sh decides each run. A result that is missing at the end counts
+# as a failure, and so does every failure not in the known list.
 test:
 	@test -f $(TEST_LIST) || { echo "test: $(TEST_LIST) missing"; exit 1; }
-	@test -n "$(strip $(TEST_ROWS) $(TEST_MISSING))" || { echo "test: no test selected"; exit 1; }
+	@test -f $(UNIT_LIST) || { echo "test: $(UNIT_LIST) missing"; exit 1; }
+	@test -n "$(strip $(TEST_ROWS) $(TEST_MISSING))" || test "$(UNIT_RUNS)" -gt 0 || { echo "test: no test selected"; exit 1; }
 	@rm -rf $(TEST_DIR) && mkdir -p $(TEST_DIR)
+ifneq ($(strip $(TEST_ROWS)),)
 	@echo "test: building the testbench (SIM=$(SIM))"
 	@if $(MAKE) --no-print-directory sim-build > $(TEST_DIR)/build.log 2>&1; then \
 	  echo "test: build done"; \
@@ -91,19 +103,23 @@ test:
 	fi
 	@echo "test: running $(words $(TEST_ROWS)) tests, $(TEST_JOBS) at a time"
 	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target test-runs || true
-	@for name in $(TEST_MISSING); do echo "FAIL $$name: not in $(TEST_LIST)"; done
-ifeq ($(TESTS),)
-	@echo "test: unit testbenches of $(UNIT_LIST)"
-	@dv/unit/run.sh $(TEST_DIR) $(TEST_JOBS) $(TEST_TIMEOUT)
 endif
-	@expected=$$(( $(words $(TEST_ROWS) $(TEST_MISSING)) + $(if $(TESTS),0,$(UNIT_RUNS)) )); \
+	@for name in $(TEST_MISSING); do echo "FAIL $$name: not in $(TEST_LIST)" | tee $(TEST_DIR)/$$name.none.result; done
+ifneq ($(UNIT_SELECTED),)
+	@echo "test: unit testbenches of $(UNIT_LIST)$(if $(UNITS),: $(UNITS))"
+	@SEED="$(SEED)" dv/unit/run.sh $(TEST_DIR) $(TEST_JOBS) $(TEST_TIMEOUT) $(UNITS)
+endif
+	@expected=$$(( $(words $(TEST_ROWS) $(TEST_MISSING)) + $(UNIT_RUNS) )); \
+	results=$$(ls $(TEST_DIR) | grep -c '\.result$$'); \
 	passed=$$(cat $(TEST_DIR)/*.result /dev/null 2>/dev/null | grep -c '^PASS'); \
-	known=0; \
-	for row in $$(cat $(TEST_DIR)/*.result /dev/null 2>/dev/null | awk '$$1 == "FAIL" {sub(":", "", $$3); print $$2 "." $$3}'); do \
+	failed=0; known=0; \
+	if test $$results -ne $$expected; then \
+	  echo "test: $$results results for $$expected runs"; failed=$$(( expected > results ? expected - results : 1 )); fi; \
+	for row in $$(cat $(TEST_DIR)/*.result /dev/null 2>/dev/null | awk '$$1 == "FAIL" {sub(":", "", $$2); sub(":", "", $$3); print $$2 "." $$3}'); do \
 	  if awk '$$1 !~ /^#/ {print $$1 "." $$2}' $(KNOWN_LIST) | grep -qx "$$row"; then \
-	    echo "known failure: $$row (listed in $(KNOWN_LIST))"; known=$$((known + 1)); fi; \
+	    echo "known failure: $$row (listed in $(KNOWN_LIST))"; known=$$((known + 1)); \
+	  else failed=$$((failed + 1)); fi; \
 	done; \
-	failed=$$(( expected - passed - known )); \
 	echo "test: $$known known failures do not fail the run"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
@@ -111,21 +127,8 @@ endif
 test-runs: $(TEST_RESULTS)
 
 $(TEST_DIR)/%.result: FORCE
-	@name=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); log=$(TEST_DIR)/$*.log; \
-	start=$$(date +%s); \
-	if test -f $(SIM_DIR)/built; then \
-	  timeout --kill-after=10 $(TEST_TIMEOUT) $(call run_cmd,$(basename $*),$(patsubst .%,%,$(suffix $*))) > $$log 2>&1; \
-	  code=$$?; \
-	  if test $$code -eq 124 || test $$code -eq 137; then why="timed out after $(TEST_TIMEOUT) s"; \
-	  elif grep -q 'TEST FAILED' $$log; then why="TEST FAILED"; \
-	  elif test $$code -ne 0; then why="exit code $$code"; \
-	  elif ! grep -q 'TEST PASSED' $$log; then why="no verdict"; \
-	  else why=""; fi; \
-	else why="not built"; fi; \
-	time=$$(( $$(date +%s) - start )); \
-	if test -z "$$why"; then echo "PASS $$name $$seed ($$time s)" > $@; \
-	else echo "FAIL $$name $$seed: $$why ($$log)" > $@; fi; \
-	cat $@
+	@dv/verdict.sh $@ "$(basename $*) $(patsubst .%,%,$(suffix $*))" $(TEST_TIMEOUT) $(SIM_DIR)/built $(TEST_DIR)/$*.log \
+	  $(call run_cmd,$(basename $*),$(patsubst .%,%,$(suffix $*))) || true
 
 FORCE:
 
@@ -135,18 +138,19 @@ RAM_UNIT_DIR := $(BUILD)/unit-ram
 
 ifeq ($(SIM),verilator)
 ram_unit_cmd = $(RAM_UNIT_DIR)/Vtb_ram +verilator+seed+$(RAM_UNIT_SEED) +seed=$(RAM_UNIT_SEED)
+RAM_UNIT_BUILT := $(RAM_UNIT_DIR)/Vtb_ram
 else
+RAM_UNIT_BUILT := dv/unit/ram/unit.f
 ram_unit_cmd = $(call sim_unit,dv/unit/ram/unit.f,tb_ram,$(RAM_UNIT_SEED))
 endif
 
 unit-ram:
 	@rm -rf $(RAM_UNIT_DIR) && mkdir -p $(RAM_UNIT_DIR)
 ifeq ($(SIM),verilator)
-	verilator $(VL_FLAGS) --top-module tb_ram -f dv/unit/ram/unit.f -Mdir $(RAM_UNIT_DIR) -o Vtb_ram > $(RAM_UNIT_DIR)/build.log 2>&1
+	verilator $(VL_FLAGS) --top-module tb_ram -f dv/unit/ram/unit.f -Mdir $(RAM_UNIT_DIR) -o Vtb_ram > $(RAM_UNIT_DIR)/build.log 2>&1 || true
 endif
-	@timeout --kill-after=10 $(TEST_TIMEOUT) $(ram_unit_cmd) > $(RAM_UNIT_DIR)/run.log 2>&1; code=$$?; \
-	cat $(RAM_UNIT_DIR)/run.log; \
-	test $$code -eq 0 && grep -q 'TEST PASSED' $(RAM_UNIT_DIR)/run.log && ! grep -q 'TEST FAILED' $(RAM_UNIT_DIR)/run.log
+	@dv/verdict.sh $(RAM_UNIT_DIR)/result "unit-ram $(RAM_UNIT_SEED)" $(TEST_TIMEOUT) $(RAM_UNIT_BUILT) $(RAM_UNIT_DIR)/run.log \
+	  $(ram_unit_cmd); code=$$?; cat $(RAM_UNIT_DIR)/run.log; exit $$code
 
 # Murphi models, outside CI
 MODELS := $(wildcard model/*.m)

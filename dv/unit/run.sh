@@ -1,44 +1,47 @@
 #!/usr/bin/env bash
 # Unit testbench runner
-# Builds every unit testbench of dv/unit/list.txt in Verilator and runs its seeds. Each run writes
-# one result line (PASS or FAIL) into the result folder given as the first argument.
 set -u
-out=${1:?result folder}
-jobs=${2:-2}
-limit=${3:-600}
+
+# Read the arguments
+# SEED, when set, replaces the seeds of the list, and no unit name means every unit.
+if test $# -lt 3; then
+  echo "usage: dv/unit/run.sh RESULTS JOBS LIMIT [NAME..]" >&2
+  exit 2
+fi
+out=$1 jobs=$2 limit=$3
+shift 3
+list=dv/unit/list.txt
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
+
+# Select the rows
+rows=$(grep -v '^#' "$list" | awk 'NF >= 5')
+for name in "$@"; do
+  grep -q "^$name " <<< "$rows" || { echo "FAIL unit-$name: not in $list" | tee "$out/unit-$name.none.result"; }
+done
+if test $# -gt 0; then
+  rows=$(awk 'NR == FNR { keep[$1] = 1; next } $1 in keep' <(printf '%s\n' "$@") - <<< "$rows")
+fi
+test -n "$rows" || exit 0
 
 # Build and run one unit testbench
 run_unit() {
-  local name=$1 top=$2 list=$3 dpi=$4
+  local name=$1 top=$2 files=$3 dpi=$4
   shift 4
-  local dir=$out/unit-$name
-  local src=""
+  local dir=$out/unit-$name src=""
   test "$dpi" = "-" || src=$dpi
-  mkdir -p "$dir"
+  if test -n "${SEED:-}"; then set -- "$SEED"; fi
+  rm -rf "$dir" && mkdir -p "$dir"
   echo "unit: building $name"
-  if ! verilator --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
-      -Wno-fatal -Irtl --top-module "$top" -f "$list" $src -LDFLAGS -lz -Mdir "$dir/obj" -o Vtb \
-      > "$dir/build.log" 2>&1; then
-    for seed in "$@"; do echo "FAIL unit-$name $seed: not built ($dir/build.log)" > "$out/unit-$name.$seed.result"; done
-    return
-  fi
+  verilator --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
+    -Wno-fatal -Irtl --top-module "$top" -f "$files" $src -LDFLAGS -lz -Mdir "$dir/obj" -o Vtb \
+    > "$dir/build.log" 2>&1 || echo "unit: $name did not build, see $dir/build.log"
   for seed in "$@"; do
-    local log=$dir/run.$seed.log why=""
-    timeout --kill-after=10 "$limit" "$dir/obj/Vtb" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-      +seed="$seed" > "$log" 2>&1
-    local code=$?
-    if test $code -eq 124 || test $code -eq 137; then why="timed out after $limit s"
-    elif grep -q 'TEST FAILED' "$log"; then why="TEST FAILED"
-    elif test $code -ne 0; then why="exit code $code"
-    elif ! grep -q 'TEST PASSED' "$log"; then why="no verdict"
-    fi
-    if test -z "$why"; then echo "PASS unit-$name $seed" > "$out/unit-$name.$seed.result"
-    else echo "FAIL unit-$name $seed: $why ($log)" > "$out/unit-$name.$seed.result"; fi
-    cat "$out/unit-$name.$seed.result"
+    dv/verdict.sh "$out/unit-$name.$seed.result" "unit-$name $seed" "$limit" "$dir/obj/Vtb" "$dir/run.$seed.log" \
+      "$dir/obj/Vtb" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed"
   done
 }
 
 export -f run_unit
 export out limit
-grep -v '^#' dv/unit/list.txt | awk 'NF >= 5' | xargs -P "$jobs" -L 1 bash -c 'run_unit "$@"' _
+xargs -P "$jobs" -L 1 bash -c 'run_unit "$@" || true' _ <<< "$rows"
