@@ -3,6 +3,11 @@
 #include <zlib.h>
 #include "svdpi.h"
 
+/* The longest vector any testbench passes is a 68B group of 272 bytes. The
+   caller's vector must hold bytes offset..offset+len-1, because the width of
+   the packed argument is not passed to C. */
+#define TB_MAX_BYTES 272
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -16,11 +21,11 @@ static void unpack_bytes(const svBitVecVal *vec, int offset, int len, unsigned c
     }
 }
 
-/* CRC-32 of zlib over bytes offset..offset+len-1 of a 256-byte vector */
+/* CRC-32 of zlib over bytes offset..offset+len-1 */
 unsigned int tb_crc32(const svBitVecVal *vec, int offset, int len)
 {
-    unsigned char buf[256];
-    if (offset < 0 || len < 0 || offset + len > 256)
+    unsigned char buf[TB_MAX_BYTES];
+    if (offset < 0 || len < 0 || offset + len > TB_MAX_BYTES)
         return 0xdeadbeefu;
     unpack_bytes(vec, offset, len, buf);
     return (unsigned int)crc32(0L, buf, (uInt)len);
@@ -29,9 +34,9 @@ unsigned int tb_crc32(const svBitVecVal *vec, int offset, int len)
 /* CRC-16/CCITT-FALSE, polynomial 0x1021, MSB first, init 0xFFFF */
 unsigned int tb_crc16(const svBitVecVal *vec, int offset, int len)
 {
-    unsigned char buf[256];
+    unsigned char buf[TB_MAX_BYTES];
     unsigned int crc = 0xffffu;
-    if (offset < 0 || len < 0 || offset + len > 256)
+    if (offset < 0 || len < 0 || offset + len > TB_MAX_BYTES)
         return 0x1deadu;
     unpack_bytes(vec, offset, len, buf);
     for (int i = 0; i < len; i++) {

@@ -4,12 +4,12 @@ module tb_rx;
 
   `include "lk_defs.vh"
 
-  import "DPI-C" function int tb_rx_crc32(
+  import "DPI-C" function int unsigned tb_crc32(
     input bit [2175:0] data,
     input int offset,
     input int len
   );
-  import "DPI-C" function int tb_rx_crc16(
+  import "DPI-C" function int unsigned tb_crc16(
     input bit [2175:0] data,
     input int offset,
     input int len
@@ -233,20 +233,20 @@ module tb_rx;
     case (fmt)
       `LK_FMT_68B: begin
         for (int f = 0; f < 4; f++) begin
-          crc = tb_rx_crc16(img, 68 * f, 66);
+          crc = tb_crc16(img, 68 * f, 66);
           img[8*(68*f+66)+:8] = crc[15:8];
           img[8*(68*f+67)+:8] = crc[7:0];
         end
       end
       `LK_FMT_STD: begin
         img[2175:2048] = '0;
-        img[8*`LK_STD_CRC_BYTE+:32] = tb_rx_crc32(img, 0, 252);
+        img[8*`LK_STD_CRC_BYTE+:32] = tb_crc32(img, 0, 252);
       end
       `LK_FMT_LAT, `LK_FMT_LATSPARE: begin
         img[2175:2048] = '0;
         if (fmt == `LK_FMT_LAT) img[8*`LK_LAT_SPARE_BYTE+:16] = '0;
-        img[8*`LK_LAT_CRC0_BYTE+:32] = tb_rx_crc32(img, 0, 124);
-        img[8*`LK_LAT_CRC1_BYTE+:32] = tb_rx_crc32(img, 128, 124);
+        img[8*`LK_LAT_CRC0_BYTE+:32] = tb_crc32(img, 0, 124);
+        img[8*`LK_LAT_CRC1_BYTE+:32] = tb_crc32(img, 128, 124);
       end
       default: img[2175:2048] = '0;
     endcase
@@ -284,19 +284,19 @@ module tb_rx;
           e.data[512*f+:512] = img[8*(68*f+2)+:512];
           e.hdr[16*f+:16] = img[8*(68*f)+:16];
           rx16 = {img[8*(68*f+66)+:8], img[8*(68*f+67)+:8]};
-          e.crc_ok[f] = (tb_rx_crc16(img, 68 * f, 66) & 32'hFFFF) == {16'd0, rx16};
+          e.crc_ok[f] = (tb_crc16(img, 68 * f, 66) & 32'hFFFF) == {16'd0, rx16};
         end
       end
       `LK_FMT_STD: begin
         e.data = img[2047:0];
         e.hdr[15:0] = img[15:0];
-        e.crc_ok[0] = tb_rx_crc32(img, 0, 252) == img[8*252+:32];
+        e.crc_ok[0] = tb_crc32(img, 0, 252) == img[8*252+:32];
       end
       `LK_FMT_LAT, `LK_FMT_LATSPARE: begin
         e.data = img[2047:0];
         e.hdr[15:0] = img[15:0];
-        e.crc_ok[0] = tb_rx_crc32(img, 0, 124) == img[8*124+:32];
-        e.crc_ok[1] = tb_rx_crc32(img, 128, 124) == img[8*252+:32];
+        e.crc_ok[0] = tb_crc32(img, 0, 124) == img[8*124+:32];
+        e.crc_ok[1] = tb_crc32(img, 128, 124) == img[8*252+:32];
       end
       default: begin
         e.data = img[2047:0];
@@ -879,8 +879,8 @@ module tb_rx;
     // Check the references against their published check values
     check = '0;
     for (int i = 0; i < 9; i++) check[8*i+:8] = 8'h31 + 8'(i);
-    if (tb_rx_crc32(check, 0, 9) != 32'hCBF43926) fail("zlib crc32 check value");
-    if (tb_rx_crc16(check, 0, 9) != 32'h29B1) fail("CRC-16 check value");
+    if (tb_crc32(check, 0, 9) != 32'hCBF43926) fail("zlib crc32 check value");
+    if (tb_crc16(check, 0, 9) != 32'h29B1) fail("CRC-16 check value");
 
     rst = 1'b1;
     repeat (3) step();
