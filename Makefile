@@ -181,9 +181,17 @@ model:
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-# Planted faults
+# Planted faults of dv/mutants/table.rst, each in a copy of the tree
+# MUTANT_UNITS=listed runs the units of dv/mutants/units.txt, as CI does.
+MUTANT_UNITS   ?=
+MUTANT_IDS     ?=
+MUTANT_TABLE   ?=
+MUTANT_JOBS    ?= $(shell nproc)
+MUTANT_TIMEOUT ?= $(TEST_TIMEOUT)
+
 mutants:
-	dv/mutants/run.sh
+	@BUILD=$(BUILD) SIM=$(SIM) MUTANT_UNITS="$(MUTANT_UNITS)" MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) \
+	  dv/mutants/run.sh $(if $(MUTANT_TABLE),--table $(MUTANT_TABLE)) $(MUTANT_IDS)
 
 # Synthesis and timing at the ASAP7 slow corner, of the whole design or of
 # one unit alone (UNIT=lk_txfmt), with the platform's default cells

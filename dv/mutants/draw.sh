@@ -1,17 +1,17 @@
 #!/usr/bin/env bash
 # Draw planted RTL faults into the mutation table
-#
-# Usage: dv/mutants/draw.sh [COUNT [SEED]]   (from the repository root)
-#
-# Draws COUNT lines (30 by default), half control and half datapath, from
-# rtl/*.v without the wrappers, and one fault for each from a fixed list of
-# operators. A new table is written with a header; an existing table only
-# gains rows, and lines already in it are not drawn again.
 set -euo pipefail
 
+# Read the options
+# A table named with --table is a scratch table for trying the runner. The
+# table of the project is drawn once, and later draws only add rows to it.
+table=dv/mutants/table.rst
+if test "${1:-}" = "--table"; then
+  table=${2:?table path}
+  shift 2
+fi
 count=${1:-30}
 seed=${2:-1}
-table=dv/mutants/table.rst
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
@@ -41,10 +41,18 @@ perl -ne '
 ' "${sources[@]}" > "$work/candidates"
 
 # Drop lines that the table already holds
+# A row is matched by its place and also by its file and old text, because
+# edits above a line move it. New ids follow the highest id in the table.
 if test -f "$table"; then
-  grep -o '``rtl/[^`]*:[0-9]*``' "$table" | tr -d '`' > "$work/taken" || true
-  awk -F'\t' 'NR == FNR { taken[$0] = 1; next } !(($1 ":" $2) in taken)' "$work/taken" "$work/candidates" > "$work/free"
-  next_id=$(( $(grep -c '^   \* - [0-9]' "$table") + 1 ))
+  awk '
+    function flush() { if (n == 8) { split(f[2], place, ":"); print place[1] ":" place[2]; print place[1] "\t" f[6] } n = 0 }
+    /^   \* - / { flush(); n = 1; f[1] = substr($0, 8); next }
+    n > 0 && /^     -( |$)/ { n++; f[n] = substr($0, 8); next }
+    END { flush() }
+  ' "$table" | sed -e 's/``//g' > "$work/taken"
+  awk -F'\t' 'NR == FNR { taken[$0] = 1; next } !(($1 ":" $2) in taken) && !(($1 "\t" $4) in taken)' \
+    "$work/taken" "$work/candidates" > "$work/free"
+  next_id=$(( $(sed -n 's/^   \* - \([0-9][0-9]*\)$/\1/p' "$table" | sort -n | tail -n 1) + 1 ))
 else
   cp "$work/candidates" "$work/free"
   next_id=1
@@ -106,8 +114,12 @@ Mutation table
 ==============
 
 These are deliberate test bugs. ``dv/mutants/run.sh`` applies each row to a
-copy of the tree under ``build/`` and runs the named test there. No row is
-ever applied to the tree itself, and the product has no switch for them.
+copy of the tree in a scratch folder and runs the named test there. No row
+is ever applied to the tree itself, and the product has no switch for them.
+A row is caught when its test prints TEST FAILED (its own check or the
+cycle watchdog of the testbench) or exits with code 1 (an assertion,
+``$error`` or ``$fatal``). A build error, a wall-clock time-out, a crash or a
+run without a verdict is not a catch.
 
 The rows were drawn by ``dv/mutants/draw.sh`` with ``shuf`` across
 ``rtl/*.v`` without the RAM and synchronizer wrappers. Half of them are
@@ -122,8 +134,10 @@ expression), and ``stuck0`` or ``stuck1`` (an assignment stuck at all zeros
 or all ones, used only where no other operator applies).
 
 A row leaves the table only if it does not build or its line is gone. Later
-draws only add rows. The test column names the test that catches the fault,
-or says ``equivalent`` or ``waived`` with the reason.
+draws only add rows. The test column names the test that catches the fault
+(``unit-rx 2`` for a unit testbench and seed, ``std_errors 1`` for a
+top-level test and seed), or says ``equivalent`` with the proof or
+``waived`` with the reason. At most two rows are waived.
 
 .. list-table::
    :header-rows: 1

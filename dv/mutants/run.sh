@@ -1,24 +1,58 @@
 #!/usr/bin/env bash
-# Run the planted RTL faults of the mutation table
-#
-# Usage: dv/mutants/run.sh [ID..]   (from the repository root)
-#
-# UNITS="lk_txarb lk_sb" keeps the rows of those units. SIM and
-# MUTANT_TIMEOUT (seconds per test run) pass on to make test. Each row is
-# applied to its own copy of the tree under build/mutants and only the test
-# that the row names is run there. A row is killed when that test prints
-# TEST FAILED (its own check or the testbench's cycle watchdog) or exits with
-# code 1 (an assertion, $error or $fatal). A build error, a wall-clock
-# time-out, a crash or a run without a verdict is not a kill.
+# Planted fault runner
 set -uo pipefail
 
+# Read the options
+# MUTANT_UNITS=listed keeps the units of dv/mutants/units.txt, and a list of
+# unit names (lk_txarb lk_sb) keeps those. Arguments are row ids. A table
+# given with --table is a scratch table, which need not be committed.
 table=dv/mutants/table.rst
-out=${BUILD:-build}/mutants
-timeout_s=${MUTANT_TIMEOUT:-600}
-units=${UNITS:-}
+scratch=""
+if test "${1:-}" = "--table"; then
+  table=${2:?table path}
+  scratch=yes
+  shift 2
+fi
+ids=" $* "
+units=${MUTANT_UNITS:-}
+unit_list=dv/mutants/units.txt
+jobs=${MUTANT_JOBS:-$(nproc)}
+limit=${MUTANT_TIMEOUT:-600}
+sim=${SIM:-sim}
+root=$(pwd)
+test -d rtl && test -f Makefile || { echo "mutants: run from the repository root"; exit 1; }
 
+# Read the listed units and the tests that show each passes
+declare -A unit_tests
+if test "$units" = listed; then
+  test -f "$unit_list" || { echo "mutants: $unit_list missing"; exit 1; }
+  units=""
+  while read -r unit tests; do
+    test -f "rtl/$unit.v" || { echo "mutants: $unit_list names $unit, which has no rtl/$unit.v"; exit 1; }
+    test -n "$tests" || { echo "mutants: $unit_list gives no test for $unit"; exit 1; }
+    unit_tests[$unit]=$tests
+    units="$units $unit"
+  done < <(sed -e 's/#.*//' "$unit_list" | awk 'NF')
+  if test -z "$units"; then
+    echo "mutants: no unit is listed in $unit_list, so no mutant ran"
+    exit 0
+  fi
+  echo "mutants: units listed as passing their own tests:$units"
+fi
+
+# Check that the table exists and is committed
 test -f "$table" || { echo "mutants: $table missing"; exit 1; }
-mkdir -p "$out"
+if test -n "$scratch"; then
+  echo "mutants: scratch table $table, not a committed one"
+elif ! git ls-files --error-unmatch "$table" > /dev/null 2>&1; then
+  echo "mutants: $table is not committed (or this is not a git tree), so no row runs"; exit 1
+elif ! git diff --quiet HEAD -- "$table"; then
+  echo "mutants: $table has changes that are not committed, so no row runs"; exit 1
+fi
+
+# Prepare the scratch folder
+out=${BUILD:-build}/mutants
+rm -rf "$out" && mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
 # Read the rows as id, place, unit, kind, operator, old, new and test
@@ -30,77 +64,165 @@ awk '
 ' "$table" | sed -e 's/``//g' | tail -n +2 > "$out/rows.tsv"
 test -s "$out/rows.tsv" || { echo "mutants: no rows in $table"; exit 1; }
 
-# Copy the tree without build output
+# Check the waivers
+waived=$(awk -F'\t' '$8 ~ /^waived/' "$out/rows.tsv" | wc -l)
+if test "$waived" -gt 2; then
+  echo "mutants: $waived rows are waived, at most two may be"; exit 1
+fi
+
+# Select the rows
+awk -F'\t' -v ids="$ids" -v units=" $units " '
+  (ids == "  " || index(ids, " " $1 " ")) && (units == "  " || index(units, " " $3 " "))
+' "$out/rows.tsv" > "$out/selected.tsv"
+for id in $ids; do
+  awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$out/rows.tsv" || { echo "mutants: no row $id in $table"; exit 1; }
+done
+for unit in $units; do
+  grep -q "$(printf '\t')$unit$(printf '\t')" "$out/selected.tsv" || echo "mutants: $unit has no row in $table"
+done
+test -s "$out/selected.tsv" || { echo "mutants: no row selected"; exit 1; }
+
+# Copy the tree without .git and build output
+# The copy takes files that git tracks or does not ignore, including changes
+# that are not committed, and never the scratch folder itself.
 copy_tree() {
+  local skip=${out#"$root"/}
   rm -rf "$1" && mkdir -p "$1"
-  tar --exclude=./build --exclude=./.git --exclude=./obj_dir -cf - . | tar -C "$1" -xf -
+  git ls-files -co --exclude-standard | grep -v -e "^$skip/" -e '^build/' |
+    tar --ignore-failed-read -cf - -T - 2> /dev/null | tar -C "$1" -xf -
 }
 
 # Run one test in a tree and name the outcome
+# A test is named unit-NAME for a unit testbench, or by its name in the test
+# list, with an optional seed. The sub-make gets no flags of this make.
 run_test() {
-  local tree=$1 test=$2 results
-  make -C "$tree" --no-print-directory test TESTS="$test" TEST_TIMEOUT="$timeout_s" > "$tree/mutant_test.log" 2>&1
-  results=$(cat "$tree"/build/test/*.result 2>/dev/null)
-  if grep -q -e ': TEST FAILED' -e ': exit code 1 ' <<< "$results"; then
-    echo killed
+  local tree=$1 name=$2 seed=${3:-} results select
+  if test "${name#unit-}" != "$name"; then select="UNITS=${name#unit-} TESTS="
+  else select="TESTS=$name UNITS="; fi
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES make -C "$tree" --no-print-directory test \
+    BUILD=build SIM="$sim" TEST_JOBS=1 TEST_TIMEOUT="$limit" SEED="$seed" $select > "$tree/test.log" 2>&1
+  results=$(cat "$tree"/build/test/*.result 2> /dev/null)
+  if grep -q -e ': TEST FAILED' -e ': exit code 1 ' <<< "$results"; then echo failed
+  elif grep -q ': not in ' <<< "$results"; then echo "unknown test"
   elif grep -q ': not built' <<< "$results"; then echo "not built"
-  elif grep -q ': timed out' <<< "$results"; then echo timeout
+  elif grep -q ': timed out' <<< "$results"; then echo "timed out"
   elif grep -q ': exit code' <<< "$results"; then echo crashed
   elif grep -q ': no verdict' <<< "$results"; then echo "no verdict"
-  elif grep -q '^PASS' <<< "$results"; then echo survived
-  else echo "not run"; fi
+  elif grep -q '^PASS' <<< "$results"; then echo passed
+  else echo "no result"; fi
 }
 
-# Check each named test on the clean tree first
-declare -A baseline
-killed=0 survived=0 other=0 skipped=0
-while IFS=$'\t' read -r id place unit kind operator old new test; do
-  if test $# -gt 0 && ! printf '%s\n' "$@" | grep -qx "$id"; then continue; fi
-  if test -n "$units" && ! printf '%s\n' $units | grep -qx "$unit"; then continue; fi
-  file=${place%:*}
-  line=${place##*:}
+# Run one clean test
+run_clean() {
+  local key=$1 name=$2 seed=${3:-} outcome
+  outcome=$(run_test "$out/clean-$key" "$name" "$seed" 2> /dev/null || true)
+  echo "$outcome" > "$out/clean-$key.outcome"
+}
 
-  case "$test" in
-    equivalent* | waived*)
-      echo "mutant $id $place $operator: $test"; skipped=$((skipped + 1)); continue ;;
-    "")
-      echo "mutant $id $place $operator: no test named"; other=$((other + 1)); continue ;;
-  esac
-  test_name=${test%% *}
+# Apply one row to a copy and run its test
+# The old text is looked for at its line first, then at its nearest other
+# place in the file, because edits above a row move its line.
+run_row() {
+  local id=$1 place=$2 operator=$3 old=$4 new=$5 name=$6 seed=${7:-}
+  local file=${place%:*} line=${place##*:} tree=$out/$id start outcome found detail=""
+  start=$(date +%s)
 
-  if test -z "${baseline[$test_name]:-}"; then
-    echo "mutants: clean run of $test_name"
-    copy_tree "$out/clean"
-    baseline[$test_name]=$(run_test "$out/clean" "$test_name")
-  fi
-  if test "${baseline[$test_name]}" != survived; then
-    echo "mutant $id $place $operator: $test_name fails on the clean tree (${baseline[$test_name]})"
-    other=$((other + 1)); continue
-  fi
-
-  # Apply the fault to a copy
-  tree=$out/$id
+  # Find the line in a copy
   copy_tree "$tree"
-  if ! OLD="$old" NEW="$new" awk -v n="$line" '
-      NR == n { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text)
-                if (text != ENVIRON["OLD"]) exit 3
-                match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]; done = 1 }
-      { print }
-      END { if (!done) exit 3 }' "$file" > "$tree/$file.mutant"; then
-    echo "mutant $id $place $operator: line gone"; other=$((other + 1)); continue
-  fi
-  mv "$tree/$file.mutant" "$tree/$file"
+  found=$(OLD="$old" awk -v n="$line" '
+    { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text) }
+    text == ENVIRON["OLD"] { d = (NR > n) ? NR - n : n - NR; if (best == "" || d < bestd) { best = NR; bestd = d } }
+    END { print best }' "$tree/$file" 2> /dev/null)
 
-  echo "mutant $id $place $operator: running $test_name"
-  outcome=$(run_test "$tree" "$test_name")
-  echo "mutant $id $place $operator: $outcome"
-  case "$outcome" in
-    killed) killed=$((killed + 1)); rm -rf "$tree" ;;
-    survived) survived=$((survived + 1)) ;;
+  # Apply the fault and run the test
+  if test -z "$found"; then
+    outcome="line gone"
+  else
+    NEW="$new" awk -v n="$found" 'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
+      "$tree/$file" > "$tree/$file.mutant" && mv "$tree/$file.mutant" "$tree/$file"
+    outcome=$(run_test "$tree" "$name" "$seed")
+    case $outcome in
+      failed) outcome=killed
+              detail=$(sed -n 's/^FAIL [^:]*: \(.*\) (.*/\1/p' "$tree"/build/test/*.result | head -n 1) ;;
+      passed) outcome=survived ;;
+    esac
+    test "$found" = "$line" || detail="${detail:+$detail, }moved to line $found"
+  fi
+  echo "$outcome" > "$out/$id.outcome"
+  test "$outcome" != killed || rm -rf "$tree"
+
+  # Report progress
+  test "$outcome" = killed && outcome="killed by" || outcome="$outcome,"
+  echo "mutants: [$(ls "$out" | grep -c '^[0-9]*\.outcome$') of $ROWS] row $id $place $operator:" \
+    "$outcome $name${seed:+ $seed}${detail:+ ($detail)}, $(( $(date +%s) - start )) s"
+}
+
+export -f copy_tree run_test run_clean run_row
+export out root sim limit
+
+# List the clean runs: the test of every row, and the tests of each listed unit
+: > "$out/clean.tsv"
+while IFS=$'\t' read -r id place unit kind operator old new test; do
+  case $test in equivalent* | waived* | "") continue ;; esac
+  read -r name seed _ <<< "$test"
+  [[ $seed =~ ^[0-9]+$ ]] || seed=""
+  printf '%s\t%s\t%s\n' "$name${seed:+.$seed}" "$name" "$seed" >> "$out/clean.tsv"
+done < "$out/selected.tsv"
+for unit in "${!unit_tests[@]}"; do
+  for name in ${unit_tests[$unit]}; do printf '%s\t%s\t\n' "$name" "$name" >> "$out/clean.tsv"; done
+done
+sort -u -o "$out/clean.tsv" "$out/clean.tsv"
+
+# Run the clean tests in parallel
+echo "mutants: $(wc -l < "$out/clean.tsv") tests on the clean tree, $jobs at a time"
+while IFS=$'\t' read -r key name seed; do copy_tree "$out/clean-$key"; done < "$out/clean.tsv"
+tr '\t' '\n' < "$out/clean.tsv" | sed 's/^$/-/' | xargs -r -d '\n' -n 3 -P "$jobs" \
+  bash -c 'run_clean "$1" "$2" "${3#-}"; echo "mutants: clean tree, $1: $(cat "$out/clean-$1.outcome")"' _
+declare -A clean
+while IFS=$'\t' read -r key name seed; do
+  clean[$key]=$(cat "$out/clean-$key.outcome" 2> /dev/null || echo "no result")
+done < "$out/clean.tsv"
+
+# Hold back the rows whose test or unit fails on the clean tree
+killed=0 survived=0 other=0 skipped=0
+: > "$out/runs.tsv"
+while IFS=$'\t' read -r id place unit kind operator old new test; do
+  case $test in
+    equivalent?* | waived?*)
+      echo "mutants: row $id $place $operator: $test"; skipped=$((skipped + 1)); continue ;;
+    equivalent | waived)
+      echo "mutants: row $id $place $operator: $test without a reason"; other=$((other + 1)); continue ;;
+    "")
+      echo "mutants: row $id $place $operator: no test named in the table"; other=$((other + 1)); continue ;;
+  esac
+  read -r name seed _ <<< "$test"
+  [[ $seed =~ ^[0-9]+$ ]] || seed=""
+  held=""
+  for check in ${unit_tests[$unit]:-} "$name${seed:+.$seed}"; do
+    test "${clean[$check]:-no result}" = passed || held="$held $check (${clean[$check]:-no result})"
+  done
+  if test -n "$held"; then
+    echo "mutants: row $id $place $operator: not run, fails on the clean tree:$held"; other=$((other + 1)); continue
+  fi
+  printf '%s\n' "$id" "$place" "$operator" "$old" "$new" "$name" "${seed:--}" >> "$out/runs.tsv"
+done < "$out/selected.tsv"
+
+# Run the rows in parallel
+rows=$(( $(wc -l < "$out/runs.tsv") / 7 ))
+export ROWS=$rows
+echo "mutants: $rows rows to run, $jobs at a time, results in $out"
+xargs -r -d '\n' -n 7 -P "$jobs" bash -c 'run_row "$1" "$2" "$3" "$4" "$5" "$6" "${7#-}"' _ < "$out/runs.tsv"
+
+# Count the outcomes
+for file in "$out"/[0-9]*.outcome; do
+  test -f "$file" || continue
+  case $(cat "$file") in
+    killed*) killed=$((killed + 1)) ;;
+    survived*) survived=$((survived + 1)) ;;
     *) other=$((other + 1)) ;;
   esac
-done < "$out/rows.tsv"
-
+done
+ran=$(ls "$out" | grep -c '^[0-9]*\.outcome$')
+test "$ran" -eq "$rows" || { echo "mutants: $((rows - ran)) rows left no outcome"; other=$((other + rows - ran)); }
 echo "mutants: $killed killed, $survived survived, $other not decided, $skipped equivalent or waived"
-test $((killed + survived + other)) -gt 0 || { echo "mutants: no row selected"; exit 1; }
 test $((survived + other)) -eq 0
