@@ -76,8 +76,12 @@ module lk_txfmt_chk (
   a_count_range :
   assert property (@(posedge clk) disable iff (rst) obuf_count <= ObufDepth);
 
+  // The disable condition reads rst as it is after the clock edge, the
+  // expressions read it as it was before. A reset of one cycle that a
+  // testbench drives on the clock edge is therefore seen by the expressions
+  // only, so these two properties also test the sampled rst.
   a_valid_matches_count :
-  assert property (@(posedge clk) disable iff (rst) m_raw_valid == (obuf_count != 0));
+  assert property (@(posedge clk) disable iff (rst) !rst |-> m_raw_valid == (obuf_count != 0));
 
   // Raw port holds its beat until taken
   a_valid_held :
@@ -97,7 +101,8 @@ module lk_txfmt_chk (
 
   // T3 keeps its word under hold
   a_t3_kept :
-  assert property (@(posedge clk) disable iff (rst) hold && t3_valid |=> !raw_active || (t3_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && hold && t3_valid |=> !raw_active || (t3_valid && $stable(
       t3_image
   )));
 
