@@ -5,6 +5,7 @@ rtl/lk_txqueue.v
 rtl/lk_txcredit.v
 rtl/lk_txretry.v
 rtl/lk_txfmt.v
+rtl/lk_txgearbox.v
 rtl/lk_crc_s1.v
 rtl/lk_crc_s2.v
 rtl/lk_crc_hdr.v

@@ -409,6 +409,8 @@ module lk_adapter (
         .t2_crc_part    (t2_crc_part),
         .cfg_fmt        (cfg_fmt),
         .raw_active     (raw_active),
+        .par_tx_en      (par_tx_en),
+        .par_tx_n       (par_tx_n),
         .ack_num        (ack_num),
         .ack_nak        (ack_nak),
         .m_raw_valid    (m_raw_valid),

@@ -12,6 +12,8 @@ module lk_txfmt (
     t2_crc_part,
     cfg_fmt,
     raw_active,
+    par_tx_en,
+    par_tx_n,
     ack_num,
     ack_nak,
     m_raw_valid,
@@ -29,10 +31,8 @@ module lk_txfmt (
   `include "lk_defs.vh"
 
   localparam BEAT_W = `LK_DATA_W;
-  localparam CHUNK_W = 8 * `LK_CHUNK_BYTES;
   localparam UNIT_BYTES = `LK_68B_GROUP_BYTES;
   localparam UNIT_W = 8 * UNIT_BYTES;
-  localparam WINDOW_W = 2 * BEAT_W;
   localparam KIND_BITS = `LK_LANES * `LK_KIND_W;
   localparam HDR4_W = `LK_LANES * `LK_HDR_W;
   localparam PART_W = `LK_CHUNKS * 32;
@@ -40,14 +40,9 @@ module lk_txfmt (
   localparam CRC32_W = 32;
   localparam CRC16_W = 16;
   localparam FLIT68_W = 8 * `LK_68B_FLIT_BYTES;
-  localparam RES_W = 5;
-  localparam OBUF_DEPTH = 2;
-  localparam OBUF_CNT_W = 2;
+  localparam LATE_BYTES = `LK_CHUNK_BYTES;
+  localparam LATE_W = 8 * LATE_BYTES;
   localparam REFUND_W = 9;
-  localparam [RES_W-1:0] RES_FULL = `LK_CHUNKS;
-  localparam [OBUF_CNT_W-1:0] OBUF_FULL = OBUF_DEPTH;
-  localparam [REFUND_W-1:0] BEAT_CHUNKS = `LK_CHUNKS;
-  localparam [REFUND_W-1:0] GROUP_CHUNKS = `LK_68B_GROUP_CHUNKS;
 
   input wire clk;
   input wire rst;
@@ -61,6 +56,8 @@ module lk_txfmt (
   input wire [PART_W-1:0] t2_crc_part;
   input wire [`LK_FMT_W-1:0] cfg_fmt;
   input wire raw_active;
+  input wire par_tx_en;
+  input wire [`LK_PAR_N_W-1:0] par_tx_n;
   input wire [`LK_SEQ_W-1:0] ack_num;
   input wire ack_nak;
   output wire m_raw_valid;
@@ -112,29 +109,6 @@ module lk_txfmt (
   reg [`LK_LANES-1:0] t3_hdr_ack_reg;
   reg t3_must_reg;
   reg t3_carries_ack_reg;
-
-  reg [BEAT_W-1:0] res_reg;
-  reg [RES_W-1:0] res_chunks_reg;
-  reg res_must_reg;
-  reg res_done_reg;
-  reg [`LK_SEQ_W-1:0] res_done_num_reg;
-  reg res_done_nak_reg;
-
-  reg [BEAT_W-1:0] obuf_data_reg[0:OBUF_DEPTH-1];
-  reg [OBUF_CNT_W-1:0] obuf_count_reg;
-  reg obuf_valid_reg;
-
-  reg hold_reg;
-  reg gb_need_fill_reg;
-  reg tx_ack_done_reg;
-  reg [`LK_SEQ_W-1:0] tx_ack_done_num_reg;
-  reg tx_ack_done_nak_reg;
-  reg refund_valid_reg;
-  reg [REFUND_W-1:0] refund_chunks_reg;
-
-  // Hold is a flop, and it is dropped while the raw interface is down so that
-  // the flush drains T2 as well.
-  assign hold = hold_reg && raw_active;
 
   // Finish the payload CRC
   wire [CRC_W-1:0] payload_crc;
@@ -248,63 +222,134 @@ module lk_txfmt (
   wire nak_field = ack_nak && !(nak_formed_reg && (nak_formed_num_reg == ack_num));
 
 
+  // Register the format for T4
+  // The format changes only while the raw interface is down, and a flop keeps
+  // its input delay off the header CRC paths.
+  reg [`LK_FMT_W-1:0] t4_fmt_reg;
+
+  always @(posedge clk) begin
+    t4_fmt_reg <= cfg_fmt;
+  end
+
   // Fill in the ack fields at T4
-  reg [HDR4_W-1:0] hdr_live;
-  reg [`LK_HDR_W-1:0] live_lane_hdr;
-  integer live_lane;
-  integer patch_lane;
-  wire [CRC_W-1:0] hdr_crc;
-  reg [UNIT_W-1:0] hdr_patch;
-  wire [UNIT_W-1:0] unit_live;
+  // The header CRC is linear, so the registered fields, the ack number and
+  // the NAK bit go through separate trees and meet in the last XOR. The NAK
+  // bit comes from a compare with ack_num, so its column is kept to one gate.
+  reg [HDR4_W-1:0] hdr_num;
+  reg [HDR4_W-1:0] hdr_nak;
+  integer ack_lane;
+  wire [CRC_W-1:0] crc_fixed;
+  wire [CRC_W-1:0] crc_num;
+  wire [CRC_W-1:0] crc_nak;
 
   always @(*) begin
-    for (live_lane = 0; live_lane < `LK_LANES; live_lane = live_lane + 1) begin
-      live_lane_hdr = t3_hdr_reg[live_lane*`LK_HDR_W+:`LK_HDR_W];
-      if (t3_hdr_ack_reg[live_lane]) begin
-        live_lane_hdr[`LK_HDR_NUM] = ack_num;
-        live_lane_hdr[`LK_HDR_NAK] = nak_field;
+    hdr_num = {HDR4_W{1'b0}};
+    hdr_nak = {HDR4_W{1'b0}};
+    for (ack_lane = 0; ack_lane < `LK_LANES; ack_lane = ack_lane + 1) begin
+      if (t3_hdr_ack_reg[ack_lane]) begin
+        hdr_num[ack_lane*`LK_HDR_W+4+:`LK_SEQ_W] = ack_num;
+        hdr_nak[ack_lane*`LK_HDR_W+`LK_HDR_NAK]  = 1'b1;
       end
-      hdr_live[live_lane*`LK_HDR_W+:`LK_HDR_W] = live_lane_hdr;
     end
   end
 
-  lk_crc_hdr u_crc_hdr (
-      .hdr    (hdr_live),
-      .fmt    (cfg_fmt),
-      .contrib(hdr_crc)
+  lk_crc_hdr u_crc_fixed (
+      .hdr    (t3_hdr_reg),
+      .fmt    (t4_fmt_reg),
+      .contrib(crc_fixed)
   );
 
-  // Place header bytes and fold the header CRC into the CRC bytes
-  always @(*) begin
-    hdr_patch = {UNIT_W{1'b0}};
-    case (cfg_fmt)
-      `LK_FMT_STD: begin
-        hdr_patch[`LK_HDR_W-1:0] = hdr_live[`LK_HDR_W-1:0];
-        hdr_patch[`LK_STD_CRC_BYTE*8+:CRC32_W] = hdr_crc[CRC32_W-1:0];
-      end
-      `LK_FMT_LAT, `LK_FMT_LATSPARE: begin
-        hdr_patch[`LK_HDR_W-1:0] = hdr_live[`LK_HDR_W-1:0];
-        hdr_patch[`LK_LAT_CRC0_BYTE*8+:CRC32_W] = hdr_crc[CRC32_W-1:0];
-      end
-      `LK_FMT_68B: begin
-        for (patch_lane = 0; patch_lane < `LK_LANES; patch_lane = patch_lane + 1) begin
-          hdr_patch[patch_lane*FLIT68_W+:`LK_HDR_W] = hdr_live[patch_lane*`LK_HDR_W+:`LK_HDR_W];
-          hdr_patch[patch_lane*FLIT68_W+`LK_HDR_W+`LK_LANE_W+:8] = hdr_crc[patch_lane*CRC16_W+8+:8];
-          hdr_patch[patch_lane*FLIT68_W+`LK_HDR_W+`LK_LANE_W+8+:8] = hdr_crc[patch_lane*CRC16_W+:8];
+  lk_crc_hdr u_crc_num (
+      .hdr    (hdr_num),
+      .fmt    (t4_fmt_reg),
+      .contrib(crc_num)
+  );
+
+  lk_crc_hdr u_crc_nak (
+      .hdr    (hdr_nak),
+      .fmt    (t4_fmt_reg),
+      .contrib(crc_nak)
+  );
+
+  // Collect the header bytes and the header CRC bytes
+  // Byte i of the list lands at unit byte i modulo 16. A 68B flit has its
+  // header at 68l and its CRC at 68l + 66, big-endian. A 256B flit has its
+  // header at 0 and the CRC that covers it at 252 or 124, little-endian.
+  function [LATE_W-1:0] late_bytes;
+    input [`LK_FMT_W-1:0] fmt;
+    input [HDR4_W-1:0] hdr;
+    input [CRC_W-1:0] crc;
+    integer lane;
+    begin
+      late_bytes = {LATE_W{1'b0}};
+      case (fmt)
+        `LK_FMT_STD, `LK_FMT_LAT, `LK_FMT_LATSPARE: begin
+          late_bytes[`LK_HDR_W-1:0] = hdr[`LK_HDR_W-1:0];
+          late_bytes[LATE_W-CRC32_W+:CRC32_W] = crc[CRC32_W-1:0];
         end
+        `LK_FMT_68B: begin
+          for (lane = 0; lane < `LK_LANES; lane = lane + 1) begin
+            late_bytes[lane*CRC32_W+:`LK_HDR_W] = hdr[lane*`LK_HDR_W+:`LK_HDR_W];
+            late_bytes[lane*CRC32_W+`LK_HDR_W+:8] = crc[lane*CRC16_W+8+:8];
+            late_bytes[lane*CRC32_W+`LK_HDR_W+8+:8] = crc[lane*CRC16_W+:8];
+          end
+        end
+        default: late_bytes = {LATE_W{1'b0}};
+      endcase
+    end
+  endfunction
+
+  wire [LATE_W-1:0] late_fixed = late_bytes(t4_fmt_reg, t3_hdr_reg, crc_fixed);
+  wire [LATE_W-1:0] late_num = late_bytes(t4_fmt_reg, hdr_num, crc_num);
+  wire [LATE_W-1:0] late_nak = late_bytes(t4_fmt_reg, hdr_nak, crc_nak);
+  wire [LATE_W-1:0] unit_late = late_fixed ^ late_num ^ (late_nak & {LATE_W{nak_field}});
+
+  // Find which ack number bits flip the parity of each late byte
+  // Each CRC unit here sees one constant bit of the number in every lane, so
+  // synthesis folds it to a table. The parity then takes one short XOR of
+  // ack_num instead of a byte-wide XOR behind the CRC tree.
+  wire [LATE_BYTES*`LK_SEQ_W-1:0] num_rows;
+  genvar num_bit;
+  genvar row_byte;
+
+  generate
+    for (num_bit = 0; num_bit < `LK_SEQ_W; num_bit = num_bit + 1) begin : g_num_row
+      wire [`LK_HDR_W-1:0] row_lane = {{`LK_HDR_W - 1{1'b0}}, 1'b1} << (4 + num_bit);
+      wire [HDR4_W-1:0] row_hdr = {`LK_LANES{row_lane}};
+      wire [CRC_W-1:0] row_crc;
+      wire [LATE_W-1:0] row_late;
+
+      lk_crc_hdr u_crc_row (
+          .hdr    (row_hdr),
+          .fmt    (t4_fmt_reg),
+          .contrib(row_crc)
+      );
+
+      assign row_late = late_bytes(t4_fmt_reg, row_hdr, row_crc);
+
+      for (row_byte = 0; row_byte < LATE_BYTES; row_byte = row_byte + 1) begin : g_byte
+        assign num_rows[row_byte*`LK_SEQ_W+num_bit] = ^row_late[row_byte*8+:8];
       end
-      default: hdr_patch = {UNIT_W{1'b0}};
-    endcase
+    end
+  endgenerate
+
+  // Take the byte parity of the late bytes from the same parts
+  reg [LATE_BYTES-1:0] unit_late_par;
+  reg late_lane_ack;
+  integer par_byte;
+
+  always @(*) begin
+    for (par_byte = 0; par_byte < LATE_BYTES; par_byte = par_byte + 1) begin
+      late_lane_ack = (t4_fmt_reg == `LK_FMT_68B) ? t3_hdr_ack_reg[par_byte/4] : t3_hdr_ack_reg[0];
+      unit_late_par[par_byte] = ^late_fixed[par_byte*8+:8] ^
+          (late_lane_ack && ^(ack_num & num_rows[par_byte*`LK_SEQ_W+:`LK_SEQ_W])) ^
+          (nak_field && ^late_nak[par_byte*8+:8]);
+    end
   end
 
-  assign unit_live = t3_image_reg ^ hdr_patch;
-
-  // Gearbox
-  // The residue sits at the start of the next beat with zeros above it, and
-  // the unit is shifted past it on the 16-byte grid, so the beat is a plain OR.
+  // Mark the NAK as formed
   wire consume = raw_active && t3_valid_reg && !hold;
 
-  // Mark the NAK as formed
   always @(posedge clk) begin
     if (rst || !raw_active || !ack_nak) begin
       nak_formed_reg <= 1'b0;
@@ -313,145 +358,34 @@ module lk_txfmt (
       nak_formed_num_reg <= ack_num;
     end
   end
-  wire drain = raw_active && (res_chunks_reg == RES_FULL) && (obuf_count_reg != OBUF_FULL);
-  wire obuf_write = consume || drain;
-  wire [WINDOW_W-1:0] window;
-  wire [BEAT_W-1:0] beat_data;
-  wire [RES_W-1:0] res_chunks_after;
-  wire unit_done_now;
-  wire res_done_now;
 
-  assign window = {{WINDOW_W - UNIT_W{1'b0}}, unit_live} << (res_chunks_reg[RES_W-2:0] * CHUNK_W);
-  assign beat_data = consume ? (res_reg | window[BEAT_W-1:0]) : res_reg;
-  assign res_chunks_after = res_chunks_reg + {{RES_W - 1{1'b0}}, fmt_68b};
-  assign res_done_now = obuf_write && (res_chunks_reg != {RES_W{1'b0}}) && res_done_reg;
-  assign unit_done_now = consume && (res_chunks_after == {RES_W{1'b0}}) && t3_carries_ack_reg;
-
-  // Keep the tail of the unit just placed
-  always @(posedge clk) begin
-    if (rst || !raw_active) begin
-      res_reg <= {BEAT_W{1'b0}};
-      res_chunks_reg <= {RES_W{1'b0}};
-      res_must_reg <= 1'b0;
-      res_done_reg <= 1'b0;
-    end else if (consume) begin
-      res_reg <= window[WINDOW_W-1:BEAT_W];
-      res_chunks_reg <= res_chunks_after;
-      res_must_reg <= t3_must_reg;
-      res_done_reg <= t3_carries_ack_reg;
-    end else if (drain) begin
-      res_reg <= {BEAT_W{1'b0}};
-      res_chunks_reg <= {RES_W{1'b0}};
-      res_must_reg <= 1'b0;
-      res_done_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (consume) begin
-      res_done_num_reg <= ack_num;
-      res_done_nak_reg <= nak_field;
-    end
-  end
-
-  // Output buffer
-  // A shift register keeps the raw port on flop outputs. Writes need a free
-  // entry before the pop is known, so the PHY's ready only reaches hold
-  // through its flop.
-  wire pop = obuf_valid_reg && m_raw_ready;
-  wire [OBUF_CNT_W-1:0] obuf_count_popped = obuf_count_reg - {{OBUF_CNT_W - 1{1'b0}}, pop};
-  wire [OBUF_CNT_W-1:0] obuf_count_next = obuf_count_popped + {{OBUF_CNT_W - 1{1'b0}}, obuf_write};
-  integer entry;
-
-  always @(posedge clk) begin
-    for (entry = 0; entry < OBUF_DEPTH; entry = entry + 1) begin
-      if (obuf_write && (obuf_count_popped == entry[OBUF_CNT_W-1:0])) begin
-        obuf_data_reg[entry] <= beat_data;
-      end else if (pop && entry < OBUF_DEPTH - 1) begin
-        obuf_data_reg[entry] <= obuf_data_reg[entry+1];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst || !raw_active) begin
-      obuf_count_reg <= {OBUF_CNT_W{1'b0}};
-      obuf_valid_reg <= 1'b0;
-    end else begin
-      obuf_count_reg <= obuf_count_next;
-      obuf_valid_reg <= (obuf_count_next != {OBUF_CNT_W{1'b0}});
-    end
-  end
-
-  // Keep valid low in the first reset cycle, before the register clears
-  assign m_raw_valid = obuf_valid_reg && !rst;
-  assign m_raw_data  = obuf_data_reg[0];
-
-  // Hold and fill requests
-  // Both look at the state after this cycle, so neither sees m_raw_ready
-  // except through its own flop.
-  wire [RES_W-1:0] res_chunks_next = consume ? res_chunks_after :
-      (drain ? {RES_W{1'b0}} : res_chunks_reg);
-  wire res_must_next = consume ? t3_must_reg : (!drain && res_must_reg);
-
-  always @(posedge clk) begin
-    if (rst || !raw_active) begin
-      hold_reg <= 1'b0;
-      gb_need_fill_reg <= 1'b0;
-    end else begin
-      hold_reg <= (obuf_count_next == OBUF_FULL) || (res_chunks_next == RES_FULL);
-      gb_need_fill_reg <= res_must_next && (res_chunks_next != {RES_W{1'b0}}) &&
-          (res_chunks_next != RES_FULL);
-    end
-  end
-
-  assign gb_need_fill = gb_need_fill_reg;
-
-  // Report acks that have left
-  always @(posedge clk) begin
-    if (rst || !raw_active) begin
-      tx_ack_done_reg <= 1'b0;
-    end else begin
-      tx_ack_done_reg <= res_done_now || unit_done_now;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (res_done_now) begin
-      tx_ack_done_num_reg <= res_done_num_reg;
-      tx_ack_done_nak_reg <= res_done_nak_reg;
-    end else if (unit_done_now) begin
-      tx_ack_done_num_reg <= ack_num;
-      tx_ack_done_nak_reg <= nak_field;
-    end
-  end
-
-  assign tx_ack_done = tx_ack_done_reg;
-  assign tx_ack_done_num = tx_ack_done_num_reg;
-  assign tx_ack_done_nak = tx_ack_done_nak_reg;
-
-  // Refund what a flush drops
-  // Every word taken from T2 was charged, so a word taken while the raw
-  // interface is down counts as flushed too. Beats the PHY takes in the flush
-  // cycle have left.
-  wire [REFUND_W-1:0] word_chunks = fmt_68b ? GROUP_CHUNKS : BEAT_CHUNKS;
-  wire [REFUND_W-1:0] flush_chunks =
-      (t2_valid ? word_chunks : {REFUND_W{1'b0}}) +
-      (t3_valid_reg ? word_chunks : {REFUND_W{1'b0}}) +
-      {{REFUND_W - RES_W{1'b0}}, res_chunks_reg} +
-      {{REFUND_W - OBUF_CNT_W - 4{1'b0}}, obuf_count_popped, 4'b0000};
-
-  always @(posedge clk) begin
-    if (rst) begin
-      refund_valid_reg  <= 1'b0;
-      refund_chunks_reg <= {REFUND_W{1'b0}};
-    end else begin
-      refund_valid_reg  <= !raw_active && (flush_chunks != {REFUND_W{1'b0}});
-      refund_chunks_reg <= raw_active ? {REFUND_W{1'b0}} : flush_chunks;
-    end
-  end
-
-  assign refund_valid  = refund_valid_reg;
-  assign refund_chunks = refund_chunks_reg;
+  // Pack into raw beats
+  lk_txgearbox u_gearbox (
+      .clk             (clk),
+      .rst             (rst),
+      .cfg_fmt         (cfg_fmt),
+      .raw_active      (raw_active),
+      .par_tx_en       (par_tx_en),
+      .par_tx_n        (par_tx_n),
+      .t2_valid        (t2_valid),
+      .unit_valid      (t3_valid_reg),
+      .unit_image      (t3_image_reg),
+      .unit_late       (unit_late),
+      .unit_late_par   (unit_late_par),
+      .unit_must       (t3_must_reg),
+      .unit_carries_ack(t3_carries_ack_reg),
+      .ack_num         (ack_num),
+      .ack_nak         (nak_field),
+      .m_raw_valid     (m_raw_valid),
+      .m_raw_ready     (m_raw_ready),
+      .m_raw_data      (m_raw_data),
+      .hold            (hold),
+      .gb_need_fill    (gb_need_fill),
+      .tx_ack_done     (tx_ack_done),
+      .tx_ack_done_num (tx_ack_done_num),
+      .tx_ack_done_nak (tx_ack_done_nak),
+      .refund_valid    (refund_valid),
+      .refund_chunks   (refund_chunks)
+  );
 
 endmodule

@@ -23,12 +23,23 @@ module lk_txfmt_chk (
     drain,
     gb_need_fill,
     tx_ack_done,
-    refund_valid
+    refund_valid,
+    par_on,
+    par_left,
+    block_now,
+    block_start,
+    block_chunks,
+    unit_chunks,
+    res_par_low,
+    res_par_high,
+    obuf_par_head,
+    obuf_par_tail
 );
   `include "lk_defs.vh"
 
   localparam logic [1:0] ObufDepth = 2'd2;
-  localparam logic [4:0] ResFull = 5'd16;
+  localparam logic [5:0] ResBeat = 6'd16;
+  localparam logic [5:0] ResMax = 6'd32;
   localparam int UnitW = 8 * `LK_68B_GROUP_BYTES;
 
   input logic clk;
@@ -47,13 +58,23 @@ module lk_txfmt_chk (
   input logic [UnitW-1:0] t3_image;
   input logic [1:0] obuf_count;
   input logic obuf_write;
-  input logic [4:0] res_chunks;
+  input logic [5:0] res_chunks;
   input logic res_must;
   input logic consume;
   input logic drain;
   input logic gb_need_fill;
   input logic tx_ack_done;
   input logic refund_valid;
+  input logic par_on;
+  input logic [14:0] par_left;
+  input logic block_now;
+  input logic [5:0] block_start;
+  input logic [4:0] block_chunks;
+  input logic [5:0] unit_chunks;
+  input logic [4:0] res_par_low;
+  input logic [4:0] res_par_high;
+  input logic [4:0] obuf_par_head;
+  input logic [4:0] obuf_par_tail;
 
   logic fmt_68b;
   logic [`LK_LANES-1:0] nop_lane_dirty;
@@ -83,6 +104,13 @@ module lk_txfmt_chk (
   a_valid_matches_count :
   assert property (@(posedge clk) disable iff (rst) !rst |-> m_raw_valid == (obuf_count != 0));
 
+  // T3 keeps its word under hold
+  a_t3_kept :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && hold && t3_valid |=> !raw_active || (t3_valid && $stable(
+      t3_image
+  )));
+
   // Raw port holds its beat until taken
   a_valid_held :
   assert property (@(posedge clk) disable iff (rst)
@@ -97,34 +125,28 @@ module lk_txfmt_chk (
   // Hold is a function of registered state only
   a_hold_registered :
   assert property (@(posedge clk) disable iff (rst)
-      hold == (raw_active && (obuf_count == ObufDepth || res_chunks == ResFull)));
+      hold == (raw_active && (obuf_count == ObufDepth || res_chunks >= ResBeat)));
 
-  // T3 keeps its word under hold
-  a_t3_kept :
-  assert property (@(posedge clk) disable iff (rst)
-      !rst && hold && t3_valid |=> !raw_active || (t3_valid && $stable(
-      t3_image
-  )));
-
-  // Gearbox residue stays on the grid of the format
+  // Gearbox residue stays within two beats, and without parity on the grid
+  // of the format
   a_res_range :
-  assert property (@(posedge clk) disable iff (rst) res_chunks <= ResFull);
+  assert property (@(posedge clk) disable iff (rst) res_chunks <= ResMax);
 
   a_res_256b_empty :
-  assert property (@(posedge clk) disable iff (rst) !fmt_68b |-> res_chunks == 0);
+  assert property (@(posedge clk) disable iff (rst) !fmt_68b && !par_on |-> res_chunks == 0);
 
   a_drain_alone :
   assert property (@(posedge clk) disable iff (rst) !(consume && drain));
 
-  // Full residue always drains before more input
+  // Whole beats in the residue always drain before more input
   a_drain_progress :
   assert property (@(posedge clk) disable iff (rst)
-      raw_active && res_chunks == ResFull && obuf_count < ObufDepth |-> drain);
+      raw_active && res_chunks >= ResBeat && obuf_count < ObufDepth |-> drain);
 
-  // Fill request matches a must-complete tail
+  // Fill request matches a must-complete tail that a drain does not finish
   a_fill_request :
   assert property (@(posedge clk) disable iff (rst)
-      gb_need_fill == (res_must && res_chunks != 0 && res_chunks != ResFull));
+      gb_need_fill == (res_must && res_chunks[3:0] != 4'd0));
 
   // Nothing leaves or completes while the raw interface is down
   a_quiet_when_down :
@@ -147,30 +169,66 @@ module lk_txfmt_chk (
       t2_valid && !hold && raw_active && cfg_fmt != `LK_FMT_RAW |->
       t2_unit == (fmt_68b ? (payload_lane != '0) : payload_lane[0]));
 
+  // A block starts on its own size and stays inside one beat
+  a_block_aligned :
+  assert property (@(posedge clk) disable iff (rst)
+      consume && block_now |-> (int'(block_start) % int'(block_chunks)) == 0 &&
+      (int'(block_start) / 16) == ((int'(block_start) + int'(block_chunks) - 1) / 16));
+
+  // A block cuts a unit only in 68B, and never behind its last chunk
+  a_block_cut :
+  assert property (@(posedge clk) disable iff (rst)
+      consume && block_now |-> par_on && int'(par_left) < int'(unit_chunks) && (fmt_68b || par_left == 0));
+
+  // The block count stays within one gap
+  a_gap_range :
+  assert property (@(posedge clk) disable iff (rst) par_left <= 15'd16384);
+
+  // Only one block is in flight
+  a_one_block :
+  assert property (@(posedge clk) disable iff (rst)
+      ((res_par_low != 0) + (res_par_high != 0) + (obuf_par_head != 0) +
+       (obuf_par_tail != 0) + (consume && block_now)) <= 1);
+
+  // Parity chunks never outnumber the residue
+  a_res_par_inside :
+  assert property (@(posedge clk) disable iff (rst)
+      res_par_low + res_par_high <= res_chunks && (res_par_high == 0 || res_chunks > ResBeat));
+
 endmodule
 
 bind lk_txfmt lk_txfmt_chk u_lk_txfmt_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .cfg_fmt     (cfg_fmt),
-    .raw_active  (raw_active),
-    .t2_valid    (t2_valid),
-    .t2_kind     (t2_kind),
-    .t2_data     (t2_data),
-    .t2_unit     (t2_unit),
-    .hold        (hold),
-    .m_raw_valid (m_raw_valid),
-    .m_raw_ready (m_raw_ready),
-    .m_raw_data  (m_raw_data),
-    .t3_valid    (t3_valid_reg),
-    .t3_image    (t3_image_reg),
-    .obuf_count  (obuf_count_reg),
-    .obuf_write  (obuf_write),
-    .res_chunks  (res_chunks_reg),
-    .res_must    (res_must_reg),
-    .consume     (consume),
-    .drain       (drain),
-    .gb_need_fill(gb_need_fill),
-    .tx_ack_done (tx_ack_done),
-    .refund_valid(refund_valid)
+    .clk          (clk),
+    .rst          (rst),
+    .cfg_fmt      (cfg_fmt),
+    .raw_active   (raw_active),
+    .t2_valid     (t2_valid),
+    .t2_kind      (t2_kind),
+    .t2_data      (t2_data),
+    .t2_unit      (t2_unit),
+    .hold         (hold),
+    .m_raw_valid  (m_raw_valid),
+    .m_raw_ready  (m_raw_ready),
+    .m_raw_data   (m_raw_data),
+    .t3_valid     (t3_valid_reg),
+    .t3_image     (t3_image_reg),
+    .obuf_count   (u_gearbox.obuf_count_reg),
+    .obuf_write   (u_gearbox.obuf_write),
+    .res_chunks   (u_gearbox.res_chunks_reg),
+    .res_must     (u_gearbox.res_must_reg),
+    .consume      (u_gearbox.consume),
+    .drain        (u_gearbox.drain),
+    .gb_need_fill (gb_need_fill),
+    .tx_ack_done  (tx_ack_done),
+    .refund_valid (refund_valid),
+    .par_on       (u_gearbox.par_on),
+    .par_left     (u_gearbox.par_left_reg),
+    .block_now    (u_gearbox.block_now_reg),
+    .block_start  (u_gearbox.block_start_reg),
+    .block_chunks (u_gearbox.block_chunks),
+    .unit_chunks  (u_gearbox.unit_chunks),
+    .res_par_low  (u_gearbox.res_par_low_reg),
+    .res_par_high (u_gearbox.res_par_high_reg),
+    .obuf_par_head(u_gearbox.obuf_par_head),
+    .obuf_par_tail(u_gearbox.obuf_par_tail)
 );

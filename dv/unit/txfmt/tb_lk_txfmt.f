@@ -3,5 +3,6 @@ rtl/lk_crc_s1.v
 rtl/lk_crc_s2.v
 rtl/lk_crc_hdr.v
 rtl/lk_txfmt.v
+rtl/lk_txgearbox.v
 dv/checkers/lk_txfmt_chk.sv
 dv/unit/txfmt/tb_lk_txfmt.sv

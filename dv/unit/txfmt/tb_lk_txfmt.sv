@@ -15,7 +15,7 @@ module tb_lk_txfmt;
   );
 
   localparam int BeatBytes = `LK_BEAT_BYTES;
-  localparam int Watchdog = 400000;
+  localparam int Watchdog = 800000;
   // Non-hold cycles a must-complete tail may wait for the unit behind it
   localparam int EagerTailWait = 1;
   localparam int LateTailWait = 4;
@@ -53,6 +53,10 @@ module tb_lk_txfmt;
     int t1_cycle;
     int first_latency;
     bit is_68b;
+    // Beat that the gearbox writes when it places the unit
+    int step_beat;
+    // A parity block lies in front of the unit or inside it
+    bit block;
   } latency_t;
 
   // Clock and reset
@@ -63,6 +67,8 @@ module tb_lk_txfmt;
   // Stimulus controls
   logic [`LK_FMT_W-1:0] cfg_fmt = `LK_FMT_STD;
   logic raw_active = 1'b0;
+  logic par_en = 1'b0;
+  logic [1:0] par_n = 2'd0;
   logic m_raw_ready = 1'b1;
   logic [7:0] ack_num = 8'd0;
   logic ack_nak = 1'b0;
@@ -83,7 +89,10 @@ module tb_lk_txfmt;
   logic t2_valid;
   word_t t2_word;
   logic [7:0] next_seq = 8'd0;
+  // Stream phase in chunks behind the last issued word, and data bytes to the
+  // next parity block
   int tb_phase = 0;
+  int arb_left = 0;
 
   // DUT ports
   logic [511:0] t2_crc_part;
@@ -101,6 +110,8 @@ module tb_lk_txfmt;
   // Scoreboard state
   word_t t3_q[$];
   byte unsigned exp_q[$];
+  // Set for the bytes of a parity block
+  bit exp_par_q[$];
   ack_unit_t ack_q[$];
   must_unit_t must_q[$];
   latency_t lat_q[$];
@@ -130,6 +141,27 @@ module tb_lk_txfmt;
   int max_last_latency[`LK_FMT_68B+1];
   int max_last_latency_late = 0;
 
+  // Parity model
+  // Data bytes since the raw interface entered ACTIVE or since the last
+  // block, and the XOR of each byte's bits by block offset modulo 64N.
+  int par_data = 0;
+  bit par_acc[256];
+  // Bytes of the current unit pushed so far, for the cut position
+  int unit_pushed = 0;
+  bit unit_block = 1'b0;
+  int unit_start = 0;
+  bit unit_started = 1'b0;
+
+  // Parity statistics of the current test and of the run
+  int blocks_made = 0;
+  int blocks_checked = 0;
+  int stat_blocks = 0;
+  bit seen_block_phase[4];
+  bit seen_block_cut[`LK_68B_GROUP_CHUNKS];
+  int block_latency_samples = 0;
+  int max_block_first = 0;
+  int max_block_last = 0;
+
   lk_crc_s1 #(
       .COVER_RESERVED(0)
   ) u_crc_s1 (
@@ -151,6 +183,8 @@ module tb_lk_txfmt;
       .t2_crc_part    (t2_crc_part),
       .cfg_fmt        (cfg_fmt),
       .raw_active     (raw_active),
+      .par_tx_en      (par_en),
+      .par_tx_n       (par_n),
       .ack_num        (ack_num),
       .ack_nak        (ack_nak),
       .m_raw_valid    (m_raw_valid),
@@ -179,6 +213,56 @@ module tb_lk_txfmt;
   function automatic int word_chunks();
     return is_68b() ? `LK_68B_GROUP_CHUNKS : `LK_CHUNKS;
   endfunction
+
+  // Parity N and the data bytes between blocks
+  function automatic int par_size();
+    return (par_n == 2'd0) ? 1 : ((par_n == 2'd1) ? 2 : 4);
+  endfunction
+
+  // Raw format has no stream framing, so it carries no parity
+  function automatic bit par_live();
+    return par_en && cfg_fmt != `LK_FMT_RAW;
+  endfunction
+
+  function automatic int par_gap();
+    return 256 * 256 * par_size();
+  endfunction
+
+  // Append one stream byte to the expected stream
+  function automatic void push_stream(input byte unsigned value, input bit parity);
+    exp_q.push_back(value);
+    exp_par_q.push_back(parity);
+    stream_bytes++;
+  endfunction
+
+  // Append one data byte, with the parity block in front of it when due
+  // The block goes in front of the first data byte after the gap, so a unit
+  // that ends on the gap leaves the block to the unit behind it.
+  task automatic push_data(input byte unsigned value);
+    int size;
+    size = 64 * par_size();
+    if (par_live() && par_data == par_gap()) begin
+      blocks_made++;
+      unit_block = 1'b1;
+      seen_block_phase[(stream_bytes%256)/64] = 1'b1;
+      if (is_68b()) seen_block_cut[unit_pushed/16] = 1'b1;
+      if (stream_bytes % size != 0 || (stream_bytes % 256) + size > 256)
+        fail($sformatf("model block at stream byte %0d is not aligned", stream_bytes));
+      for (int k = 0; k < size; k++) begin
+        push_stream({7'd0, par_acc[k]}, 1'b1);
+        par_acc[k] = 1'b0;
+      end
+      par_data = 0;
+    end
+    if (!unit_started) begin
+      unit_start   = stream_bytes;
+      unit_started = 1'b1;
+    end
+    push_stream(value, 1'b0);
+    if (par_live()) par_acc[par_data%size] ^= ^value;
+    par_data++;
+    unit_pushed++;
+  endtask
 
   function automatic logic [1:0] lane_kind(input word_t word, input int lane);
     return word.kind[lane*2+:2];
@@ -304,6 +388,9 @@ module tb_lk_txfmt;
   task automatic clear_stream();
     t3_q.delete();
     exp_q.delete();
+    exp_par_q.delete();
+    par_data = 0;
+    foreach (par_acc[k]) par_acc[k] = 1'b0;
     ack_q.delete();
     must_q.delete();
     lat_q.delete();
@@ -312,6 +399,21 @@ module tb_lk_txfmt;
     sent_beats = 0;
     head_seen = 1'b0;
   endtask
+
+  // Follow the stream phase at issue, parity blocks included
+  // The eager fill rule needs the phase behind the word in T1. Each word
+  // that reaches or crosses the next block boundary takes the block along.
+  function automatic void advance_phase();
+    int size;
+    size = word_chunks() * `LK_CHUNK_BYTES;
+    if (par_live() && arb_left < size) begin
+      tb_phase = (tb_phase + 4 * par_size()) % `LK_CHUNKS;
+      arb_left = par_gap() - (size - arb_left);
+    end else if (par_live()) begin
+      arb_left = arb_left - size;
+    end
+    tb_phase = (tb_phase + word_chunks()) % `LK_CHUNKS;
+  endfunction
 
   // Arbiter and retry stage model
   always @(posedge clk) begin
@@ -329,6 +431,7 @@ module tb_lk_txfmt;
       t1_valid <= 1'b0;
       t2_valid <= 1'b0;
       tb_phase = 0;
+      arb_left = par_gap();
     end else if (!hold) begin
       moved = t1_word;
       moved.eager = eager_fill;
@@ -354,9 +457,12 @@ module tb_lk_txfmt;
       t1_valid <= issue;
       if (issue) begin
         t1_word <= word;
-        if (is_68b()) tb_phase = (tb_phase + 1) % 16;
+        advance_phase();
       end
-      if (!raw_active) tb_phase = 0;
+      if (!raw_active) begin
+        tb_phase = 0;
+        arb_left = par_gap();
+      end
     end else begin
       stat_holds++;
     end
@@ -368,6 +474,10 @@ module tb_lk_txfmt;
     word_t word;
     latency_t rec;
     int due;
+    int par_bytes;
+    bit beat_ok;
+    int unit_end;
+    int step_beat;
     if (rst) begin
       clear_stream();
       expect_done = 1'b0;
@@ -405,46 +515,74 @@ module tb_lk_txfmt;
             lat_q.delete(i);
             i--;
             stat_latency++;
-            if (rec.first_latency != 3)
-              fail($sformatf("first byte %0d cycles after T1, expected 3", rec.first_latency));
-            if (rec.is_68b && !eager_fill) begin
+            // The first byte leaves in the beat of the step, or one beat
+            // later when a block fills the rest of that beat.
+            if (rec.first_latency != 3 + rec.first_beat - rec.step_beat)
+              fail($sformatf(
+                   "first byte %0d cycles after T1, expected %0d",
+                   rec.first_latency,
+                   3 + rec.first_beat - rec.step_beat
+                   ));
+            if (rec.block) begin
+              block_latency_samples++;
+              if (rec.first_latency > max_block_first) max_block_first = rec.first_latency;
+              if (cycle - rec.t1_cycle > max_block_last) max_block_last = cycle - rec.t1_cycle;
+            end
+            // Without the eager rule a tail waits for the gearbox request,
+            // which only a 68B stream or a parity phase leaves.
+            if ((rec.is_68b || par_live()) && !eager_fill) begin
               if (cycle - rec.t1_cycle > max_last_latency_late)
                 max_last_latency_late = cycle - rec.t1_cycle;
-              if (cycle - rec.t1_cycle > LateLastLatency)
+              if (cycle - rec.t1_cycle > LateLastLatency + (rec.block ? 1 : 0))
                 fail($sformatf("last byte %0d cycles after T1", cycle - rec.t1_cycle));
             end else begin
               if (rec.first_latency > max_first_latency[cfg_fmt])
                 max_first_latency[cfg_fmt] = rec.first_latency;
               if (cycle - rec.t1_cycle > max_last_latency[cfg_fmt])
                 max_last_latency[cfg_fmt] = cycle - rec.t1_cycle;
-              if (cycle - rec.t1_cycle > 4)
+              // A 68B group that holds a block may take a third beat, which
+              // the arbiter keeps payload groups away from.
+              if (cycle - rec.t1_cycle > 4 + ((rec.is_68b && rec.block) ? 1 : 0))
                 fail($sformatf("last byte %0d cycles after T1, limit 4", cycle - rec.t1_cycle));
             end
           end
         end
       end
       if (m_raw_valid && m_raw_ready) begin
+        par_bytes = 0;
         if (exp_q.size() < BeatBytes) begin
           fail($sformatf("beat sent with only %0d expected bytes", exp_q.size()));
           exp_q.delete();
+          exp_par_q.delete();
         end else begin
+          beat_ok = 1'b1;
           for (int i = 0; i < BeatBytes; i++) begin
-            if (m_raw_data[i*8+:8] !== exp_q[i]) begin
+            if (exp_par_q[i]) par_bytes++;
+            if (beat_ok && m_raw_data[i*8+:8] !== exp_q[i]) begin
               fail($sformatf(
-                   "beat %0d byte %0d is %h, expected %h",
+                   "beat %0d byte %0d is %h, expected %s byte %h",
                    sent_beats,
                    i,
                    m_raw_data[i*8+:8],
+                   exp_par_q[i] ? "parity" : "data",
                    exp_q[i]
                    ));
-              break;
+              beat_ok = 1'b0;
             end
           end
-          for (int i = 0; i < BeatBytes; i++) void'(exp_q.pop_front());
+          if (par_bytes != 0 && beat_ok) begin
+            blocks_checked++;
+            stat_blocks++;
+          end
+          for (int i = 0; i < BeatBytes; i++) begin
+            void'(exp_q.pop_front());
+            void'(exp_par_q.pop_front());
+          end
         end
         sent_beats++;
         head_seen = 1'b0;
-        ledger -= `LK_CHUNKS;
+        // Parity bytes were never charged
+        ledger -= `LK_CHUNKS - par_bytes / `LK_CHUNK_BYTES;
         stat_beats++;
       end
 
@@ -469,7 +607,12 @@ module tb_lk_txfmt;
         end else begin
           word = t3_q.pop_front();
           build_unit(word, unit_bytes);
-          foreach (unit_bytes[i]) exp_q.push_back(unit_bytes[i]);
+          unit_pushed  = 0;
+          unit_started = 1'b0;
+          unit_block   = 1'b0;
+          step_beat    = stream_bytes / BeatBytes;
+          foreach (unit_bytes[i]) push_data(unit_bytes[i]);
+          unit_end = stream_bytes;
           stat_units++;
           if (is_68b()) stat_groups++;
           for (int lane = 0; lane < `LK_LANES; lane++) begin
@@ -479,30 +622,30 @@ module tb_lk_txfmt;
           if (cfg_fmt != `LK_FMT_RAW && (is_68b() || !(lane_kind(
                   word, 0
               ) == `LK_KIND_PAYLOAD && word.expl))) begin
-            ack_q.push_back('{stream_bytes + unit_bytes.size(), ack_num, cur_nak});
+            ack_q.push_back('{unit_end, ack_num, cur_nak});
             if (cur_nak) begin
               m_nak_formed = 1'b1;
               m_nak_num = ack_num;
             end
           end
           if (cfg_fmt != `LK_FMT_RAW && word_must(word)) begin
-            must_q.push_back('{stream_bytes + unit_bytes.size(), 0,
-                             word.eager ? EagerTailWait : LateTailWait});
+            must_q.push_back('{unit_end, 0, word.eager ? EagerTailWait : LateTailWait});
           end
           if (word.measure && word.unit) begin
-            rec.first_beat = stream_bytes / BeatBytes;
-            rec.last_beat = (stream_bytes + unit_bytes.size() - 1) / BeatBytes;
+            rec.first_beat = unit_start / BeatBytes;
+            rec.last_beat = (unit_end - 1) / BeatBytes;
             rec.t1_cycle = word.t1_cycle;
             rec.first_latency = -1;
             rec.is_68b = is_68b();
+            rec.step_beat = step_beat;
+            rec.block = unit_block;
             lat_q.push_back(rec);
           end
-          stream_bytes += unit_bytes.size();
         end
       end
 
       // Beats written into the output buffer
-      if (dut.obuf_write) begin
+      if (dut.u_gearbox.obuf_write) begin
         written_beats++;
         due = 0;
         while (ack_q.size() > 0 && ack_q[0].stream_end <= written_beats * BeatBytes) begin
@@ -608,9 +751,126 @@ module tb_lk_txfmt;
     groups = stat_groups - groups;
     if (beats < cycles - 6)
       fail($sformatf("only %0d beats in %0d cycles at full load", beats, cycles));
-    if (is_68b() && groups * 17 < (beats - 4) * 16)
+    if (is_68b() && !par_en && groups * 17 < (beats - 4) * 16)
       fail($sformatf("only %0d groups in %0d beats at full load", groups, beats));
     $display("  %0d beats in %0d cycles, %0d 68B groups", beats, cycles, groups);
+  endtask
+
+
+  // Bring up a parity test with a fresh stream
+  task automatic parity_start(input logic [`LK_FMT_W-1:0] fmt, input logic [1:0] code);
+    cfg_fmt <= fmt;
+    par_en <= 1'b1;
+    par_n <= code;
+    raw_active <= 1'b0;
+    reset_dut(3);
+    repeat (2) @(posedge clk);
+    raw_active <= 1'b1;
+    @(posedge clk);
+    blocks_made = 0;
+    blocks_checked = 0;
+    foreach (seen_block_phase[i]) seen_block_phase[i] = 1'b0;
+    foreach (seen_block_cut[i]) seen_block_cut[i] = 1'b0;
+  endtask
+
+  // Run full load until the next block is only a few units away
+  // The model counts data bytes at T4, so the pipeline is drained before
+  // each look at the count.
+  task automatic approach_block(input int units_before);
+    int gap_left;
+    forever begin
+      gap_left = par_gap() - par_data;
+      if (gap_left <= units_before * word_chunks() * `LK_CHUNK_BYTES) break;
+      run(
+          (gap_left / BeatBytes) - units_before - 8 > 8 ? (gap_left / BeatBytes) - units_before - 8 :
+          1,
+          100, 0, 100, 1'b0);
+      settle();
+    end
+  endtask
+
+  // Measure single units on an idle link across a block
+  task automatic parity_latency(input bit eager);
+    int blocks_before;
+    blocks_before = blocks_made;
+    approach_block(3);
+    latency_phase(eager);
+    settle();
+    if (blocks_made == blocks_before) fail("latency run crossed no parity block");
+  endtask
+
+  // Flush with a block in the gearbox or the output buffer
+  task automatic parity_flush();
+    int blocks_before;
+    approach_block(1);
+    blocks_before = blocks_made;
+    p_payload <= 100;
+    p_ready   <= $urandom_range(100, 50);
+    while (blocks_made == blocks_before) @(posedge clk);
+    repeat ($urandom_range(3, 0)) @(posedge clk);
+    flush($urandom_range(8, 5));
+    settle();
+  endtask
+
+  // Check what a parity test saw
+  task automatic parity_finish(input string name, input bit want_cuts);
+    int phases;
+    int cuts;
+    phases = 0;
+    cuts   = 0;
+    foreach (seen_block_phase[i]) phases += seen_block_phase[i];
+    foreach (seen_block_cut[i]) cuts += seen_block_cut[i];
+    $display("  %s: %0d blocks made, %0d checked on the raw port, %0d block phases, %0d cuts",
+             name, blocks_made, blocks_checked, phases, cuts);
+    if (blocks_checked == 0) fail($sformatf("%s: no parity block reached the raw port", name));
+    if (phases < 4 / par_size()) fail($sformatf("%s: only %0d block phases", name, phases));
+    if (want_cuts && cuts < `LK_68B_GROUP_CHUNKS)
+      fail($sformatf("%s: only %0d of 17 cut positions in a group", name, cuts));
+  endtask
+
+  // One format at one N
+  // Full load long enough for every block phase (and in 68B every cut
+  // position of a group), then backpressure, idle gaps, latency across a
+  // block and flushes around one.
+  task automatic parity_test(input logic [`LK_FMT_W-1:0] fmt, input logic [1:0] code);
+    string name;
+    int blocks;
+    int cycles;
+    name = $sformatf("format %0d parity code %0d", fmt, code);
+    $display("%s: full load", name);
+    parity_start(fmt, code);
+    blocks = (fmt == `LK_FMT_68B) ? `LK_68B_GROUP_CHUNKS + 1 : 4 / par_size() + 1;
+    cycles = blocks * (par_gap() / BeatBytes) * 9 / 8;
+    throughput_phase(cycles);
+    settle();
+    parity_finish(name, fmt == `LK_FMT_68B);
+
+    $display("%s: backpressure and idle gaps", name);
+    blocks_checked = 0;
+    for (int i = 0; i < 6; i++) begin
+      approach_block(2);
+      run(60, $urandom_range(100, 5), $urandom_range(30, 0), $urandom_range(100, 20), i[0]);
+      run(40, 10, 10, $urandom_range(100, 30), i[1]);
+      run(40, 60, 5, 50, 1'b0);
+      settle();
+    end
+    if (blocks_checked < 6)
+      fail($sformatf("%s: %0d blocks under backpressure, expected 6", name, blocks_checked));
+
+    if (fmt != `LK_FMT_68B) begin
+      $display("%s: latency across a block", name);
+      parity_latency(1'b1);
+      parity_latency(1'b0);
+    end else begin
+      $display("%s: single groups across a block", name);
+      parity_latency(1'b1);
+    end
+
+    $display("%s: flushes around a block", name);
+    for (int i = 0; i < 3; i++) parity_flush();
+    settle();
+    par_en <= 1'b0;
+    @(posedge clk);
   endtask
 
   initial begin
@@ -660,6 +920,25 @@ module tb_lk_txfmt;
       settle();
       $display("format %0d: done at cycle %0d, %0d errors so far", fmts[f], cycle, errors);
     end
+
+    $display("parity");
+    foreach (fmts[f]) begin
+      if (fmts[f] == `LK_FMT_RAW) continue;
+      for (int code = 0; code < 3; code++) parity_test(fmts[f], 2'(code));
+    end
+    // Code 3 acts as N = 4
+    parity_test(`LK_FMT_STD, 2'd3);
+    // Raw format carries no parity
+    $display("raw format with parity enabled");
+    parity_start(`LK_FMT_RAW, 2'd0);
+    run(2000, 100, 0, 100, 1'b0);
+    settle();
+    if (blocks_checked != 0) fail("raw format sent a parity block");
+    par_en <= 1'b0;
+    $display(
+        "parity: %0d blocks checked, %0d latency samples across a block, first byte %0d, last byte %0d",
+        stat_blocks, block_latency_samples, max_block_first, max_block_last);
+    if (block_latency_samples == 0) fail("no latency sample across a parity block");
 
     $display("beats %0d, units %0d, 68B groups %0d, payload flits %0d, acks done %0d", stat_beats,
              stat_units, stat_groups, stat_payload_flits, stat_dones);
