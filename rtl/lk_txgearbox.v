@@ -49,6 +49,7 @@ module lk_txgearbox (
   localparam OBUF_CNT_W = 2;
   localparam REFUND_W = 9;
   localparam [RES_W-1:0] RES_BEAT = BEAT_CHUNKS;
+  localparam [RES_W-1:0] RES_NONE = {RES_W{1'b1}};
   localparam [RES_W-1:0] RES_68B_UNIT = UNIT_CHUNKS;
   localparam [RES_W-1:0] RES_256B_UNIT = BEAT_CHUNKS;
   localparam [BLOCK_W-1:0] BLOCK_N1 = 5'd4;
@@ -385,10 +386,10 @@ module lk_txgearbox (
 
   // Place the unit and the block in the window
   // The image and the early parity come from flops through the select flops.
-  // The late header and CRC bytes, and the parity they close, are added by
-  // the last gate before the flops, with one candidate per byte.
+  // The late header and CRC bytes, and the parity they close, are added to
+  // the beat by the last gate before the flops, with one candidate per byte.
   reg [WIN_W-1:0] win_static;
-  reg [WIN_W-1:0] win_late;
+  reg [BEAT_W-1:0] beat_late;
   reg [CHUNK_W-1:0] block_chunk;
   integer place_chunk;
   integer place_src;
@@ -396,17 +397,11 @@ module lk_txgearbox (
 
   always @(*) begin
     win_static = {WIN_W{1'b0}};
-    win_late   = {WIN_W{1'b0}};
+    beat_late  = {BEAT_W{1'b0}};
     for (place_chunk = 0; place_chunk < WIN_CHUNKS; place_chunk = place_chunk + 1) begin
       block_chunk = {CHUNK_W{1'b0}};
       for (place_byte = 0; place_byte < LATE_BYTES; place_byte = place_byte + 1) begin
         block_chunk[place_byte*8] = parity_early[(place_chunk%BEAT_CHUNKS)*LATE_BYTES+place_byte];
-        win_late[place_chunk*CHUNK_W+place_byte*8+:8] =
-            unit_late[place_byte*8+:8] &
-            {8{consume && late_hit[place_chunk*LATE_BYTES+place_byte]}};
-        win_late[place_chunk*CHUNK_W+place_byte*8] =
-            win_late[place_chunk*CHUNK_W+place_byte*8] ^ (late_par[place_byte] &&
-            consume && block_sel_reg[place_chunk] && late_close[(place_chunk%BEAT_CHUNKS)*LATE_BYTES+place_byte]);
       end
       win_static[place_chunk*CHUNK_W+:CHUNK_W] =
           block_chunk & {CHUNK_W{block_sel_reg[place_chunk]}};
@@ -416,14 +411,83 @@ module lk_txgearbox (
              {CHUNK_W{unit_sel[place_chunk*UNIT_CHUNKS+place_src]}});
       end
     end
+    for (place_chunk = 0; place_chunk < BEAT_CHUNKS; place_chunk = place_chunk + 1) begin
+      for (place_byte = 0; place_byte < LATE_BYTES; place_byte = place_byte + 1) begin
+        beat_late[place_chunk*CHUNK_W+place_byte*8+:8] =
+            unit_late[place_byte*8+:8] &
+            {8{consume && late_hit[place_chunk*LATE_BYTES+place_byte]}};
+        beat_late[place_chunk*CHUNK_W+place_byte*8] =
+            beat_late[place_chunk*CHUNK_W+place_byte*8] ^ (late_par[place_byte] && consume &&
+            block_sel_reg[place_chunk] && late_close[place_chunk*LATE_BYTES+place_byte]);
+      end
+    end
   end
 
-  wire [BEAT_W-1:0] res_low = res_reg[BEAT_W-1:0];
+  // Keep the late bytes that land in the residue
+  // They are applied when the residue beat is read, so the residue flops
+  // do not wait for ack_num. A position counts residue chunks, and a drain
+  // moves it down by one beat.
+  reg [LATE_W-1:0] res_late_reg;
+  reg [LATE_BYTES*RES_W-1:0] res_late_pos_reg;
+  reg [PAR_W-1:0] res_par_patch_reg;
+  reg [LATE_BYTES*RES_W-1:0] late_pos_next;
+  reg [LATE_BYTES*RES_W-1:0] late_pos_drained;
+  reg [PAR_W-1:0] par_patch_next;
+  reg [BEAT_W-1:0] res_patch;
+  reg late_pos_hit;
+  integer keep_byte;
+  integer keep_chunk;
+
+  always @(*) begin
+    for (keep_byte = 0; keep_byte < LATE_BYTES; keep_byte = keep_byte + 1) begin
+      late_pos_next[keep_byte*RES_W+:RES_W] = RES_NONE;
+      for (keep_chunk = 0; keep_chunk < RES_CHUNKS; keep_chunk = keep_chunk + 1) begin
+        if (late_hit[(keep_chunk+BEAT_CHUNKS)*LATE_BYTES+keep_byte]) begin
+          late_pos_next[keep_byte*RES_W+:RES_W] = keep_chunk[RES_W-1:0];
+        end
+      end
+      late_pos_drained[keep_byte*RES_W+:RES_W] =
+          (res_late_pos_reg[keep_byte*RES_W+:RES_W] >= RES_BEAT &&
+           res_late_pos_reg[keep_byte*RES_W+:RES_W] != RES_NONE) ?
+          (res_late_pos_reg[keep_byte*RES_W+:RES_W] - RES_BEAT) : RES_NONE;
+    end
+    for (keep_chunk = 0; keep_chunk < BEAT_CHUNKS; keep_chunk = keep_chunk + 1) begin
+      for (keep_byte = 0; keep_byte < LATE_BYTES; keep_byte = keep_byte + 1) begin
+        par_patch_next[keep_chunk*LATE_BYTES+keep_byte] = late_par[keep_byte] &&
+            late_close[keep_chunk*LATE_BYTES+keep_byte] &&
+            (block_sel_reg[keep_chunk+BEAT_CHUNKS] || block_sel_reg[keep_chunk+2*BEAT_CHUNKS]);
+        late_pos_hit = (res_late_pos_reg[keep_byte*RES_W+:RES_W] == keep_chunk[RES_W-1:0]);
+        res_patch[keep_chunk*CHUNK_W+keep_byte*8+:8] =
+            res_late_reg[keep_byte*8+:8] & {8{late_pos_hit}};
+        res_patch[keep_chunk*CHUNK_W+keep_byte*8] = res_patch[keep_chunk*CHUNK_W+keep_byte*8] ^
+            (res_par_patch_reg[keep_chunk*LATE_BYTES+keep_byte] &&
+             (res_par_low_reg != {BLOCK_W{1'b0}}));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flush) begin
+      res_late_pos_reg <= {LATE_BYTES{RES_NONE}};
+    end else if (consume) begin
+      res_late_pos_reg <= late_pos_next;
+    end else if (drain) begin
+      res_late_pos_reg <= late_pos_drained;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (consume) begin
+      res_late_reg <= unit_late;
+      res_par_patch_reg <= par_patch_next;
+    end
+  end
+
+  wire [BEAT_W-1:0] res_low = res_reg[BEAT_W-1:0] ^ res_patch;
   wire [BEAT_W-1:0] beat_early = consume ? (res_low | win_static[BEAT_W-1:0]) : res_low;
-  wire [BEAT_W-1:0] beat_data = beat_early ^ win_late[BEAT_W-1:0];
-  wire [RES_DATA_W-1:0] res_early = consume ? win_static[WIN_W-1:BEAT_W] :
+  wire [BEAT_W-1:0] beat_data = beat_early ^ beat_late;
+  wire [RES_DATA_W-1:0] res_data_next = consume ? win_static[WIN_W-1:BEAT_W] :
       {{BEAT_W{1'b0}}, res_reg[RES_DATA_W-1:BEAT_W]};
-  wire [RES_DATA_W-1:0] res_data_next = res_early ^ win_late[WIN_W-1:BEAT_W];
 
   // Count the parity chunks that go out or stay
   wire block_in_beat = block_now_reg && (block_start_reg < RES_BEAT);
