@@ -132,7 +132,6 @@ module lk_txgearbox (
   reg [RES_DATA_W-1:0] res_reg;
   reg [RES_W-1:0] res_chunks_reg;
   reg [BLOCK_W-1:0] res_par_low_reg;
-  reg [BLOCK_W-1:0] res_par_high_reg;
   reg res_must_reg;
   reg res_done_reg;
   reg [`LK_SEQ_W-1:0] res_done_num_reg;
@@ -263,7 +262,6 @@ module lk_txgearbox (
     end
   end
 
-  wire [LATE_BYTES-1:0] late_par = unit_late_par;
 
   // Find where each late byte lands
   // late_hit is its window chunk, late_slot its beat chunk before any block
@@ -370,7 +368,7 @@ module lk_txgearbox (
         late_close[class_pos]   = late_slot[class_chunk*LATE_BYTES+class_byte];
       end
       late_close[class_pos] = late_close[class_pos] && late_ahead[class_byte];
-      late_open[class_pos] = late_par[class_byte] && !late_ahead[class_byte] &&
+      late_open[class_pos] = unit_late_par[class_byte] && !late_ahead[class_byte] &&
           late_slot[class_chunk*LATE_BYTES+class_byte];
     end
   end
@@ -417,7 +415,7 @@ module lk_txgearbox (
             unit_late[place_byte*8+:8] &
             {8{consume && late_hit[place_chunk*LATE_BYTES+place_byte]}};
         beat_late[place_chunk*CHUNK_W+place_byte*8] =
-            beat_late[place_chunk*CHUNK_W+place_byte*8] ^ (late_par[place_byte] && consume &&
+            beat_late[place_chunk*CHUNK_W+place_byte*8] ^ (unit_late_par[place_byte] && consume &&
             block_sel_reg[place_chunk] && late_close[place_chunk*LATE_BYTES+place_byte]);
       end
     end
@@ -453,9 +451,9 @@ module lk_txgearbox (
     end
     for (keep_chunk = 0; keep_chunk < BEAT_CHUNKS; keep_chunk = keep_chunk + 1) begin
       for (keep_byte = 0; keep_byte < LATE_BYTES; keep_byte = keep_byte + 1) begin
-        par_patch_next[keep_chunk*LATE_BYTES+keep_byte] = late_par[keep_byte] &&
+        par_patch_next[keep_chunk*LATE_BYTES+keep_byte] = unit_late_par[keep_byte] &&
             late_close[keep_chunk*LATE_BYTES+keep_byte] &&
-            (block_sel_reg[keep_chunk+BEAT_CHUNKS] || block_sel_reg[keep_chunk+2*BEAT_CHUNKS]);
+            block_sel_reg[keep_chunk+BEAT_CHUNKS];
         late_pos_hit = (res_late_pos_reg[keep_byte*RES_W+:RES_W] == keep_chunk[RES_W-1:0]);
         res_patch[keep_chunk*CHUNK_W+keep_byte*8+:8] =
             res_late_reg[keep_byte*8+:8] & {8{late_pos_hit}};
@@ -490,10 +488,10 @@ module lk_txgearbox (
       {{BEAT_W{1'b0}}, res_reg[RES_DATA_W-1:BEAT_W]};
 
   // Count the parity chunks that go out or stay
+  // A block starts at most 15 + 16 chunks into the window, so it never
+  // reaches the upper residue beat.
   wire block_in_beat = block_now_reg && (block_start_reg < RES_BEAT);
-  wire block_in_low = block_now_reg && (block_start_reg >= RES_BEAT) &&
-      (block_start_reg < 2 * RES_BEAT);
-  wire block_in_high = block_now_reg && (block_start_reg >= 2 * RES_BEAT);
+  wire block_in_low = block_now_reg && (block_start_reg >= RES_BEAT);
   wire [BLOCK_W-1:0] beat_par = consume ?
       (res_par_low_reg | (block_in_beat ? block_chunks : {BLOCK_W{1'b0}})) : res_par_low_reg;
 
@@ -508,21 +506,18 @@ module lk_txgearbox (
       res_reg <= {RES_DATA_W{1'b0}};
       res_chunks_reg <= {RES_W{1'b0}};
       res_par_low_reg <= {BLOCK_W{1'b0}};
-      res_par_high_reg <= {BLOCK_W{1'b0}};
       res_must_reg <= 1'b0;
       res_done_reg <= 1'b0;
     end else if (consume) begin
       res_reg <= res_data_next;
       res_chunks_reg <= res_chunks_after;
       res_par_low_reg <= block_in_low ? block_chunks : {BLOCK_W{1'b0}};
-      res_par_high_reg <= block_in_high ? block_chunks : {BLOCK_W{1'b0}};
       res_must_reg <= unit_must;
       res_done_reg <= unit_carries_ack;
     end else if (drain) begin
       res_reg <= res_data_next;
       res_chunks_reg <= res_chunks_drained;
-      res_par_low_reg <= res_par_high_reg;
-      res_par_high_reg <= {BLOCK_W{1'b0}};
+      res_par_low_reg <= {BLOCK_W{1'b0}};
       res_must_reg <= res_must_reg && !drain_empties;
       res_done_reg <= res_done_reg && !drain_empties;
     end
@@ -631,7 +626,6 @@ module lk_txgearbox (
       {{REFUND_W - RES_W{1'b0}}, res_chunks_reg} +
       {{REFUND_W - OBUF_CNT_W - 4{1'b0}}, obuf_count_popped, 4'b0000} -
       {{REFUND_W - BLOCK_W{1'b0}}, res_par_low_reg} -
-      {{REFUND_W - BLOCK_W{1'b0}}, res_par_high_reg} -
       {{REFUND_W - BLOCK_W{1'b0}}, obuf_par_head} -
       {{REFUND_W - BLOCK_W{1'b0}}, obuf_par_tail};
 

@@ -31,7 +31,6 @@ module lk_txfmt_chk (
     block_chunks,
     unit_chunks,
     res_par_low,
-    res_par_high,
     obuf_par_head,
     obuf_par_tail
 );
@@ -72,7 +71,6 @@ module lk_txfmt_chk (
   input logic [4:0] block_chunks;
   input logic [5:0] unit_chunks;
   input logic [4:0] res_par_low;
-  input logic [4:0] res_par_high;
   input logic [4:0] obuf_par_head;
   input logic [4:0] obuf_par_tail;
 
@@ -172,7 +170,8 @@ module lk_txfmt_chk (
   // A block starts on its own size and stays inside one beat
   a_block_aligned :
   assert property (@(posedge clk) disable iff (rst)
-      consume && block_now |-> (int'(block_start) % int'(block_chunks)) == 0 &&
+      consume && block_now |-> block_start < 2 * ResBeat &&
+      (int'(block_start) % int'(block_chunks)) == 0 &&
       (int'(block_start) / 16) == ((int'(block_start) + int'(block_chunks) - 1) / 16));
 
   // A block cuts a unit only in 68B, and never behind its last chunk
@@ -187,13 +186,12 @@ module lk_txfmt_chk (
   // Only one block is in flight
   a_one_block :
   assert property (@(posedge clk) disable iff (rst)
-      ((res_par_low != 0) + (res_par_high != 0) + (obuf_par_head != 0) +
+      ((res_par_low != 0) + (obuf_par_head != 0) +
        (obuf_par_tail != 0) + (consume && block_now)) <= 1);
 
   // Parity chunks never outnumber the residue
   a_res_par_inside :
-  assert property (@(posedge clk) disable iff (rst)
-      res_par_low + res_par_high <= res_chunks && (res_par_high == 0 || res_chunks > ResBeat));
+  assert property (@(posedge clk) disable iff (rst) res_par_low <= res_chunks);
 
 endmodule
 
@@ -228,7 +226,6 @@ bind lk_txfmt lk_txfmt_chk u_lk_txfmt_chk (
     .block_chunks (u_gearbox.block_chunks),
     .unit_chunks  (u_gearbox.unit_chunks),
     .res_par_low  (u_gearbox.res_par_low_reg),
-    .res_par_high (u_gearbox.res_par_high_reg),
     .obuf_par_head(u_gearbox.obuf_par_head),
     .obuf_par_tail(u_gearbox.obuf_par_tail)
 );

@@ -159,6 +159,7 @@ module tb_lk_txfmt;
   bit seen_block_phase[4];
   bit seen_block_cut[`LK_68B_GROUP_CHUNKS];
   int block_latency_samples = 0;
+  int flush_in_residue = 0;
   int max_block_first = 0;
   int max_block_last = 0;
 
@@ -800,14 +801,25 @@ module tb_lk_txfmt;
   endtask
 
   // Flush with a block in the gearbox or the output buffer
+  // The residue holds a block for only a cycle or two, so the flush falls
+  // where the gearbox shows one at a falling edge, or else at a random cycle
+  // after the block, with the PHY stopped so that the block is still in the
+  // output buffer. Either way the refund must leave the parity chunks out.
   task automatic parity_flush();
     int blocks_before;
+    bit caught;
     approach_block(1);
     blocks_before = blocks_made;
     p_payload <= 100;
-    p_ready   <= $urandom_range(100, 50);
-    while (blocks_made == blocks_before) @(posedge clk);
-    repeat ($urandom_range(3, 0)) @(posedge clk);
+    p_ready   <= $urandom_range(60, 10);
+    caught = 1'b0;
+    for (int i = 0; i < 200 && !caught; i++) begin
+      @(negedge clk);
+      caught = (dut.u_gearbox.res_par_low_reg != 0);
+      if (blocks_made != blocks_before && !caught && $urandom_range(3, 0) == 0) break;
+    end
+    if (caught) flush_in_residue++;
+    else p_ready <= 0;
     flush($urandom_range(8, 5));
     settle();
   endtask
@@ -867,7 +879,7 @@ module tb_lk_txfmt;
     end
 
     $display("%s: flushes around a block", name);
-    for (int i = 0; i < 3; i++) parity_flush();
+    for (int i = 0; i < 4; i++) parity_flush();
     settle();
     par_en <= 1'b0;
     @(posedge clk);
@@ -939,6 +951,8 @@ module tb_lk_txfmt;
         "parity: %0d blocks checked, %0d latency samples across a block, first byte %0d, last byte %0d",
         stat_blocks, block_latency_samples, max_block_first, max_block_last);
     if (block_latency_samples == 0) fail("no latency sample across a parity block");
+    $display("parity: %0d flushes with a block in the residue", flush_in_residue);
+    if (flush_in_residue == 0) fail("no flush found a block in the residue");
 
     $display("beats %0d, units %0d, 68B groups %0d, payload flits %0d, acks done %0d", stat_beats,
              stat_units, stat_groups, stat_payload_flits, stat_dones);
