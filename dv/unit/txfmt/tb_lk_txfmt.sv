@@ -160,6 +160,8 @@ module tb_lk_txfmt;
   bit seen_block_cut[`LK_68B_GROUP_CHUNKS];
   int block_latency_samples = 0;
   int flush_in_residue = 0;
+  // Largest residue seen, for the coverage of two-beat drains
+  int max_residue = 0;
   int max_block_first = 0;
   int max_block_last = 0;
 
@@ -645,6 +647,9 @@ module tb_lk_txfmt;
         end
       end
 
+      if (int'(dut.u_gearbox.res_chunks_reg) > max_residue)
+        max_residue = int'(dut.u_gearbox.res_chunks_reg);
+
       // Beats written into the output buffer
       if (dut.u_gearbox.obuf_write) begin
         written_beats++;
@@ -756,7 +761,6 @@ module tb_lk_txfmt;
       fail($sformatf("only %0d groups in %0d beats at full load", groups, beats));
     $display("  %0d beats in %0d cycles, %0d 68B groups", beats, cycles, groups);
   endtask
-
 
   // Bring up a parity test with a fresh stream
   task automatic parity_start(input logic [`LK_FMT_W-1:0] fmt, input logic [1:0] code);
@@ -951,7 +955,9 @@ module tb_lk_txfmt;
         "parity: %0d blocks checked, %0d latency samples across a block, first byte %0d, last byte %0d",
         stat_blocks, block_latency_samples, max_block_first, max_block_last);
     if (block_latency_samples == 0) fail("no latency sample across a parity block");
-    $display("parity: %0d flushes with a block in the residue", flush_in_residue);
+    $display("parity: %0d flushes with a block in the residue, largest residue %0d chunks",
+             flush_in_residue, max_residue);
+    if (max_residue <= `LK_CHUNKS) fail("no residue of more than one beat was drained");
     if (flush_in_residue == 0) fail("no flush found a block in the residue");
 
     $display("beats %0d, units %0d, 68B groups %0d, payload flits %0d, acks done %0d", stat_beats,
