@@ -179,7 +179,11 @@ module lk_txgearbox (
 
   wire [RES_W-1:0] res_chunks_next = flush ? {RES_W{1'b0}} :
       (consume ? res_chunks_after : (drain ? res_chunks_drained : res_chunks_reg));
-  wire [GAP_W-1:0] par_left_next = (flush || !par_on) ? block_gap :
+  // Reload the count from the parity input itself, which may still change
+  // in the last cycle before the raw interface enters ACTIVE.
+  wire [GAP_W-1:0] start_gap = (par_tx_n == `LK_PAR_N1) ? GAP_N1 :
+      ((par_tx_n == `LK_PAR_N2) ? GAP_N2 : GAP_N4);
+  wire [GAP_W-1:0] par_left_next = (flush || !par_on) ? start_gap :
       (consume ? par_left_after : par_left_reg);
 
   // Decode the geometry of the next step

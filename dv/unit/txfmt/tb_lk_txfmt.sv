@@ -763,13 +763,16 @@ module tb_lk_txfmt;
   endtask
 
   // Bring up a parity test with a fresh stream
+  // The parity inputs change in the last cycle before ACTIVE, the latest
+  // that the interface allows.
   task automatic parity_start(input logic [`LK_FMT_W-1:0] fmt, input logic [1:0] code);
     cfg_fmt <= fmt;
-    par_en <= 1'b1;
-    par_n <= code;
     raw_active <= 1'b0;
     reset_dut(3);
     repeat (2) @(posedge clk);
+    par_en <= 1'b1;
+    par_n  <= code;
+    @(posedge clk);
     raw_active <= 1'b1;
     @(posedge clk);
     blocks_made = 0;
