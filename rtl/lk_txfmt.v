@@ -41,6 +41,7 @@ module lk_txfmt (
   localparam CRC16_W = 16;
   localparam FLIT68_W = 8 * `LK_68B_FLIT_BYTES;
   localparam LATE_BYTES = `LK_CHUNK_BYTES;
+  localparam HDR_NUM_LSB = 4;
   localparam LATE_W = 8 * LATE_BYTES;
   localparam REFUND_W = 9;
 
@@ -221,7 +222,6 @@ module lk_txfmt (
   reg [`LK_SEQ_W-1:0] nak_formed_num_reg;
   wire nak_field = ack_nak && !(nak_formed_reg && (nak_formed_num_reg == ack_num));
 
-
   // Register the format for T4
   // The format changes only while the raw interface is down, and a flop keeps
   // its input delay off the header CRC paths.
@@ -247,8 +247,8 @@ module lk_txfmt (
     hdr_nak = {HDR4_W{1'b0}};
     for (ack_lane = 0; ack_lane < `LK_LANES; ack_lane = ack_lane + 1) begin
       if (t3_hdr_ack_reg[ack_lane]) begin
-        hdr_num[ack_lane*`LK_HDR_W+4+:`LK_SEQ_W] = ack_num;
-        hdr_nak[ack_lane*`LK_HDR_W+`LK_HDR_NAK]  = 1'b1;
+        hdr_num[ack_lane*`LK_HDR_W+HDR_NUM_LSB+:`LK_SEQ_W] = ack_num;
+        hdr_nak[ack_lane*`LK_HDR_W+`LK_HDR_NAK] = 1'b1;
       end
     end
   end
@@ -314,7 +314,7 @@ module lk_txfmt (
 
   generate
     for (num_bit = 0; num_bit < `LK_SEQ_W; num_bit = num_bit + 1) begin : g_num_row
-      wire [`LK_HDR_W-1:0] row_lane = {{`LK_HDR_W - 1{1'b0}}, 1'b1} << (4 + num_bit);
+      wire [`LK_HDR_W-1:0] row_lane = {{`LK_HDR_W - 1{1'b0}}, 1'b1} << (HDR_NUM_LSB + num_bit);
       wire [HDR4_W-1:0] row_hdr = {`LK_LANES{row_lane}};
       wire [CRC_W-1:0] row_crc;
       wire [LATE_W-1:0] row_late;
