@@ -403,7 +403,8 @@ Parity
 ------
 
 With parity on in a direction, the transmitter inserts 64 x N parity bytes after every
-256 x 256 x N bytes of stream data, with N of 1, 2 or 4. Data here means flit and group bytes,
+256 x 256 x N bytes of stream data, with N of 1, 2 or 4. Raw format has no stream framing, so no
+parity is inserted or expected in raw format. Data here means flit and group bytes,
 NOPs and fill NOPs included. Bit 0 of parity byte k (k from 0 to 64N - 1) is the XOR of every bit
 of every data byte of the block whose offset in the block is congruent to k modulo 64N. Bits 7 to
 1 are zero. Both sides restart their counts whenever the raw interface enters ACTIVE, so the first
