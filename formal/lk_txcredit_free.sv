@@ -19,11 +19,14 @@ module lk_txcredit (
     input  logic [15:0] rx_credit_full,
     input  logic        refund_valid,
     input  logic [ 8:0] refund_chunks,
-    output logic        credit_ok
+    output logic        credit_ok,
+    output logic        fill_ok
 );
 
   (* anyseq *) logic credit_free;
+  (* anyseq *) logic fill_free;
 
   assign credit_ok = credit_free;
+  assign fill_ok   = fill_free;
 
 endmodule

@@ -22,6 +22,7 @@ module lk_txcredit_prop (
   localparam RESERVE = 17;
 
   logic credit_ok;
+  logic fill_ok;
   logic word_to_t2;
   logic t1_valid_next;
   logic charge_valid;
@@ -50,7 +51,8 @@ module lk_txcredit_prop (
       .rx_credit_full      (rx_credit_full),
       .refund_valid        (refund_valid),
       .refund_chunks       (refund_chunks),
-      .credit_ok           (credit_ok)
+      .credit_ok           (credit_ok),
+      .fill_ok             (fill_ok)
   );
 
   // Start in reset
@@ -89,14 +91,12 @@ module lk_txcredit_prop (
   end
 
   // Model the word pipeline in front of the counter
-  // A word enters T1 only with credit, except one FILL word after each credited word, which the
-  // reserve pays for. A replay word goes straight to T2, also only with credit. A word is
-  // charged in the cycle after it enters T2. No word issues in the cycle that the configuration
-  // arrives in, because the registered credit_ok of that cycle was computed before cfg_retimer
-  // rose.
+  // A word enters T1 only with credit_ok, or as a FILL word with fill_ok, which may use the
+  // reserve. A replay word goes straight to T2, only with credit_ok. A word is charged in the
+  // cycle after it enters T2. No word issues in the cycle that the configuration arrives in,
+  // because the registered grants of that cycle were computed before cfg_retimer rose.
   logic live;
   logic t1_q;
-  logic token_q;
   logic charge_q;
   logic issue_credited;
   logic issue_fill;
@@ -107,10 +107,10 @@ module lk_txcredit_prop (
   assign live = started && !rst && cfg_valid && cfg_valid_q;
   assign cost = fmt_68b ? 5'd17 : 5'd16;
   assign issue_credited = live && !hold && !replay_busy && want_issue && credit_ok;
-  assign issue_fill = live && !hold && !replay_busy && want_fill && !issue_credited && token_q;
+  assign issue_fill = live && !hold && !replay_busy && want_fill && !issue_credited && fill_ok;
   assign emit_replay = live && !hold && !t1_q && replay_busy && want_replay && credit_ok;
   assign load_t2 = (!hold && t1_q) || emit_replay;
-  assign word_to_t2 = live && !hold && (t1_q || replay_busy);
+  assign word_to_t2 = live && !hold && (t1_q || (replay_busy && credit_ok));
   assign t1_valid_next = live && (hold ? t1_q : (issue_credited || issue_fill));
   assign charge_valid = charge_q;
   assign charge_chunks = cost;
@@ -143,20 +143,19 @@ module lk_txcredit_prop (
     if (started && !rst) begin
       assume (({7'd0, refund} + unreported_units + {9'd0, free_credits, 4'd0}) <= debt_q);
       if (report_low && !report_full) assume (unreported_q <= 16'd7);
+      if (!cfg_retimer) assume (free_credits == 3'd0);
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst || !cfg_valid) begin
       t1_q         <= 1'b0;
-      token_q      <= 1'b0;
       charge_q     <= 1'b0;
       debt_q       <= 16'd0;
       unreported_q <= 16'd0;
       freed_q      <= 16'd0;
     end else begin
       t1_q         <= t1_valid_next;
-      token_q      <= issue_credited ? 1'b1 : (issue_fill ? 1'b0 : token_q);
       charge_q     <= load_t2;
       debt_q       <= debt_next;
       unreported_q <= ((live && report) ? 16'd0 : unreported_q) + {13'd0, free_credits};
@@ -184,8 +183,9 @@ module lk_txcredit_prop (
     if (started && !rst) begin
       if (loaded) begin
         assert (debt_q <= initial_units);
-        assert (!u_dut.sum_negative);
+        assert (!u_dut.sum[15]);
         assert (!u_dut.sum_over);
+        assert (!rx_credit_full_valid || u_dut.full_ok);
         assert ({3'd0, u_dut.units_reg} <= initial_units);
         if (quiet_q && (initial_units >= need_one)) assert (credit_ok);
       end
@@ -195,8 +195,8 @@ module lk_txcredit_prop (
 
   // Strengthen the induction
   // The counter and the partner's debt add up to the advertised credits. Words on the way are
-  // paid for, and while a FILL may still follow on the reserve, the reserve is still there too.
-  // While credit_ok is high, one more word and the reserve fit.
+  // paid for. While fill_ok is high one more word fits, and while credit_ok is high one more
+  // word and the reserve fit.
   logic [15:0] pending;
   logic [15:0] avail;
 
@@ -208,9 +208,12 @@ module lk_txcredit_prop (
       assert (u_dut.config_seen_reg == cfg_valid_q);
       assert (u_dut.returned_reg == (freed_q - unreported_q));
       if (!cfg_valid_q) begin
-        assert (!t1_q && !token_q && !charge_q);
+        assert (!t1_q && !charge_q);
         assert ((debt_q == 16'd0) && (unreported_q == 16'd0) && (freed_q == 16'd0));
         assert ((u_dut.return_units_reg == 13'd0) && (u_dut.refund_units_reg == 9'd0));
+      end
+      if (cfg_valid && cfg_valid_q && !cfg_retimer) begin
+        assert ((freed_q == 16'd0) && (unreported_q == 16'd0));
       end
       if (loaded) begin
         assert (({3'd0, u_dut.units_reg} + {3'd0, u_dut.return_units_reg} +
@@ -218,7 +221,7 @@ module lk_txcredit_prop (
         assert (unreported_q <= {7'd0, cfg_credits});
         assert (unreported_units <= debt_q);
         assert ((pending + debt_q) <= initial_units);
-        if (token_q) assert (avail >= RESERVE);
+        if (fill_ok) assert (avail >= {11'd0, cost});
         if (credit_ok) assert (avail >= (RESERVE + {11'd0, cost}));
       end
     end

@@ -17,7 +17,8 @@ module lk_txcredit (
     rx_credit_full,
     refund_valid,
     refund_chunks,
-    credit_ok
+    credit_ok,
+    fill_ok
 );
 
   `include "lk_defs.vh"
@@ -33,6 +34,7 @@ module lk_txcredit (
   localparam [SUM_W-1:0] FLIT_COST = `LK_CHUNKS;
   localparam [SUM_W-1:0] GROUP_COST = `LK_68B_GROUP_CHUNKS;
   localparam [SUM_W-1:0] RESERVE = `LK_68B_GROUP_CHUNKS;
+  localparam STEPS = 4;
   localparam [UNIT_W-1:0] UNIT_MAX = {UNIT_W{1'b1}};
 
   input wire clk;
@@ -52,57 +54,60 @@ module lk_txcredit (
   input wire refund_valid;
   input wire [REFUND_W-1:0] refund_chunks;
   output wire credit_ok;
+  output wire fill_ok;
 
   reg config_seen_reg;
   reg [FULL_W-1:0] returned_reg;
   reg [FULL_W-1:0] returned_next;
-  reg [FULL_W-1:0] return_delta;
+  reg [`LK_CREDIT_W-1:0] return_delta;
   reg [UNIT_W-1:0] return_units_reg;
   reg [REFUND_W-1:0] refund_units_reg;
   reg [UNIT_W-1:0] units_reg;
   reg [UNIT_W-1:0] units_next;
   reg credit_ok_reg;
   reg credit_ok_next;
+  reg fill_ok_reg;
+  reg fill_ok_next;
+  reg credit_without_t1;
+  reg credit_with_t1;
+  reg fill_without_t1;
+  reg fill_with_t1;
 
   wire config_load;
   wire [LOW_W-1:0] low_delta;
   wire [FULL_W-1:0] full_delta;
-  wire return_clamp;
-  wire [`LK_CREDIT_W-1:0] return_credits;
-  wire [CHARGE_W-1:0] charge;
-  wire [SUM_W-1:0] sum;
-  wire sum_negative;
-  wire sum_over;
+  wire full_ok;
   wire [SUM_W-1:0] cost;
-  wire [SUM_W-1:0] need_one;
-  wire [SUM_W-1:0] need_two;
-  wire [SUM_W-1:0] need_three;
+  wire [SUM_W-1:0] base;
+  wire [SUM_W-1:0] sum;
+  wire sum_over;
   wire [AHEAD_W-1:0] words_ahead;
+  wire [STEPS:1] base_credit;
+  wire [STEPS:1] base_fill;
   wire [UNIT_W-1:0] initial_units;
 
   assign config_load = cfg_valid && !config_seen_reg;
   assign initial_units = {cfg_credits, {CHUNK_SHIFT_W{1'b0}}};
 
   // Extend returned credit counts
+  // A full count that is behind the returned count, or ahead of it by more than the largest
+  // advertised count, cannot come from a partner that counts what it frees, so it is ignored.
+  // Taking it would add up to 511 credits that the retimer never freed.
   assign low_delta = rx_credit_low - returned_reg[LOW_W-1:0];
   assign full_delta = rx_credit_full - returned_reg;
+  assign full_ok = !(|full_delta[FULL_W-1:`LK_CREDIT_W]);
 
   always @* begin
-    return_delta  = {FULL_W{1'b0}};
+    return_delta  = {`LK_CREDIT_W{1'b0}};
     returned_next = returned_reg;
-    if (rx_credit_full_valid) begin
-      return_delta  = full_delta;
+    if (rx_credit_full_valid && full_ok) begin
+      return_delta  = full_delta[`LK_CREDIT_W-1:0];
       returned_next = rx_credit_full;
     end else if (rx_credit_valid) begin
-      return_delta  = {{(FULL_W - LOW_W) {1'b0}}, low_delta};
+      return_delta  = {{(`LK_CREDIT_W - LOW_W) {1'b0}}, low_delta};
       returned_next = returned_reg + {{(FULL_W - LOW_W) {1'b0}}, low_delta};
     end
   end
-
-  // Clamp the step to the largest advertised count
-  // A partner never owes more than that, so a larger step can only come from a bad count.
-  assign return_clamp   = |return_delta[FULL_W-1:`LK_CREDIT_W];
-  assign return_credits = return_clamp ? {`LK_CREDIT_W{1'b1}} : return_delta[`LK_CREDIT_W-1:0];
 
   always @(posedge clk) begin
     if (rst || !cfg_valid) begin
@@ -111,22 +116,23 @@ module lk_txcredit (
       refund_units_reg <= {REFUND_W{1'b0}};
     end else begin
       returned_reg     <= returned_next;
-      return_units_reg <= {return_credits, {CHUNK_SHIFT_W{1'b0}}};
+      return_units_reg <= {return_delta, {CHUNK_SHIFT_W{1'b0}}};
       refund_units_reg <= refund_valid ? refund_chunks : {REFUND_W{1'b0}};
     end
   end
 
   // Add returns and refunds, subtract the charge
-  assign charge = charge_valid ? charge_chunks : {CHARGE_W{1'b0}};
-  assign sum = {3'b000, units_reg} + {3'b000, return_units_reg} +
-      {{(SUM_W - REFUND_W) {1'b0}}, refund_units_reg} - {{(SUM_W - CHARGE_W) {1'b0}}, charge};
-  assign sum_negative = sum[SUM_W-1];
-  assign sum_over = |sum[SUM_W-2:UNIT_W];
+  // The count cannot go negative, because every word issues only against credit_ok or fill_ok.
+  assign cost = fmt_68b ? GROUP_COST : FLIT_COST;
+  assign base = {3'b000, units_reg} + {3'b000, return_units_reg} +
+      {{(SUM_W - REFUND_W) {1'b0}}, refund_units_reg};
+  assign sum = charge_valid ? base - {{(SUM_W - CHARGE_W) {1'b0}}, charge_chunks} : base;
+  assign sum_over = !sum[SUM_W-1] && (|sum[SUM_W-2:UNIT_W]);
 
   always @* begin
     if (config_load) begin
       units_next = initial_units;
-    end else if (!cfg_valid || sum_negative) begin
+    end else if (!cfg_valid) begin
       units_next = {UNIT_W{1'b0}};
     end else if (sum_over) begin
       units_next = UNIT_MAX;
@@ -135,24 +141,56 @@ module lk_txcredit (
     end
   end
 
-  // Check room for one more word behind those already committed
-  assign cost = fmt_68b ? GROUP_COST : FLIT_COST;
-  assign need_one = RESERVE + cost;
-  assign need_two = need_one + cost;
-  assign need_three = need_two + cost;
-  assign words_ahead = {1'b0, word_to_t2} + {1'b0, t1_valid_next};
+  // Compare the count with every number of words on the way
+  // Step k holds when the count pays k words, the live charge included, so the late words_ahead
+  // only picks a compare result. Every charge is one word of the negotiated format, so the live
+  // charge is taken at the word cost here. credit_ok also keeps the reserve, fill_ok does not.
+  genvar step;
+  generate
+    for (step = 1; step <= STEPS; step = step + 1) begin : g_step
+      localparam [SUM_W-1:0] WORDS = step;
+      assign base_credit[step] = base >= (RESERVE + cost * WORDS);
+      assign base_fill[step]   = base >= (cost * WORDS);
+    end
+  endgenerate
+
+  // Pick the step for the words on the way
+  // t1_valid_next follows the arbiter's issue decision, so it picks between two results last.
+  assign words_ahead = {1'b0, word_to_t2} + {1'b0, charge_valid};
+
+  always @* begin
+    case (words_ahead)
+      2'd0: begin
+        credit_without_t1 = base_credit[1];
+        credit_with_t1    = base_credit[2];
+        fill_without_t1   = base_fill[1];
+        fill_with_t1      = base_fill[2];
+      end
+      2'd1: begin
+        credit_without_t1 = base_credit[2];
+        credit_with_t1    = base_credit[3];
+        fill_without_t1   = base_fill[2];
+        fill_with_t1      = base_fill[3];
+      end
+      default: begin
+        credit_without_t1 = base_credit[3];
+        credit_with_t1    = base_credit[4];
+        fill_without_t1   = base_fill[3];
+        fill_with_t1      = base_fill[4];
+      end
+    endcase
+  end
 
   always @* begin
     if (!cfg_retimer) begin
       credit_ok_next = 1'b1;
-    end else if (!cfg_valid || config_load || sum_negative) begin
+      fill_ok_next   = 1'b1;
+    end else if (!cfg_valid || config_load) begin
       credit_ok_next = 1'b0;
+      fill_ok_next   = 1'b0;
     end else begin
-      case (words_ahead)
-        2'd0: credit_ok_next = (sum >= need_one);
-        2'd1: credit_ok_next = (sum >= need_two);
-        default: credit_ok_next = (sum >= need_three);
-      endcase
+      credit_ok_next = t1_valid_next ? credit_with_t1 : credit_without_t1;
+      fill_ok_next   = t1_valid_next ? fill_with_t1 : fill_without_t1;
     end
   end
 
@@ -161,13 +199,16 @@ module lk_txcredit (
       config_seen_reg <= 1'b0;
       units_reg       <= {UNIT_W{1'b0}};
       credit_ok_reg   <= 1'b0;
+      fill_ok_reg     <= 1'b0;
     end else begin
       config_seen_reg <= cfg_valid;
       units_reg       <= units_next;
       credit_ok_reg   <= credit_ok_next;
+      fill_ok_reg     <= fill_ok_next;
     end
   end
 
   assign credit_ok = credit_ok_reg;
+  assign fill_ok   = fill_ok_reg;
 
 endmodule
