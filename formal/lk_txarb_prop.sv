@@ -16,6 +16,8 @@ module lk_txarb_prop (
     input logic cfg_retimer,
     input logic [8:0] cfg_credits,
     input logic cfg_valid,
+    input logic par_tx_en,
+    input logic [1:0] par_tx_n,
     input logic tx_may_send,
     input logic [1:0] stack_tx_open,
     input logic [1:0] stack_flush,
@@ -76,6 +78,8 @@ module lk_txarb_prop (
       .cfg_retimer         (cfg_retimer),
       .cfg_credits         (cfg_credits),
       .cfg_valid           (cfg_valid),
+      .par_tx_en           (par_tx_en),
+      .par_tx_n            (par_tx_n),
       .tx_may_send         (tx_may_send),
       .stack_tx_open       (stack_tx_open),
       .stack_flush         (stack_flush),
@@ -118,12 +122,16 @@ module lk_txarb_prop (
   logic [1:0] mux_q;
   logic [1:0] stack_en_q;
   logic [1:0] limit_q;
+  logic par_en_q;
+  logic [1:0] par_n_q;
 
   always_ff @(posedge clk) begin
     fmt_q      <= cfg_fmt;
     mux_q      <= cfg_mux;
     stack_en_q <= cfg_stack_en;
     limit_q    <= cfg_partner_limit;
+    par_en_q   <= par_tx_en;
+    par_n_q    <= par_tx_n;
   end
 
   always_comb begin
@@ -136,6 +144,8 @@ module lk_txarb_prop (
       assume (cfg_mux == mux_q);
       assume (cfg_stack_en == stack_en_q);
       assume (cfg_partner_limit == limit_q);
+      assume (par_tx_en == par_en_q);
+      assume (par_tx_n == par_n_q);
     end
   end
 

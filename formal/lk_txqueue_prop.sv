@@ -6,6 +6,7 @@ module lk_txqueue_prop (
     input logic fmt_68b,
     input logic stack_open,
     input logic flush,
+    input logic pause,
     input logic s_valid,
     input logic [2047:0] s_data,
     input logic [3:0] s_lane_valid,
@@ -33,6 +34,7 @@ module lk_txqueue_prop (
       .fmt_68b          (fmt_68b),
       .stack_open       (stack_open),
       .flush            (flush),
+      .pause            (pause),
       .s_valid          (s_valid),
       .s_ready          (s_ready),
       .s_data           (s_data),
@@ -75,6 +77,7 @@ module lk_txqueue_prop (
   // Follow one lane, picked at an arbitrary time
   logic fmt_q;
   logic open_q;
+  logic pause_q;
   logic rst_q;
   logic picked_q;
   logic tracking_q;
@@ -123,6 +126,7 @@ module lk_txqueue_prop (
   always_ff @(posedge clk) begin
     fmt_q  <= fmt_68b;
     open_q <= stack_open;
+    pause_q <= pause;
     rst_q  <= rst;
     if (rst) begin
       count_q    <= 4'd0;
@@ -158,8 +162,8 @@ module lk_txqueue_prop (
       assert (count_q <= SLOTS);
       assert (head_count == head_expect);
       assert (head_count_onehot == (5'd1 << head_count));
-      assert (!s_ready || (!rst_q && open_q && stack_open && (count_q <= ROOM_LIMIT)));
-      assert (s_ready || rst_q || !open_q || !stack_open || (count_q > ROOM_LIMIT));
+      assert (!s_ready || (!rst_q && open_q && stack_open && !pause_q && (count_q <= ROOM_LIMIT)));
+      assert (s_ready || rst_q || !open_q || !stack_open || pause_q || (count_q > ROOM_LIMIT));
       assert (!tracking_q || (ahead_q < count_q));
       for (int i = 0; i < LANES; i++) begin
         if (i < head_count) assert (head_mark[i] == expect_mark[i]);
@@ -177,6 +181,7 @@ module lk_txqueue_prop (
       cover (pick_now && (count_q == 4'd0) && (pop_count > {1'b0, pick_lane}));
       cover (tracking_q && flush);
       cover (!s_ready && open_q && stack_open && !rst_q);
+      cover (!s_ready && pause_q && open_q && stack_open && !rst_q && (count_q == 4'd0));
     end
   end
 

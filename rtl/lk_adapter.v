@@ -327,6 +327,8 @@ module lk_adapter (
         .cfg_retimer         (cfg_retimer),
         .cfg_credits         (cfg_credits),
         .cfg_valid           (cfg_valid),
+        .par_tx_en           (par_tx_en),
+        .par_tx_n            (par_tx_n),
         .tx_may_send         (tx_may_send),
         .stack_tx_open       (stack_tx_active),
         .stack_flush         (stack_flush),

@@ -18,6 +18,8 @@ module lk_txarb (
     cfg_retimer,
     cfg_credits,
     cfg_valid,
+    par_tx_en,
+    par_tx_n,
     tx_may_send,
     stack_tx_open,
     stack_flush,
@@ -60,8 +62,6 @@ module lk_txarb (
   localparam CHARGE_W = 5;
   localparam [CHARGE_W-1:0] FLIT_CHUNKS = `LK_CHUNKS;
   localparam [CHARGE_W-1:0] GROUP_CHUNKS = `LK_68B_GROUP_CHUNKS;
-  localparam [PHASE_W-1:0] FLIT_STEP = FLIT_CHUNKS[PHASE_W-1:0];
-  localparam [PHASE_W-1:0] GROUP_STEP = GROUP_CHUNKS[PHASE_W-1:0];
   localparam COUNTS = `LK_LANES + 1;
   localparam SELECT_W = LANES * LANES;
 
@@ -77,6 +77,18 @@ module lk_txarb (
   localparam PLACE_SELECT0 = PLACE_READY + 1;
   localparam PLACE_SELECT1 = PLACE_SELECT0 + SELECT_W;
   localparam PLACE_W = PLACE_SELECT1 + SELECT_W;
+
+  // Parity blocks in chunks
+  // The block sizes are taken modulo a beat, since only the phase they add is needed.
+  localparam COUNT_W = 15;
+  localparam [COUNT_W-1:0] BLOCK_DATA_N1 = 4096;
+  localparam [COUNT_W-1:0] BLOCK_DATA_N2 = 8192;
+  localparam [COUNT_W-1:0] BLOCK_DATA_N4 = 16384;
+  localparam [PHASE_W-1:0] BLOCK_SIZE_N1 = 4;
+  localparam [PHASE_W-1:0] BLOCK_SIZE_N2 = 8;
+  localparam [PHASE_W-1:0] BLOCK_SIZE_N4 = 0;
+  localparam [COUNT_W-1:0] GROUP_ROOM = `LK_68B_GROUP_CHUNKS;
+  localparam [COUNT_W-1:0] PORT_ROOM = 2 * `LK_68B_GROUP_CHUNKS;
 
   input wire clk;
   input wire rst;
@@ -95,6 +107,8 @@ module lk_txarb (
   input wire cfg_retimer;
   input wire [`LK_CREDIT_W-1:0] cfg_credits;
   input wire cfg_valid;
+  input wire par_tx_en;
+  input wire [`LK_PAR_N_W-1:0] par_tx_n;
   input wire tx_may_send;
   input wire [1:0] stack_tx_open;
   input wire [1:0] stack_flush;
@@ -135,10 +149,24 @@ module lk_txarb (
   reg unit_stack_reg;
   reg sep_pending_reg;
   reg ack_inflight_reg;
-  reg [PHASE_W-1:0] phase_reg;
-  reg [PHASE_W-1:0] phase_t1_reg;
   reg t1_moved_reg;
   reg tail_open_reg;
+  reg fmt_68b_reg;
+  reg fmt_raw_reg;
+  reg allow0_reg;
+  reg allow1_reg;
+  reg restrict0_reg;
+  reg restrict1_reg;
+  reg parity_reg;
+  reg parity_68b_reg;
+  reg [COUNT_W-1:0] block_data_reg;
+  reg [PHASE_W-1:0] block_size_reg;
+  reg [PHASE_W-1:0] end_phase_reg;
+  reg [COUNT_W-1:0] end_count_reg;
+  reg group_fits_reg;
+  reg port_room_reg;
+  reg [COUNT_W-1:0] block_data_next;
+  reg [PHASE_W-1:0] block_size_next;
 
   reg [PLACE_W-1:0] placed;
   reg [LANE_COUNT_W-1:0] pop_count0;
@@ -149,12 +177,14 @@ module lk_txarb (
   integer index0;
   integer index1;
 
-  wire fmt_68b;
-  wire fmt_raw;
+  wire fmt_68b_cfg;
+  wire fmt_raw_cfg;
   wire mode_static;
   wire mode_dynamic;
   wire mode_single;
   wire single_stack1;
+  wire fmt_68b;
+  wire fmt_raw;
   wire allow0;
   wire allow1;
   wire restrict0;
@@ -178,6 +208,7 @@ module lk_txarb (
   wire window_ok;
   wire may_issue;
   wire credit_ok_int;
+  wire fill_ok_int;
   wire issue_payload;
   wire issue_acknop;
   wire issue_fill;
@@ -185,27 +216,75 @@ module lk_txarb (
   wire blocked1;
   wire separator_due;
   wire fill_due;
-  wire [PHASE_W-1:0] word_step;
-  wire [PHASE_W-1:0] phase_step;
-  wire [PHASE_W-1:0] end_phase;
+  wire [CHARGE_W-1:0] word_step;
+  wire end_advance;
+  wire [COUNT_W-1:0] count_sum;
+  wire block_cross;
+  wire [COUNT_W-1:0] count_after;
+  wire [PHASE_W-1:0] data_phase;
+  wire [PHASE_W-1:0] phase_after;
+  wire [COUNT_W-1:0] room_after;
+  wire group_fits_after;
+  wire port_room_after;
+  wire parity_68b;
+  wire block_nop_due;
+  wire port_pause;
   wire foreign_charge;
   wire tail_due;
   wire issue_any;
+  wire nop_wanted;
   wire t1_valid_next;
   wire word_to_t2;
   wire [`LK_DATA_W-1:0] word_data;
 
-  // Decode the negotiated mode
-  assign fmt_68b = (cfg_fmt == `LK_FMT_68B);
-  assign fmt_raw = (cfg_fmt == `LK_FMT_RAW);
-  assign mode_static = (cfg_mux == `LK_MUX_STATIC) && !fmt_raw;
-  assign mode_dynamic = (cfg_mux == `LK_MUX_DYNAMIC) && !fmt_raw;
-  assign mode_single = !mode_static && !mode_dynamic;
+  // Decode the negotiated mode into flops
+  // The configuration and the parity setting only change while nothing is sent, before the
+  // stacks open or while the raw interface is down, so the decode follows them a cycle late and
+  // needs no reset.
+  assign fmt_68b_cfg   = (cfg_fmt == `LK_FMT_68B);
+  assign fmt_raw_cfg   = (cfg_fmt == `LK_FMT_RAW);
+  assign mode_static   = (cfg_mux == `LK_MUX_STATIC) && !fmt_raw_cfg;
+  assign mode_dynamic  = (cfg_mux == `LK_MUX_DYNAMIC) && !fmt_raw_cfg;
+  assign mode_single   = !mode_static && !mode_dynamic;
   assign single_stack1 = !cfg_stack_en[0];
-  assign allow0 = mode_single ? !single_stack1 : cfg_stack_en[0];
-  assign allow1 = mode_single ? single_stack1 : cfg_stack_en[1];
-  assign restrict0 = mode_static || (mode_dynamic && cfg_partner_limit[0]);
-  assign restrict1 = mode_static || (mode_dynamic && cfg_partner_limit[1]);
+
+  always @* begin
+    case (par_tx_n)
+      `LK_PAR_N1: begin
+        block_data_next = BLOCK_DATA_N1;
+        block_size_next = BLOCK_SIZE_N1;
+      end
+      `LK_PAR_N2: begin
+        block_data_next = BLOCK_DATA_N2;
+        block_size_next = BLOCK_SIZE_N2;
+      end
+      default: begin
+        block_data_next = BLOCK_DATA_N4;
+        block_size_next = BLOCK_SIZE_N4;
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    fmt_68b_reg    <= fmt_68b_cfg;
+    fmt_raw_reg    <= fmt_raw_cfg;
+    allow0_reg     <= mode_single ? !single_stack1 : cfg_stack_en[0];
+    allow1_reg     <= mode_single ? single_stack1 : cfg_stack_en[1];
+    restrict0_reg  <= mode_static || (mode_dynamic && cfg_partner_limit[0]);
+    restrict1_reg  <= mode_static || (mode_dynamic && cfg_partner_limit[1]);
+    parity_reg     <= par_tx_en && !fmt_raw_cfg;
+    parity_68b_reg <= par_tx_en && fmt_68b_cfg;
+    block_data_reg <= block_data_next;
+    block_size_reg <= block_size_next;
+  end
+
+  assign fmt_68b = fmt_68b_reg;
+  assign fmt_raw = fmt_raw_reg;
+  assign allow0 = allow0_reg;
+  assign allow1 = allow1_reg;
+  assign restrict0 = restrict0_reg;
+  assign restrict1 = restrict1_reg;
+  assign parity_68b = parity_68b_reg;
 
   // Queue each stack's lanes
   lk_txqueue u_queue0 (
@@ -214,6 +293,7 @@ module lk_txarb (
       .fmt_68b          (fmt_68b),
       .stack_open       (stack_tx_open[0]),
       .flush            (stack_flush[0]),
+      .pause            (port_pause),
       .s_valid          (s_flit0_valid),
       .s_ready          (s_flit0_ready),
       .s_data           (s_flit0_data),
@@ -230,6 +310,7 @@ module lk_txarb (
       .fmt_68b          (fmt_68b),
       .stack_open       (stack_tx_open[1]),
       .flush            (stack_flush[1]),
+      .pause            (port_pause),
       .s_valid          (s_flit1_valid),
       .s_ready          (s_flit1_ready),
       .s_data           (s_flit1_data),
@@ -340,7 +421,7 @@ module lk_txarb (
   // The head counts of an empty queue follow the flit port's valid late in the cycle, so every
   // outcome is placed ahead of them and the counts only pick one. The data select is gated here by
   // the issue conditions that do not depend on the placement.
-  assign payload_gate = may_issue && window_ok && credit_ok_int;
+  assign payload_gate = may_issue && window_ok && credit_ok_int && group_fits_reg;
 
   genvar count0;
   genvar count1;
@@ -395,8 +476,8 @@ module lk_txarb (
 
   // Pick the word to issue
   assign window_ok = fmt_raw || (t1_payload_reg ? (win_used < WIN_LAST) : (win_used < WIN_FULL));
-  assign may_issue = !hold && tx_may_send && !replay_busy;
-  assign issue_payload = may_issue && payload_ready && window_ok && credit_ok_int;
+  assign may_issue = !hold && tx_may_send && !replay_busy && !foreign_charge;
+  assign issue_payload = may_issue && payload_ready && window_ok && credit_ok_int && group_fits_reg;
 
   // Separate a flit that only the adjacency rule holds back
   // In 256-byte formats a blocked stack needs one NOP slot before it can go again, so a FILL word
@@ -407,19 +488,30 @@ module lk_txarb (
       prev_payload_reg && prev_stack_reg;
   assign separator_due = !fmt_68b && (blocked0 || blocked1) && credit_ok_int;
 
+  // Keep payload groups clear of parity blocks
+  // In 68B format with parity a group placed with a block can need a third beat. With fewer than
+  // 17 data chunks left before the block only a NOP group is issued, and below 34 a NOP group
+  // goes whenever no payload does, so the stream never rests there. The NOP group carries the
+  // block. Meanwhile the flit ports stay closed, so a beat taken later never waits for it.
+  assign block_nop_due = !port_room_reg && credit_ok_int;
+  assign port_pause = !port_room_reg;
+
   // Complete the last word's tail
-  // A payload or ACKNOP word that ends off a beat boundary gets one FILL word straight behind it,
-  // which may use the credit reserve. A word that enters T2 from the replay sequencer ends the
-  // rule, because the stream then ends with words the arbiter did not issue, and the gearbox
-  // request completes any tail they leave.
-  assign tail_due = tail_open_reg && !foreign_charge && (end_phase != {PHASE_W{1'b0}});
-  assign fill_due = gb_need_fill && !t1_valid_reg && !t2_valid && !t3_valid;
+  // A payload or ACKNOP word whose last byte sits in an unfinished beat gets one FILL word
+  // straight behind it, which may use the credit reserve. A word that enters T2 from the replay
+  // sequencer ends the rule, because the stream then ends with words the arbiter did not issue,
+  // and the gearbox request completes any tail they leave. Both kinds of FILL need fill_ok, so
+  // the reserve pays for one word at most and the count never goes below zero.
+  assign tail_due = tail_open_reg && (end_phase_reg != {PHASE_W{1'b0}}) && fill_ok_int;
+  assign fill_due = gb_need_fill && !t1_valid_reg && !t2_valid && !t3_valid && fill_ok_int;
 
   assign issue_acknop = may_issue && !issue_payload && !fmt_raw && ack_req && !ack_inflight_reg &&
       credit_ok_int;
   assign issue_fill = may_issue && !issue_payload && !issue_acknop && !fmt_raw &&
-      (separator_due || tail_due || fill_due);
-  assign issue_any = issue_payload || issue_acknop || issue_fill;
+      (separator_due || tail_due || fill_due || block_nop_due);
+  assign nop_wanted = !fmt_raw && ((ack_req && !ack_inflight_reg && credit_ok_int) ||
+      separator_due || tail_due || fill_due || block_nop_due);
+  assign issue_any = issue_payload || (may_issue && nop_wanted);
 
   // Pop the lanes that were placed
   always @* begin
@@ -542,24 +634,43 @@ module lk_txarb (
     end
   end
 
-  // Follow the stream phase in chunks
-  // A word is charged in the cycle after it enters T2, so the end phase adds the live charge, and
-  // phase_t1_reg, which already holds one word's cost, stands in while T1 holds a word. No word
-  // issues while the raw interface is down, so the end phase ignores the flush. Parity blocks are
-  // not counted, so with parity on the rule can miss a tail, which the gearbox request then
-  // completes, or add one FILL word that was not needed.
-  assign word_step = fmt_68b ? GROUP_STEP : FLIT_STEP;
-  assign phase_step = charge_valid ? charge_chunks[PHASE_W-1:0] : {PHASE_W{1'b0}};
+  // Follow the stream end in chunks
+  // The end moves by one word when the arbiter issues one, and when a replayed word is charged.
+  // No word issues in the cycle of such a charge, so the end is always that of the last word in
+  // line and comes from flops. Every word of a format has the same size. The flush restarts the
+  // stream at zero, because no word issues while the raw interface is down.
+  assign word_step = fmt_68b ? GROUP_CHUNKS : FLIT_CHUNKS;
   assign foreign_charge = charge_valid && !t1_moved_reg;
-  assign end_phase = (t1_valid_reg ? phase_t1_reg : phase_reg) + phase_step;
+  assign end_advance = issue_any || foreign_charge;
+
+  // Place the parity block that the next word reaches
+  // end_count_reg counts data chunks since the last block and reaches block_data_reg when the
+  // block is owed. The block then goes in front of the next word, or inside it where the count
+  // passes the boundary, so the phase takes the block and the word together.
+  assign count_sum = end_count_reg + {{(COUNT_W - CHARGE_W) {1'b0}}, word_step};
+  assign block_cross = parity_reg && (count_sum > block_data_reg);
+  assign count_after = block_cross ? (count_sum - block_data_reg) : count_sum;
+  assign data_phase = end_phase_reg + word_step[PHASE_W-1:0];
+  assign phase_after = block_cross ? (data_phase + block_size_reg) : data_phase;
+
+  // Note the room before the next block
+  // In 68B format with parity a payload group needs 17 data chunks before the block, and the
+  // flit port closes while fewer than 34 are left.
+  assign room_after = block_data_reg - count_after;
+  assign group_fits_after = !parity_68b || (room_after >= GROUP_ROOM);
+  assign port_room_after = !parity_68b || (room_after >= PORT_ROOM);
 
   always @(posedge clk) begin
     if (rst || !raw_active) begin
-      phase_reg    <= {PHASE_W{1'b0}};
-      phase_t1_reg <= word_step;
-    end else begin
-      phase_reg    <= phase_reg + phase_step;
-      phase_t1_reg <= phase_t1_reg + phase_step;
+      end_phase_reg  <= {PHASE_W{1'b0}};
+      end_count_reg  <= {COUNT_W{1'b0}};
+      group_fits_reg <= 1'b1;
+      port_room_reg  <= 1'b1;
+    end else if (end_advance) begin
+      end_phase_reg  <= phase_after;
+      end_count_reg  <= count_after;
+      group_fits_reg <= group_fits_after;
+      port_room_reg  <= port_room_after;
     end
   end
 
@@ -580,9 +691,10 @@ module lk_txarb (
 
   // Count retimer credits
   // A word is assumed to enter T2 next cycle whenever T1 or a replay could supply one, so the
-  // registered credit_ok never admits two words on one credit.
+  // registered credit_ok never admits two words on one credit. The replay sequencer sends only
+  // while credit_ok is high.
   assign t1_valid_next = hold ? t1_valid_reg : issue_any;
-  assign word_to_t2 = !hold && (t1_valid_reg || replay_busy);
+  assign word_to_t2 = !hold && (t1_valid_reg || (replay_busy && credit_ok_int));
 
   lk_txcredit u_credit (
       .clk                 (clk),
@@ -601,7 +713,8 @@ module lk_txarb (
       .rx_credit_full      (rx_credit_full),
       .refund_valid        (refund_valid),
       .refund_chunks       (refund_chunks),
-      .credit_ok           (credit_ok_int)
+      .credit_ok           (credit_ok_int),
+      .fill_ok             (fill_ok_int)
   );
 
   assign t1_valid = t1_valid_reg;

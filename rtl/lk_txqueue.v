@@ -6,6 +6,7 @@ module lk_txqueue (
     fmt_68b,
     stack_open,
     flush,
+    pause,
     s_valid,
     s_ready,
     s_data,
@@ -34,6 +35,7 @@ module lk_txqueue (
   input wire fmt_68b;
   input wire stack_open;
   input wire flush;
+  input wire pause;
   input wire s_valid;
   output wire s_ready;
   input wire [`LK_DATA_W-1:0] s_data;
@@ -59,6 +61,12 @@ module lk_txqueue (
   wire [LANE_COUNT_W-1:0] queued_head;
   wire [SLOTS*`LK_LANE_W-1:0] slot_data;
   wire [`LK_DATA_W-1:0] queue_head;
+  wire [COUNT_W-1:0] count_pushed;
+  wire [ONEHOT_W*COUNT_W-1:0] count_popped;
+  wire [ONEHOT_W-1:0] room_popped;
+  wire [ONEHOT_W-1:0] pop_onehot;
+  reg [COUNT_W-1:0] count_selected;
+  integer pop_index;
 
   assign accept = s_valid && s_ready;
 
@@ -133,6 +141,31 @@ module lk_txqueue (
       !queue_empty ? (ONEHOT_NONE << queued_head) :
       accept ? (ONEHOT_NONE << beat_lanes) : ONEHOT_NONE;
 
+  // Work out occupancy and room for every pop count
+  // The pop count comes from the arbiter's issue decision late in the cycle, so it only picks
+  // one of the results.
+  assign count_pushed = count_reg + {1'b0, push_count};
+
+  genvar pops;
+  generate
+    for (pops = 0; pops <= `LK_LANES; pops = pops + 1) begin : g_pops
+      localparam [COUNT_W-1:0] POPS = pops;
+      localparam [LANE_COUNT_W-1:0] POP_CODE = pops;
+      assign pop_onehot[pops] = (pop_count == POP_CODE);
+      assign count_popped[pops*COUNT_W+:COUNT_W] =
+          (count_pushed - POPS) & {COUNT_W{pop_onehot[pops]}};
+      assign room_popped[pops] = (count_pushed <= (READY_LIMIT + POPS)) && pop_onehot[pops];
+    end
+  endgenerate
+
+  // Merge the results of the pop count that was issued
+  always @* begin
+    count_selected = {COUNT_W{1'b0}};
+    for (pop_index = 0; pop_index <= `LK_LANES; pop_index = pop_index + 1) begin
+      count_selected = count_selected | count_popped[pop_index*COUNT_W+:COUNT_W];
+    end
+  end
+
   // Update pointers and occupancy
   always @* begin
     if (flush) begin
@@ -140,11 +173,11 @@ module lk_txqueue (
       rd_ptr_next = {PTR_W{1'b0}};
       wr_ptr_next = {PTR_W{1'b0}};
     end else begin
-      count_next  = count_reg + {1'b0, push_count} - {1'b0, pop_count};
+      count_next  = count_selected;
       rd_ptr_next = rd_ptr_reg + pop_count;
       wr_ptr_next = wr_ptr_reg + push_count;
     end
-    ready_next = stack_open && (count_next <= READY_LIMIT);
+    ready_next = stack_open && !pause && (flush || (|room_popped));
   end
 
   always @(posedge clk) begin
