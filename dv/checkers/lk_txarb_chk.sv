@@ -9,6 +9,8 @@ module lk_txarb_chk (
     input logic [1:0] cfg_partner_limit,
     input logic cfg_retimer,
     input logic cfg_valid,
+    input logic par_tx_en,
+    input logic [1:0] par_tx_n,
     input logic tx_may_send,
     input logic replay_busy,
     input logic hold,
@@ -18,7 +20,7 @@ module lk_txarb_chk (
     input logic t2_valid,
     input logic t3_valid,
     input logic charge_valid,
-    input logic [3:0] charge_low,
+    input logic [4:0] charge_chunks,
     input logic [1:0] stack_tx_open,
     input logic [1:0] stack_flush,
     input logic s_flit0_valid,
@@ -47,6 +49,7 @@ module lk_txarb_chk (
     input logic [15:0] credit_sum,
     input logic [12:0] credit_limit,
     input logic credit_ok,
+    input logic fill_ok,
     input logic raw_active
 );
 
@@ -104,14 +107,27 @@ module lk_txarb_chk (
   logic [3:0] push1;
   logic [3:0] count0_expect_q;
   logic [3:0] count1_expect_q;
-  logic [3:0] charged_q;
   logic moved_q;
   logic must_q;
   logic word_must;
   logic replayed;
   logic must_now;
-  logic [3:0] word_cost;
-  logic [3:0] end_phase;
+  logic parity_on;
+  int block_data;
+  int block_size;
+  int charged_count_q;
+  int charged_phase_q;
+  int charged_count;
+  int charged_phase;
+  int end_count;
+  int end_phase;
+  int word_chunks;
+  logic charge_live;
+  int room;
+  int room_q;
+  logic parity_68b;
+  logic replayed_q;
+  logic block_due;
   logic tail_due;
 
   assign fmt_68b = (cfg_fmt == FMT_68B);
@@ -211,26 +227,70 @@ module lk_txarb_chk (
       ((view_stack ? head_count1 : head_count0) != 3'd0);
 
   // Follow the stream phase and whether it ends in an open tail
-  // A charge that no T1 word explains comes from a replay, and the stream then ends with words
-  // the arbiter did not issue.
-  assign word_cost = fmt_68b ? 4'd1 : 4'd0;
+  // The stream is rebuilt from the charges at T2, with a parity block of block_size chunks after
+  // every block_data data chunks. A block whose boundary a word reaches exactly is owed and goes
+  // in front of the next word. The word in T1 is added on top. A charge that no T1 word explains
+  // comes from a replay, and the stream then ends with words the arbiter did not issue.
+  assign parity_on = par_tx_en && !fmt_raw;
+  assign parity_68b = par_tx_en && fmt_68b;
+  assign block_data = (par_tx_n == 2'd0) ? 4096 : (par_tx_n == 2'd1) ? 8192 : 16384;
+  assign block_size = (par_tx_n == 2'd0) ? 4 : (par_tx_n == 2'd1) ? 8 : 16;
+
+  // Add one word to a stream end
+  function automatic bit passes_block(input int count, input int chunks);
+    return parity_on && (count + chunks > block_data);
+  endfunction
+
+  function automatic int count_after(input int count, input int chunks);
+    return passes_block(count, chunks) ? count + chunks - block_data : count + chunks;
+  endfunction
+
+  function automatic int phase_after(input int count, input int phase, input int chunks);
+    return (phase + chunks + (passes_block(count, chunks) ? block_size : 0)) % 16;
+  endfunction
+
   assign word_must = word_payload || (t1_kind == {4{KIND_ACKNOP}});
   assign replayed = charge_valid && !moved_q;
   assign must_now = (new_word ? word_must : must_q) && !replayed;
-  assign end_phase = (raw_active ? charged_q + (charge_valid ? charge_low : 4'd0) : 4'd0) +
-      (t1_valid ? word_cost : 4'd0);
-  assign tail_due = must_now && (end_phase != 4'd0) && !fmt_raw;
+
+  assign word_chunks = fmt_68b ? 17 : 16;
+  assign charge_live = raw_active && charge_valid;
+  assign charged_count = charge_live ? count_after(charged_count_q, int'(charge_chunks)) :
+      charged_count_q;
+  assign charged_phase = charge_live ? phase_after(charged_count_q, charged_phase_q,
+                                                   int'(charge_chunks)) : charged_phase_q;
+  assign end_count = !raw_active ? 0 : t1_valid ? count_after(charged_count, word_chunks) :
+      charged_count;
+  assign end_phase = !raw_active ? 0 : t1_valid ? phase_after(charged_count, charged_phase,
+                                                              word_chunks) : charged_phase;
+  assign room = block_data - end_count;
+
+  assign tail_due = must_now && (end_phase != 0) && !fmt_raw;
+  assign block_due = parity_68b && (room < 34) && credit_ok;
+
+  always_ff @(posedge clk) begin
+    if (rst || !raw_active) begin
+      charged_count_q <= 0;
+      charged_phase_q <= 0;
+    end else begin
+      charged_count_q <= charged_count;
+      charged_phase_q <= charged_phase;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      charged_q <= 4'd0;
-      moved_q   <= 1'b0;
-      must_q    <= 1'b0;
+      moved_q <= 1'b0;
+      must_q  <= 1'b0;
     end else begin
-      charged_q <= raw_active ? charged_q + (charge_valid ? charge_low : 4'd0) : 4'd0;
-      moved_q   <= t1_valid && !hold;
-      must_q    <= must_now;
+      moved_q <= t1_valid && !hold;
+      must_q  <= must_now;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    room_q     <= room;
+    replayed_q <= replayed || rst;
   end
 
   // Slot rules on every new word
@@ -312,6 +372,22 @@ module lk_txarb_chk (
     $error("lk_txarb: word issued while hold, no send or replay");
   end
 
+  a_issue_active :
+  assert property (@(posedge clk) disable iff (rst) (issue_payload || issue_acknop || issue_fill)
+      |-> raw_active && !replayed)
+  else begin
+    failures++;
+    $error("lk_txarb: word issued while the raw interface is down or a replayed word is charged");
+  end
+
+  a_charge_size :
+  assert property (@(posedge clk) disable iff (rst) charge_valid && !fmt_raw |->
+      charge_chunks == (fmt_68b ? 5'd17 : 5'd16))
+  else begin
+    failures++;
+    $error("lk_txarb: charge differs from the word size of the format");
+  end
+
   a_issue_one :
   assert property (@(posedge clk) disable iff (rst) issue_count <= 2'd1)
   else begin
@@ -336,18 +412,59 @@ module lk_txarb_chk (
 
   a_fill_reason :
   assert property (@(posedge clk) disable iff (rst) issue_fill |->
-      (gb_need_fill && !t1_valid && !t2_valid && !t3_valid) || separator_due || tail_due)
+      (gb_need_fill && !t1_valid && !t2_valid && !t3_valid) || separator_due || tail_due ||
+      block_due)
   else begin
     failures++;
     $error("lk_txarb: FILL issued with no gearbox request, blocked flit or open tail");
   end
 
+  a_fill_credit :
+  assert property (@(posedge clk) disable iff (rst) issue_fill |-> fill_ok &&
+      (credit_ok || !separator_due || tail_due || gb_need_fill))
+  else begin
+    failures++;
+    $error("lk_txarb: FILL issued without credit for it");
+  end
+
   a_tail_fill :
-  assert property (@(posedge clk) disable iff (rst) tail_due && !hold && tx_may_send &&
-      !replay_busy && !issue_payload && !issue_acknop |-> issue_fill)
+  assert property (@(posedge clk) disable iff (rst) tail_due && fill_ok && !hold && tx_may_send &&
+      !replay_busy && !replayed && !issue_payload && !issue_acknop |-> issue_fill)
   else begin
     failures++;
     $error("lk_txarb: open tail left without a FILL while nothing else was issued");
+  end
+
+  // Parity blocks in 68B format
+  a_block_payload :
+  assert property (@(posedge clk) disable iff (rst) issue_payload && parity_68b |-> room >= 17)
+  else begin
+    failures++;
+    $error("lk_txarb: payload group issued with fewer than 17 data chunks before a parity block");
+  end
+
+  a_block_nop :
+  assert property (@(posedge clk) disable iff (rst) block_due && !hold && tx_may_send &&
+      !replay_busy && !replayed && !issue_payload |-> issue_acknop || issue_fill)
+  else begin
+    failures++;
+    $error("lk_txarb: stream left at rest with fewer than 34 data chunks before a parity block");
+  end
+
+  a_block_ready0 :
+  assert property (@(posedge clk) disable iff (rst) parity_68b && s_flit0_ready && !replayed_q |->
+      room_q >= 34)
+  else begin
+    failures++;
+    $error("lk_txarb: stack 0 ready with fewer than 34 data chunks before a parity block");
+  end
+
+  a_block_ready1 :
+  assert property (@(posedge clk) disable iff (rst) parity_68b && s_flit1_ready && !replayed_q |->
+      room_q >= 34)
+  else begin
+    failures++;
+    $error("lk_txarb: stack 1 ready with fewer than 34 data chunks before a parity block");
   end
 
   a_sep_payload :
@@ -502,6 +619,8 @@ bind lk_txarb lk_txarb_chk u_lk_txarb_chk (
     .cfg_partner_limit (cfg_partner_limit),
     .cfg_retimer       (cfg_retimer),
     .cfg_valid         (cfg_valid),
+    .par_tx_en         (par_tx_en),
+    .par_tx_n          (par_tx_n),
     .tx_may_send       (tx_may_send),
     .replay_busy       (replay_busy),
     .hold              (hold),
@@ -511,7 +630,7 @@ bind lk_txarb lk_txarb_chk u_lk_txarb_chk (
     .t2_valid          (t2_valid),
     .t3_valid          (t3_valid),
     .charge_valid      (charge_valid),
-    .charge_low        (charge_chunks[3:0]),
+    .charge_chunks     (charge_chunks),
     .stack_tx_open     (stack_tx_open),
     .stack_flush       (stack_flush),
     .s_flit0_valid     (s_flit0_valid),
@@ -540,5 +659,6 @@ bind lk_txarb lk_txarb_chk u_lk_txarb_chk (
     .credit_sum        (u_credit.sum),
     .credit_limit      (u_credit.initial_units),
     .credit_ok         (credit_ok),
+    .fill_ok           (fill_ok_int),
     .raw_active        (raw_active)
 );
