@@ -70,6 +70,9 @@ module tb_lk_txarb;
     bit gearbox;
     bit directed;
     bit hold_tails;
+    bit parity;
+    logic [1:0] par_code;
+    bit all_phases;
   } phase_t;
 
   // Directed run: what the next issued word must be
@@ -95,6 +98,8 @@ module tb_lk_txarb;
   logic cfg_retimer;
   logic [8:0] cfg_credits;
   logic cfg_valid;
+  logic par_tx_en;
+  logic [1:0] par_tx_n;
   logic tx_may_send;
   logic [1:0] stack_tx_open;
   logic [1:0] stack_flush;
@@ -123,6 +128,7 @@ module tb_lk_txarb;
   wire [3:0] t1_stack;
   wire t1_sep;
   wire credit_ok;
+  wire fill_ok;
 
   lk_txarb dut (
       .clk                 (clk),
@@ -142,6 +148,8 @@ module tb_lk_txarb;
       .cfg_retimer         (cfg_retimer),
       .cfg_credits         (cfg_credits),
       .cfg_valid           (cfg_valid),
+      .par_tx_en           (par_tx_en),
+      .par_tx_n            (par_tx_n),
       .tx_may_send         (tx_may_send),
       .stack_tx_open       (stack_tx_open),
       .stack_flush         (stack_flush),
@@ -169,6 +177,9 @@ module tb_lk_txarb;
       .t1_sep              (t1_sep),
       .credit_ok           (credit_ok)
   );
+
+  // The counter's second grant, for FILL words on the reserve
+  assign fill_ok = dut.fill_ok_int;
 
   always #1 clk = ~clk;
 
@@ -237,8 +248,19 @@ module tb_lk_txarb;
   int unsigned credit_history[CREDIT_DELAY];
   bit fill_model;
   int link_phase;
+  int link_count;
+  bit link_gap;
   bit link_must;
   bit tail_owed;
+  bit charge_replay;
+  longint blocks_placed;
+  int room_q;
+  bit room_known_q;
+  bit [1:0] ready_due_q;
+  longint st_pause_cycles;
+  longint st_block_nops;
+  longint st_ready_checks;
+  bit [15:0] dir_end_phases;
 
   // Directed tail checks
   directed_e dir_state;
@@ -330,6 +352,31 @@ module tb_lk_txarb;
       default: return 4;
     endcase
   endfunction
+
+  // Parity block spacing and size in 16-byte chunks, from the N code
+  function automatic int block_data_chunks();
+    return (par_tx_n == 2'd0) ? 4096 : (par_tx_n == 2'd1) ? 8192 : 16384;
+  endfunction
+
+  function automatic int block_chunks();
+    return (par_tx_n == 2'd0) ? 4 : (par_tx_n == 2'd1) ? 8 : 16;
+  endfunction
+
+  // Append one word to a stream position
+  // The position is the data chunk count since the last block and the phase in chunks. A block
+  // is owed once block_data_chunks() data chunks have gone, and it is placed in front of the
+  // next word, or inside the word that passes the boundary. The gap tells whether the word's
+  // last data chunk is in a beat that the stream has not yet filled.
+  task automatic stream_add(input int chunks, inout int count, inout int phase, output bit gap);
+    if (par_tx_en && !is_raw() && count + chunks > block_data_chunks()) begin
+      count = count + chunks - block_data_chunks();
+      phase = (phase + chunks + block_chunks()) % 16;
+    end else begin
+      count = count + chunks;
+      phase = (phase + chunks) % 16;
+    end
+    gap = phase != 0;
+  endtask
 
   // Build a new beat with numbered lanes
   task automatic offer_beat(input int stack);
@@ -518,8 +565,14 @@ module tb_lk_txarb;
     for (int index = 0; index < CREDIT_DELAY; index++) credit_history[index] = 0;
     fill_model = 0;
     link_phase = 0;
+    link_count = 0;
+    link_gap = 0;
     link_must = 0;
     tail_owed = 0;
+    charge_replay = 0;
+    room_q = 0;
+    room_known_q = 0;
+    ready_due_q = 2'b00;
     dir_state = DIR_IDLE;
     dir_phase = 0;
     dir_words_left = 0;
@@ -557,6 +610,12 @@ module tb_lk_txarb;
     int chunks;
     int unsigned returned;
     int end_phase;
+    int end_count;
+    bit end_gap;
+    int room;
+    bit parity_68b;
+    bit group_fits;
+    bit block_due;
     bit tail_due;
     bit backstop_due;
     bit separator_due;
@@ -569,6 +628,10 @@ module tb_lk_txarb;
     if (rst) begin
       if (s_flit0_ready || s_flit1_ready) fail("flit port ready during reset");
       reset_models();
+      charge_valid <= 1'b0;
+      t2_valid <= 1'b0;
+      t3_valid <= 1'b0;
+      refund_valid <= 1'b0;
     end else if (running) begin
       if (rst_q) begin
         if (s_flit0_ready || s_flit1_ready) fail("flit port ready in the first cycle after reset");
@@ -609,6 +672,7 @@ module tb_lk_txarb;
               dir_phase   = (dir_phase + 17) % 16;
               dir_words_left--;
               if (dir_words_left == 0) begin
+                dir_end_phases[dir_phase] = 1'b1;
                 if (dir_phase != 0) begin
                   dir_state  = DIR_FILL;
                   dir_waited = 0;
@@ -649,7 +713,7 @@ module tb_lk_txarb;
 
       // Reference issue decision for this cycle
       t1_payload = t1_valid && classify(t1_kind) == WORD_PAYLOAD;
-      may_issue = !hold && tx_may_send && !replay_busy;
+      may_issue = !hold && tx_may_send && !replay_busy && !(charge_valid && charge_replay);
       avail0 = allowed(0) && stack_tx_open[0] && !stack_flush[0] && (queued(0) > 0 || accept0);
       avail1 = allowed(1) && stack_tx_open[1] && !stack_flush[1] && (queued(1) > 0 || accept1);
       blocked0 = avail0 && restricted(0) && view_payload && !view_stack;
@@ -658,29 +722,64 @@ module tb_lk_txarb;
       eligible1 = avail1 && (is_68b() || !blocked1);
       window_ok = is_raw() || (window + int'(t1_payload) < WINDOW);
 
-      // Stream phase after every word in T1 to T3 and the gearbox
+      // Stream position after every word in T1 to T3 and the gearbox
       chunks = is_68b() ? 17 : 16;
-      end_phase = t1_valid ? chunks : 0;
+      end_phase = link_phase;
+      end_count = link_count;
+      end_gap = link_gap;
       if (raw_active) begin
-        end_phase += link_phase + (stage3.valid ? stage3.chunks : 0) +
-            (stage2.valid ? stage2.chunks : 0);
+        if (stage3.valid) stream_add(stage3.chunks, end_count, end_phase, end_gap);
+        if (stage2.valid) stream_add(stage2.chunks, end_count, end_phase, end_gap);
+        if (t1_valid) stream_add(chunks, end_count, end_phase, end_gap);
       end
-      end_phase = end_phase % 16;
-      tail_due = tail_owed && end_phase != 0;
-      backstop_due = gb_need_fill && !t1_valid && !t2_valid && !t3_valid;
+      tail_due = tail_owed && end_gap && fill_ok;
+      backstop_due = gb_need_fill && !t1_valid && !t2_valid && !t3_valid && fill_ok;
       separator_due = !is_68b() && (blocked0 || blocked1) && credit_ok;
 
-      if (may_issue && (eligible0 || eligible1) && window_ok && credit_ok) begin
+      // Room before the next parity block in 68B format
+      // A payload group needs 17 data chunks before the block. Below 34 a NOP group goes
+      // whenever no payload does, and the flit ports close in the next cycle.
+      parity_68b = par_tx_en && is_68b();
+      room = block_data_chunks() - end_count;
+      group_fits = !parity_68b || room >= 17;
+      block_due = parity_68b && room < 34 && credit_ok;
+
+      if (may_issue && (eligible0 || eligible1) && window_ok && credit_ok && group_fits) begin
         expect_word = WORD_PAYLOAD;
       end else if (may_issue && !is_raw() && ack_req && !inflight && credit_ok) begin
         expect_word = WORD_ACKNOP;
-      end else if (may_issue && !is_raw() && (tail_due || backstop_due || separator_due)) begin
+      end else if (may_issue && !is_raw() && (tail_due || backstop_due || separator_due ||
+                                                block_due)) begin
         expect_word = WORD_FILL;
         if (separator_due) st_separators++;
         if (tail_due) st_tail_fills++;
       end else begin
         expect_word = WORD_NONE;
       end
+      if (parity_68b && room < 17 && expect_word != WORD_NONE) st_block_nops++;
+
+      // Flit port ready around parity blocks
+      // Ready is a register, so it follows the room at the start of the previous cycle. A
+      // replayed word is counted by the arbiter only once it is charged, so that cycle is left
+      // out of the check.
+      if (parity_68b && room_known_q && !rst_q) begin
+        if (room_q < 34 && s_flit0_ready) fail("stack 0 ready with fewer than 34 chunks left");
+        if (room_q < 34 && s_flit1_ready) fail("stack 1 ready with fewer than 34 chunks left");
+        if (ready_due_q[0] && stack_tx_open[0] && !s_flit0_ready) begin
+          fail("stack 0 ready low with an empty queue and room before the block");
+        end
+        if (ready_due_q[1] && stack_tx_open[1] && !s_flit1_ready) begin
+          fail("stack 1 ready low with an empty queue and room before the block");
+        end
+        if (room_q < 34) st_pause_cycles++;
+        st_ready_checks++;
+      end
+      room_known_q = raw_active && !(charge_valid && charge_replay);
+      room_q = room;
+      ready_due_q[0] = room >= 34 && queued(0) == 0 && !accept0 && stack_tx_open[0] &&
+          !stack_flush[0];
+      ready_due_q[1] = room >= 34 && queued(1) == 0 && !accept1 && stack_tx_open[1] &&
+          !stack_flush[1];
 
       // Beat on an idle port with nothing else to send must be in T1 next cycle
       bypass_stack_q = -1;
@@ -724,7 +823,8 @@ module tb_lk_txarb;
 
       // T2, T3 and the link
       // While the raw interface is down, T2, T3 and the gearbox are dropped at the end of every
-      // cycle. The T1 word still moves on and is charged, and survives if the link is back by then.
+      // cycle. A T1 word that moves then is only stored, neither charged nor sent, and the replay
+      // after the retrain sends it.
       entering = EMPTY_STAGE;
       leaving = EMPTY_STAGE;
       refund = 0;
@@ -735,16 +835,20 @@ module tb_lk_txarb;
         stage3 = EMPTY_STAGE;
         stage2 = EMPTY_STAGE;
         link_phase = 0;
+        link_count = 0;
+        link_gap = 0;
         link_must = 0;
       end
       if (!hold) begin
         if (t1_valid) begin
-          entering.valid = 1;
-          entering.kind = classify(t1_kind);
-          entering.chunks = chunks;
-          entering.unit = (entering.kind == WORD_PAYLOAD) && !is_raw();
-          unit_enter = entering.unit;
-        end else if (replay_busy && credit_ok && chance(600)) begin
+          unit_enter = (classify(t1_kind) == WORD_PAYLOAD) && !is_raw();
+          if (raw_active) begin
+            entering.valid = 1;
+            entering.kind = classify(t1_kind);
+            entering.chunks = chunks;
+            entering.unit = unit_enter;
+          end
+        end else if (raw_active && replay_busy && credit_ok && chance(600)) begin
           entering.valid = 1;
           entering.kind = chance(700) ? WORD_PAYLOAD : WORD_FILL;
           entering.chunks = chunks;
@@ -755,9 +859,13 @@ module tb_lk_txarb;
         stage3  = stage2;
         stage2  = entering;
       end
+      charge_replay = entering.valid && !t1_valid;
       if (leaving.valid) begin
-        link_phase = (link_phase + leaving.chunks) % 16;
-        link_must  = leaving.kind != WORD_FILL;
+        int count_before;
+        count_before = link_count;
+        stream_add(leaving.chunks, link_count, link_phase, link_gap);
+        if (link_count < count_before + leaving.chunks) blocks_placed++;
+        link_must = leaving.kind != WORD_FILL;
       end
 
       // Retimer buffer
@@ -811,7 +919,7 @@ module tb_lk_txarb;
       refund_valid <= refund > 0;
       refund_chunks <= 9'(refund);
       win_used <= 7'(window);
-      if (ph.gearbox) gb_need_fill <= link_must && link_phase != 0;
+      if (ph.gearbox) gb_need_fill <= link_must && link_gap;
       else gb_need_fill <= draining ? 1'b0 : fill_model;
       tx_ack_done <= (leaving.valid && leaving.kind == WORD_ACKNOP) || chance(20);
       if (cfg_retimer) begin
@@ -968,6 +1076,10 @@ module tb_lk_txarb;
     st_tail_fills = 0;
     st_credit_low_cycles = 0;
     st_round_robin = 0;
+    st_pause_cycles = 0;
+    st_block_nops = 0;
+    st_ready_checks = 0;
+    blocks_placed = 0;
   endtask
 
   function automatic phase_t quiet(input logic [2:0] fmt, input logic [1:0] mux,
@@ -1042,6 +1154,8 @@ module tb_lk_txarb;
     cfg_partner_limit <= p.limit;
     cfg_retimer <= p.retimer;
     cfg_credits <= 9'(p.credits);
+    par_tx_en <= p.parity;
+    par_tx_n <= p.par_code;
     capacity = p.credits * 16;
     @(posedge clk);
     clear_stats();
@@ -1076,6 +1190,13 @@ module tb_lk_txarb;
                st_max_occupancy, capacity, st_credit_low_cycles);
       $display("       credit count settled at %0d of %0d units", settled_units, capacity);
     end
+    if (ph.parity) begin
+      $display("       parity N code %0d: blocks %0d, NOP groups at a block %0d, ready checks %0d, paused %0d",
+               ph.par_code, blocks_placed, st_block_nops, st_ready_checks, st_pause_cycles);
+      if (blocks_placed == 0) fail("phase placed no parity block");
+      if (is_68b() && st_block_nops == 0) fail("no NOP group was issued in front of a parity block");
+      if (is_68b() && st_pause_cycles == 0) fail("the flit ports never closed before a block");
+    end
     if (st_payload_words == 0) fail("phase sent no payload");
     if (st_lanes == 0) fail("phase delivered no lanes");
     repeat (20 + int'(rnd() % 60)) @(posedge clk);
@@ -1103,9 +1224,11 @@ module tb_lk_txarb;
     cfg_partner_limit <= p.limit;
     cfg_retimer <= p.retimer;
     cfg_credits <= 9'(p.credits);
+    par_tx_en <= 1'b0;
     capacity = p.credits * 16;
     @(posedge clk);
     clear_stats();
+    dir_end_phases = '0;
     dir_fills = 0;
     dir_fills_expected = 0;
     dir_aligned_ends = 0;
@@ -1177,6 +1300,9 @@ module tb_lk_txarb;
     $display("       words %0d payload %0d acknop %0d fill %0d errors so far %0d", st_words,
              st_payload_words, st_acknop_words, st_fill_words, errors);
     if (ph.retimer && dir_reserve_fills == 0) fail("no tail FILL was issued on the credit reserve");
+    if (p.all_phases && dir_end_phases != 16'hFFFF) begin
+      fail($sformatf("bursts ended at phases %b, not at all 16", dir_end_phases));
+    end
     if (ph.hold_tails && dir_late_fills == 0) fail("no tail FILL had to wait for a hold");
     repeat (20) @(posedge clk);
   endtask
@@ -1199,6 +1325,7 @@ module tb_lk_txarb;
     cfg_partner_limit <= p.limit;
     cfg_retimer <= p.retimer;
     cfg_credits <= 9'(p.credits);
+    par_tx_en <= 1'b0;
     capacity = p.credits * 16;
     @(posedge clk);
     clear_stats();
@@ -1241,6 +1368,8 @@ module tb_lk_txarb;
     cfg_retimer = 1'b0;
     cfg_credits = 9'd0;
     cfg_valid = 1'b0;
+    par_tx_en = 1'b0;
+    par_tx_n = 2'd0;
     tx_may_send = 1'b0;
     stack_tx_open = 2'b00;
     stack_flush = 2'b00;
@@ -1368,6 +1497,86 @@ module tb_lk_txarb;
     p.gearbox = 1;
     run_phase("std gearbox request", p);
 
+    // A burst ending at every phase of the beat, from a plan worked out here
+    p = quiet(FMT_68B, MUX_SINGLE, 2'b01, 2'b00);
+    p.load0 = 0;
+    p.load1 = 0;
+    p.all_phases = 1;
+    begin
+      int plan[$];
+      int phase;
+      phase = 0;
+      for (int target = 0; target < 16; target++) begin
+        int groups;
+        groups = (target - phase + 16) % 16;
+        if (groups == 0) groups = 16;
+        plan.push_back(groups);
+        phase = (target == 0) ? 0 : target + 1;
+      end
+      directed_phase("68b tail at every phase", p, plan);
+      p.hold_tails = 1;
+      directed_phase("68b held tail at every phase", p, plan);
+    end
+
+    // Credit reserve against gearbox requests at any time
+    p = busy(FMT_68B, MUX_SINGLE, 2'b01, 2'b00);
+    p.retimer = 1;
+    p.credits = 4;
+    p.drain_pm = 200;
+    p.fill_pm = 400;
+    p.replay_pm = 20;
+    run_phase("68b 4 credits, fill requests", p);
+    p = busy(FMT_STD, MUX_DYNAMIC, 2'b11, 2'b00);
+    p.retimer = 1;
+    p.credits = 3;
+    p.drain_pm = 200;
+    p.fill_pm = 400;
+    run_phase("std 3 credits, fill requests", p);
+
+    // Parity blocks at N = 1, 2 and 4
+    // Retrains restart the block count, so they are rare here except at N = 1.
+    for (int code = 0; code < 4; code++) begin
+      p = busy(FMT_68B, MUX_DYNAMIC, 2'b11, 2'b00);
+      p.parity = 1;
+      p.par_code = 2'(code);
+      p.load0 = 600;
+      p.load1 = 600;
+      p.hold_pm = 30;
+      p.gearbox = 1;
+      p.retrain_pm = (code == 0) ? 2 : 0;
+      p.cycles = (code == 0) ? 4000 : 3000 * code;
+      run_phase($sformatf("68b parity code %0d", code), p);
+    end
+    p = quiet(FMT_68B, MUX_SINGLE, 2'b01, 2'b00);
+    p.parity = 1;
+    p.par_code = 2'd0;
+    p.load0 = 150;
+    p.lane_random = 1;
+    p.gearbox = 1;
+    p.ack_req_pm = 50;
+    p.cycles = 12000;
+    run_phase("68b parity N=1 light load", p);
+    p = busy(FMT_68B, MUX_STATIC, 2'b11, 2'b00);
+    p.parity = 1;
+    p.par_code = 2'd1;
+    p.retimer = 1;
+    p.credits = 6;
+    p.drain_pm = 900;
+    p.retrain_pm = 0;
+    p.cycles = 8000;
+    run_phase("68b parity N=2, 6 credits", p);
+    for (int code = 0; code < 3; code++) begin
+      p = busy(FMT_STD, MUX_DYNAMIC, 2'b11, 2'b00);
+      p.parity = 1;
+      p.par_code = 2'(code);
+      p.load0 = 800;
+      p.load1 = 800;
+      p.gearbox = 1;
+      p.retrain_pm = 0;
+      p.cycles = 2000 * (code + 1);
+      run_phase($sformatf("std parity code %0d", code), p);
+    end
+
     // Full-load payload slot fraction
     p = quiet(FMT_STD, MUX_DYNAMIC, 2'b11, 2'b00);
     measure_phase("std dynamic 100/100", p, fraction, lanes_per_cycle);
@@ -1419,7 +1628,7 @@ module tb_lk_txarb;
 
   // Cycle watchdog
   initial begin
-    repeat (400000) @(posedge clk);
+    repeat (700000) @(posedge clk);
     $display("TEST FAILED: watchdog at cycle %0d", cycle);
     $finish;
   end
