@@ -147,6 +147,14 @@ module lk_txcredit_prop (
     end
   end
 
+  // Follow the report that the counter has registered but not yet taken
+  logic [15:0] in_flight_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || !cfg_valid) in_flight_q <= 16'd0;
+    else in_flight_q <= (live && report) ? unreported_q : 16'd0;
+  end
+
   always_ff @(posedge clk) begin
     if (rst || !cfg_valid) begin
       t1_q         <= 1'b0;
@@ -168,7 +176,7 @@ module lk_txcredit_prop (
   logic quiet;
 
   assign quiet = cfg_valid && cfg_valid_q && !t1_q && !t1_valid_next && !charge_q &&
-      !replay_busy && (debt_q == 16'd0);
+      !replay_busy && (debt_q == 16'd0) && (in_flight_q == 16'd0);
 
   always_ff @(posedge clk) quiet_q <= !rst && quiet;
 
@@ -185,7 +193,7 @@ module lk_txcredit_prop (
         assert (debt_q <= initial_units);
         assert (!u_dut.sum[15]);
         assert (!u_dut.sum_over);
-        assert (!rx_credit_full_valid || u_dut.full_ok);
+        assert (!u_dut.full_valid_reg || u_dut.full_ok);
         assert ({3'd0, u_dut.units_reg} <= initial_units);
         if (quiet_q && (initial_units >= need_one)) assert (credit_ok);
       end
@@ -206,18 +214,25 @@ module lk_txcredit_prop (
   always_ff @(posedge clk) begin
     if (started && !rst) begin
       assert (u_dut.config_seen_reg == cfg_valid_q);
-      assert (u_dut.returned_reg == (freed_q - unreported_q));
+      assert (u_dut.returned_reg == (freed_q - unreported_q - in_flight_q));
+      if (u_dut.full_valid_reg) assert (u_dut.full_reg == (freed_q - unreported_q));
+      if (u_dut.low_valid_reg) assert (u_dut.low_reg == (freed_q[2:0] - unreported_q[2:0]));
+      assert (in_flight_q <= 16'd511);
+      if (in_flight_q != 16'd0) assert (u_dut.full_valid_reg || u_dut.low_valid_reg);
+      if (!u_dut.full_valid_reg) assert (in_flight_q <= 16'd7);
       if (!cfg_valid_q) begin
         assert (!t1_q && !charge_q);
         assert ((debt_q == 16'd0) && (unreported_q == 16'd0) && (freed_q == 16'd0));
+        assert (in_flight_q == 16'd0);
         assert ((u_dut.return_units_reg == 13'd0) && (u_dut.refund_units_reg == 9'd0));
       end
       if (cfg_valid && cfg_valid_q && !cfg_retimer) begin
-        assert ((freed_q == 16'd0) && (unreported_q == 16'd0));
+        assert ((freed_q == 16'd0) && (unreported_q == 16'd0) && (in_flight_q == 16'd0));
       end
       if (loaded) begin
         assert (({3'd0, u_dut.units_reg} + {3'd0, u_dut.return_units_reg} +
-                 {7'd0, u_dut.refund_units_reg} + debt_q) == initial_units);
+                 {7'd0, u_dut.refund_units_reg} + (in_flight_q << CHUNK_SHIFT) + debt_q) ==
+                initial_units);
         assert (unreported_q <= {7'd0, cfg_credits});
         assert (unreported_units <= debt_q);
         assert ((pending + debt_q) <= initial_units);

@@ -57,6 +57,10 @@ module lk_txcredit (
   output wire fill_ok;
 
   reg config_seen_reg;
+  reg low_valid_reg;
+  reg [LOW_W-1:0] low_reg;
+  reg full_valid_reg;
+  reg [FULL_W-1:0] full_reg;
   reg [FULL_W-1:0] returned_reg;
   reg [FULL_W-1:0] returned_next;
   reg [`LK_CREDIT_W-1:0] return_delta;
@@ -86,24 +90,41 @@ module lk_txcredit (
   wire [STEPS:1] base_fill;
   wire [UNIT_W-1:0] initial_units;
 
-  assign config_load = cfg_valid && !config_seen_reg;
+  assign config_load   = cfg_valid && !config_seen_reg;
   assign initial_units = {cfg_credits, {CHUNK_SHIFT_W{1'b0}}};
+
+  // Register the partner's credit reports
+  // The reports come late from the receive side, and a cycle more only delays the return.
+  always @(posedge clk) begin
+    if (rst || !cfg_valid) begin
+      low_valid_reg  <= 1'b0;
+      full_valid_reg <= 1'b0;
+    end else begin
+      low_valid_reg  <= rx_credit_valid;
+      full_valid_reg <= rx_credit_full_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    low_reg  <= rx_credit_low;
+    full_reg <= rx_credit_full;
+  end
 
   // Extend returned credit counts
   // A full count that is behind the returned count, or ahead of it by more than the largest
   // advertised count, cannot come from a partner that counts what it frees, so it is ignored.
   // Taking it would add up to 511 credits that the retimer never freed.
-  assign low_delta = rx_credit_low - returned_reg[LOW_W-1:0];
-  assign full_delta = rx_credit_full - returned_reg;
+  assign low_delta = low_reg - returned_reg[LOW_W-1:0];
+  assign full_delta = full_reg - returned_reg;
   assign full_ok = !(|full_delta[FULL_W-1:`LK_CREDIT_W]);
 
   always @* begin
     return_delta  = {`LK_CREDIT_W{1'b0}};
     returned_next = returned_reg;
-    if (rx_credit_full_valid && full_ok) begin
+    if (full_valid_reg && full_ok) begin
       return_delta  = full_delta[`LK_CREDIT_W-1:0];
-      returned_next = rx_credit_full;
-    end else if (rx_credit_valid) begin
+      returned_next = full_reg;
+    end else if (low_valid_reg) begin
       return_delta  = {{(`LK_CREDIT_W - LOW_W) {1'b0}}, low_delta};
       returned_next = returned_reg + {{(FULL_W - LOW_W) {1'b0}}, low_delta};
     end
