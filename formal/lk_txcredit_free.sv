@@ -26,7 +26,11 @@ module lk_txcredit (
   (* anyseq *) logic credit_free;
   (* anyseq *) logic fill_free;
 
-  assign credit_ok = credit_free;
-  assign fill_ok   = fill_free;
+  // Register the free grants, as the counter does
+  // Each grant is then one value per cycle for every reader in the arbiter.
+  always_ff @(posedge clk) begin
+    credit_ok <= credit_free;
+    fill_ok   <= fill_free;
+  end
 
 endmodule

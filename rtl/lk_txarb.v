@@ -204,6 +204,7 @@ module lk_txarb (
   wire [SELECT_W-1:0] select0;
   wire [SELECT_W-1:0] select1;
   wire payload_gate;
+  wire send_ok;
   wire payload_ready;
   wire window_ok;
   wire may_issue;
@@ -420,8 +421,10 @@ module lk_txarb (
   // Place every pair of head counts from registered state
   // The head counts of an empty queue follow the flit port's valid late in the cycle, so every
   // outcome is placed ahead of them and the counts only pick one. The data select is gated here by
-  // the issue conditions that do not depend on the placement.
-  assign payload_gate = may_issue && window_ok && credit_ok_int && group_fits_reg;
+  // the issue conditions that do not depend on the placement, except hold, which only reaches the
+  // enable of the T1 data flops.
+  assign send_ok = tx_may_send && !replay_busy && !foreign_charge;
+  assign payload_gate = send_ok && window_ok && credit_ok_int && group_fits_reg;
 
   genvar count0;
   genvar count1;
@@ -476,7 +479,7 @@ module lk_txarb (
 
   // Pick the word to issue
   assign window_ok = fmt_raw || (t1_payload_reg ? (win_used < WIN_LAST) : (win_used < WIN_FULL));
-  assign may_issue = !hold && tx_may_send && !replay_busy && !foreign_charge;
+  assign may_issue = !hold && send_ok;
   assign issue_payload = may_issue && payload_ready && window_ok && credit_ok_int && group_fits_reg;
 
   // Separate a flit that only the adjacency rule holds back
@@ -584,12 +587,12 @@ module lk_txarb (
     end
   end
 
-  // Load the T1 data whenever a word may issue
-  // The selects are gated by everything that can stop a payload word except the placement, so the
-  // data is zero for a NOP word and for a cycle that issues nothing, where T1 turns invalid. This
-  // keeps the late issue decision off the enable of the 2048 data flops.
+  // Load the T1 data whenever T1 is not held
+  // The selects are gated by everything but hold that can stop a payload word, except the
+  // placement, so the data is zero for a NOP word and for a cycle that issues nothing, where T1
+  // turns invalid. Only the early hold input reaches the enable of the 2048 data flops.
   always @(posedge clk) begin
-    if (may_issue) begin
+    if (!hold) begin
       t1_data_reg <= word_data;
     end
   end

@@ -61,6 +61,10 @@ module lk_txqueue (
   wire [LANE_COUNT_W-1:0] queued_head;
   wire [SLOTS*`LK_LANE_W-1:0] slot_data;
   wire [`LK_DATA_W-1:0] queue_head;
+  wire [ONEHOT_W-1:0] port_onehot;
+  wire [ONEHOT_W-1:0] queued_onehot;
+  wire head_open;
+  wire port_take;
   wire [COUNT_W-1:0] count_pushed;
   wire [ONEHOT_W*COUNT_W-1:0] count_popped;
   wire [ONEHOT_W-1:0] room_popped;
@@ -135,11 +139,18 @@ module lk_txqueue (
       queue_empty ? push_count : queued_head;
 
   // Give the arbiter the head count one-hot
-  // Only the empty-queue case depends on the port's valid, so it is the
-  // last select in front of the arbiter's placement table.
-  assign head_count_onehot = (!stack_open || flush) ? ONEHOT_NONE :
-      !queue_empty ? (ONEHOT_NONE << queued_head) :
-      accept ? (ONEHOT_NONE << beat_lanes) : ONEHOT_NONE;
+  // Only the empty-queue case depends on the port's valid and lane valids, so the beat's count
+  // is decoded straight into a one-hot and merged last, in front of the placement table.
+  assign port_onehot[0] = !fmt_68b ? 1'b0 : !(|s_lane_valid);
+  assign port_onehot[1] = fmt_68b && s_lane_valid[0] && !(|s_lane_valid[3:1]);
+  assign port_onehot[2] = fmt_68b && s_lane_valid[1] && !(|s_lane_valid[3:2]);
+  assign port_onehot[3] = fmt_68b && s_lane_valid[2] && !s_lane_valid[3];
+  assign port_onehot[4] = !fmt_68b || s_lane_valid[3];
+  assign head_open = stack_open && !flush;
+  assign queued_onehot = queue_empty ? ONEHOT_NONE : (ONEHOT_NONE << queued_head);
+  assign port_take = head_open && queue_empty && s_valid && ready_reg && !rst;
+  assign head_count_onehot = port_take ? port_onehot :
+      ((head_open && !queue_empty) ? queued_onehot : ONEHOT_NONE);
 
   // Work out occupancy and room for every pop count
   // The pop count comes from the arbiter's issue decision late in the cycle, so it only picks
