@@ -1611,6 +1611,18 @@ module tb_lk_txarb;
     p.lane_random = 1;
     measure_phase("68b random lane valids", p, fraction, lanes_per_cycle);
 
+    // Three credits in 68B format
+    // A group and the reserve for its tail need 34 chunks, and the tail of a FILL word waiting in
+    // the gearbox holds up to 15 charged chunks that the retimer never sees. With 48 chunks of
+    // credit the link can then stop for good with payload queued. This case fails today.
+    p = busy(FMT_68B, MUX_SINGLE, 2'b01, 2'b00);
+    p.retimer = 1;
+    p.credits = 3;
+    p.drain_pm = 200;
+    p.fill_pm = 400;
+    p.replay_pm = 20;
+    run_phase("68b 3 credits, fill requests", p);
+
     rst <= 1'b1;
     running = 0;
     repeat (3) @(posedge clk);
