@@ -278,8 +278,11 @@ module lk_txarb_prop (
   end
 
   // Note when both stacks had a flit to offer for the first slot of the word
+  // The placement sees a stack that opens one cycle late and places nothing in a cycle that
+  // closes a stack or flushes a queue, so the offer is taken from what the placement sees.
   always_ff @(posedge clk) begin
-    both_ready_q <= (u_dut.head_count0 != 3'd0) && (u_dut.head_count1 != 3'd0);
+    both_ready_q <= (u_dut.head_onehot0 != 5'd1) && (u_dut.head_onehot1 != 5'd1) &&
+        !u_dut.port_change;
   end
 
   // Note the window and T1 in the cycle before a word enters T1

@@ -11,6 +11,7 @@ module lk_txcredit (
     input  logic        fmt_68b,
     input  logic        word_to_t2,
     input  logic        t1_valid_next,
+    input  logic        word_aligned,
     input  logic        charge_valid,
     input  logic [ 4:0] charge_chunks,
     input  logic        rx_credit_valid,

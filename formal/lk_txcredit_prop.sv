@@ -12,6 +12,7 @@ module lk_txcredit_prop (
     input logic want_issue,
     input logic want_fill,
     input logic want_replay,
+    input logic word_aligned,
     input logic [8:0] refund,
     input logic [2:0] free_credits,
     input logic report_low,
@@ -43,6 +44,7 @@ module lk_txcredit_prop (
       .fmt_68b             (fmt_68b),
       .word_to_t2          (word_to_t2),
       .t1_valid_next       (t1_valid_next),
+      .word_aligned        (word_aligned),
       .charge_valid        (charge_valid),
       .charge_chunks       (charge_chunks),
       .rx_credit_valid     (rx_credit_valid),
@@ -201,6 +203,15 @@ module lk_txcredit_prop (
     end
   end
 
+  // Note a grant that leaves out the reserve
+  // The arbiter says whether the next word ends on a beat boundary. Whatever it says, each word
+  // must still be paid for.
+  logic aligned_grant_q;
+
+  always_ff @(posedge clk) begin
+    aligned_grant_q <= word_aligned && !word_to_t2 && !charge_valid && !t1_valid_next;
+  end
+
   // Strengthen the induction
   // The counter and the partner's debt add up to the advertised credits. Words on the way are
   // paid for. While fill_ok is high one more word fits, and while credit_ok is high one more
@@ -237,7 +248,7 @@ module lk_txcredit_prop (
         assert (unreported_units <= debt_q);
         assert ((pending + debt_q) <= initial_units);
         if (fill_ok) assert (avail >= {11'd0, cost});
-        if (credit_ok) assert (avail >= (RESERVE + {11'd0, cost}));
+        if (credit_ok) assert (avail >= ((aligned_grant_q ? 16'd0 : RESERVE) + {11'd0, cost}));
       end
     end
   end

@@ -161,7 +161,8 @@ module lk_txqueue_prop (
     if (started && !rst) begin
       assert (count_q <= SLOTS);
       assert (head_count == head_expect);
-      assert (head_count_onehot == (5'd1 << head_count));
+      if (!flush && (stack_open == open_q)) assert (head_count_onehot == (5'd1 << head_count));
+      if (!open_q) assert (head_count_onehot == 5'd1);
       assert (!s_ready || (!rst_q && open_q && stack_open && !pause_q && (count_q <= ROOM_LIMIT)));
       assert (s_ready || rst_q || !open_q || !stack_open || pause_q || (count_q > ROOM_LIMIT));
       assert (!tracking_q || (ahead_q < count_q));

@@ -159,6 +159,8 @@ module lk_txarb (
   reg restrict1_reg;
   reg parity_reg;
   reg parity_68b_reg;
+  reg [1:0] open_prev_reg;
+  reg replay_busy_prev_reg;
   reg [COUNT_W-1:0] block_data_reg;
   reg [PHASE_W-1:0] block_size_reg;
   reg [PHASE_W-1:0] end_phase_reg;
@@ -205,6 +207,7 @@ module lk_txarb (
   wire [SELECT_W-1:0] select1;
   wire payload_gate;
   wire send_ok;
+  wire port_change;
   wire payload_ready;
   wire window_ok;
   wire may_issue;
@@ -235,6 +238,7 @@ module lk_txarb (
   wire issue_any;
   wire nop_wanted;
   wire t1_valid_next;
+  wire word_aligned;
   wire word_to_t2;
   wire [`LK_DATA_W-1:0] word_data;
 
@@ -420,11 +424,10 @@ module lk_txarb (
 
   // Place every pair of head counts from registered state
   // The head counts of an empty queue follow the flit port's valid late in the cycle, so every
-  // outcome is placed ahead of them and the counts only pick one. The data select is gated here by
-  // the issue conditions that do not depend on the placement, except hold, which only reaches the
-  // enable of the T1 data flops.
-  assign send_ok = tx_may_send && !replay_busy && !foreign_charge;
-  assign payload_gate = send_ok && window_ok && credit_ok_int && group_fits_reg;
+  // outcome is placed ahead of them and the counts only pick one.
+  assign send_ok = tx_may_send && !replay_busy && !replay_busy_prev_reg;
+  assign port_change = (|stack_flush) || (|(open_prev_reg & ~stack_tx_open));
+  assign payload_gate = send_ok && window_ok && credit_ok_int && group_fits_reg && !port_change;
 
   genvar count0;
   genvar count1;
@@ -448,11 +451,7 @@ module lk_txarb (
             restrict0,
             restrict1
         );
-        assign place_table[BASE+:PLACE_W] = {
-          outcome[PLACE_SELECT1+:SELECT_W] & {SELECT_W{payload_gate}},
-          outcome[PLACE_SELECT0+:SELECT_W] & {SELECT_W{payload_gate}},
-          outcome[PLACE_SELECT0-1:0]
-        };
+        assign place_table[BASE+:PLACE_W] = outcome;
       end
     end
   endgenerate
@@ -480,7 +479,8 @@ module lk_txarb (
   // Pick the word to issue
   assign window_ok = fmt_raw || (t1_payload_reg ? (win_used < WIN_LAST) : (win_used < WIN_FULL));
   assign may_issue = !hold && send_ok;
-  assign issue_payload = may_issue && payload_ready && window_ok && credit_ok_int && group_fits_reg;
+  assign issue_payload = may_issue && payload_ready && window_ok && credit_ok_int &&
+      group_fits_reg && !port_change;
 
   // Separate a flit that only the adjacency rule holds back
   // In 256-byte formats a blocked stack needs one NOP slot before it can go again, so a FILL word
@@ -588,12 +588,13 @@ module lk_txarb (
   end
 
   // Load the T1 data whenever T1 is not held
-  // The selects are gated by everything but hold that can stop a payload word, except the
-  // placement, so the data is zero for a NOP word and for a cycle that issues nothing, where T1
-  // turns invalid. Only the early hold input reaches the enable of the 2048 data flops.
+  // The data is gated by everything but hold that can stop a payload word, except the placement,
+  // so it is zero for a NOP word and for a cycle that issues nothing, where T1 turns invalid. The
+  // gate meets the data at the flops rather than the selects, so its fan-out runs beside the
+  // placement, and only the early hold input reaches the enable of the 2048 data flops.
   always @(posedge clk) begin
     if (!hold) begin
-      t1_data_reg <= word_data;
+      t1_data_reg <= word_data & {`LK_DATA_W{payload_gate}};
     end
   end
 
@@ -623,6 +624,21 @@ module lk_txarb (
     end else if (!raw_active) begin
       prev_payload_reg <= unit_payload_reg;
       prev_stack_reg   <= unit_stack_reg;
+    end
+  end
+
+  // Note the stack and replay state of the last cycle
+  // The placement follows the lane queues' open flags of the last cycle, so no payload word
+  // issues in a cycle that closes a stack or flushes a queue. A replayed word is charged in the
+  // cycle after the sequencer sends it, always while the replay is still busy, so no word issues
+  // in the cycle after a busy one and the stream end never takes two words at once.
+  always @(posedge clk) begin
+    if (rst) begin
+      open_prev_reg        <= 2'b00;
+      replay_busy_prev_reg <= 1'b0;
+    end else begin
+      open_prev_reg        <= stack_tx_open;
+      replay_busy_prev_reg <= replay_busy;
     end
   end
 
@@ -697,6 +713,11 @@ module lk_txarb (
   // registered credit_ok never admits two words on one credit. The replay sequencer sends only
   // while credit_ok is high.
   assign t1_valid_next = hold ? t1_valid_reg : issue_any;
+
+  // Tell the counter whether the next word ends on a beat boundary
+  // It counts only while nothing is on the way, and then the stream end does not move before the
+  // next word, whether the arbiter or the replay sequencer sends it.
+  assign word_aligned = raw_active && (phase_after == {PHASE_W{1'b0}});
   assign word_to_t2 = !hold && (t1_valid_reg || (replay_busy && credit_ok_int));
 
   lk_txcredit u_credit (
@@ -708,6 +729,7 @@ module lk_txarb (
       .fmt_68b             (fmt_68b),
       .word_to_t2          (word_to_t2),
       .t1_valid_next       (t1_valid_next),
+      .word_aligned        (word_aligned),
       .charge_valid        (charge_valid),
       .charge_chunks       (charge_chunks),
       .rx_credit_valid     (rx_credit_valid),

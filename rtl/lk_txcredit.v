@@ -9,6 +9,7 @@ module lk_txcredit (
     fmt_68b,
     word_to_t2,
     t1_valid_next,
+    word_aligned,
     charge_valid,
     charge_chunks,
     rx_credit_valid,
@@ -45,6 +46,7 @@ module lk_txcredit (
   input wire fmt_68b;
   input wire word_to_t2;
   input wire t1_valid_next;
+  input wire word_aligned;
   input wire charge_valid;
   input wire [CHARGE_W-1:0] charge_chunks;
   input wire rx_credit_valid;
@@ -177,12 +179,14 @@ module lk_txcredit (
 
   // Pick the step for the words on the way
   // t1_valid_next follows the arbiter's issue decision, so it picks between two results last.
+  // With nothing on the way, a word that will end on a beat boundary leaves no tail, so it needs
+  // no reserve. Without this a retimer of three credits in 68B format could stop the link.
   assign words_ahead = {1'b0, word_to_t2} + {1'b0, charge_valid};
 
   always @* begin
     case (words_ahead)
       2'd0: begin
-        credit_without_t1 = base_credit[1];
+        credit_without_t1 = word_aligned ? base_fill[1] : base_credit[1];
         credit_with_t1    = base_credit[2];
         fill_without_t1   = base_fill[1];
         fill_with_t1      = base_fill[2];

@@ -52,6 +52,7 @@ module lk_txqueue (
   reg [PTR_W-1:0] wr_ptr_reg;
   reg [PTR_W-1:0] wr_ptr_next;
   reg ready_reg;
+  reg open_reg;
   reg ready_next;
   reg [LANE_COUNT_W-1:0] beat_lanes;
 
@@ -63,7 +64,6 @@ module lk_txqueue (
   wire [`LK_DATA_W-1:0] queue_head;
   wire [ONEHOT_W-1:0] port_onehot;
   wire [ONEHOT_W-1:0] queued_onehot;
-  wire head_open;
   wire port_take;
   wire [COUNT_W-1:0] count_pushed;
   wire [ONEHOT_W*COUNT_W-1:0] count_popped;
@@ -140,17 +140,19 @@ module lk_txqueue (
 
   // Give the arbiter the head count one-hot
   // Only the empty-queue case depends on the port's valid and lane valids, so the beat's count
-  // is decoded straight into a one-hot and merged last, in front of the placement table.
+  // is decoded straight into a one-hot and merged last, in front of the placement table. The
+  // one-hot follows the open flag of the last cycle and ignores a flush, which keeps both late
+  // inputs out of the placement. The arbiter issues no payload in a cycle that flushes a queue
+  // or closes a stack, where the one-hot can differ from head_count.
   assign port_onehot[0] = !fmt_68b ? 1'b0 : !(|s_lane_valid);
   assign port_onehot[1] = fmt_68b && s_lane_valid[0] && !(|s_lane_valid[3:1]);
   assign port_onehot[2] = fmt_68b && s_lane_valid[1] && !(|s_lane_valid[3:2]);
   assign port_onehot[3] = fmt_68b && s_lane_valid[2] && !s_lane_valid[3];
   assign port_onehot[4] = !fmt_68b || s_lane_valid[3];
-  assign head_open = stack_open && !flush;
   assign queued_onehot = queue_empty ? ONEHOT_NONE : (ONEHOT_NONE << queued_head);
-  assign port_take = head_open && queue_empty && s_valid && ready_reg && !rst;
+  assign port_take = queue_empty && s_valid && ready_reg && !rst;
   assign head_count_onehot = port_take ? port_onehot :
-      ((head_open && !queue_empty) ? queued_onehot : ONEHOT_NONE);
+      ((open_reg && !queue_empty) ? queued_onehot : ONEHOT_NONE);
 
   // Work out occupancy and room for every pop count
   // The pop count comes from the arbiter's issue decision late in the cycle, so it only picks
@@ -197,11 +199,13 @@ module lk_txqueue (
       rd_ptr_reg <= {PTR_W{1'b0}};
       wr_ptr_reg <= {PTR_W{1'b0}};
       ready_reg  <= 1'b0;
+      open_reg   <= 1'b0;
     end else begin
       count_reg  <= count_next;
       rd_ptr_reg <= rd_ptr_next;
       wr_ptr_reg <= wr_ptr_next;
       ready_reg  <= ready_next;
+      open_reg   <= stack_open;
     end
   end
 

@@ -127,6 +127,7 @@ module lk_txarb_chk (
   int room_q;
   logic parity_68b;
   logic replayed_q;
+  logic replay_busy_q;
   logic block_due;
   logic tail_due;
 
@@ -289,8 +290,9 @@ module lk_txarb_chk (
   end
 
   always_ff @(posedge clk) begin
-    room_q     <= room;
-    replayed_q <= replayed || rst;
+    room_q        <= room;
+    replayed_q    <= replayed || rst;
+    replay_busy_q <= replay_busy && !rst;
   end
 
   // Slot rules on every new word
@@ -374,7 +376,7 @@ module lk_txarb_chk (
 
   a_issue_active :
   assert property (@(posedge clk) disable iff (rst) (issue_payload || issue_acknop || issue_fill)
-      |-> raw_active && !replayed)
+      |-> raw_active && !replayed && !replay_busy_q)
   else begin
     failures++;
     $error("lk_txarb: word issued while the raw interface is down or a replayed word is charged");
@@ -429,7 +431,7 @@ module lk_txarb_chk (
 
   a_tail_fill :
   assert property (@(posedge clk) disable iff (rst) tail_due && fill_ok && !hold && tx_may_send &&
-      !replay_busy && !replayed && !issue_payload && !issue_acknop |-> issue_fill)
+      !replay_busy && !replay_busy_q && !issue_payload && !issue_acknop |-> issue_fill)
   else begin
     failures++;
     $error("lk_txarb: open tail left without a FILL while nothing else was issued");
@@ -445,7 +447,7 @@ module lk_txarb_chk (
 
   a_block_nop :
   assert property (@(posedge clk) disable iff (rst) block_due && !hold && tx_may_send &&
-      !replay_busy && !replayed && !issue_payload |-> issue_acknop || issue_fill)
+      !replay_busy && !replay_busy_q && !issue_payload |-> issue_acknop || issue_fill)
   else begin
     failures++;
     $error("lk_txarb: stream left at rest with fewer than 34 data chunks before a parity block");

@@ -253,6 +253,8 @@ module tb_lk_txarb;
   bit link_must;
   bit tail_owed;
   bit charge_replay;
+  bit [1:0] open_prev;
+  bit replay_busy_q;
   longint blocks_placed;
   int room_q;
   bit room_known_q;
@@ -597,6 +599,7 @@ module tb_lk_txarb;
     bit blocked0;
     bit blocked1;
     bit window_ok;
+    bit port_change;
     bit t1_payload;
     bit may_issue;
     bit new_word;
@@ -713,11 +716,19 @@ module tb_lk_txarb;
 
       // Reference issue decision for this cycle
       t1_payload = t1_valid && classify(t1_kind) == WORD_PAYLOAD;
-      may_issue = !hold && tx_may_send && !replay_busy && !(charge_valid && charge_replay);
-      avail0 = allowed(0) && stack_tx_open[0] && !stack_flush[0] && (queued(0) > 0 || accept0);
-      avail1 = allowed(1) && stack_tx_open[1] && !stack_flush[1] && (queued(1) > 0 || accept1);
-      blocked0 = avail0 && restricted(0) && view_payload && !view_stack;
-      blocked1 = avail1 && restricted(1) && view_payload && view_stack;
+      // Nothing issues in the cycle after a replay cycle, where a replayed word can be charged
+      may_issue = !hold && tx_may_send && !replay_busy && !replay_busy_q;
+      // No payload goes in a cycle that flushes a queue or closes a stack, and a stack that
+      // opens joins the placement one cycle later.
+      port_change = (|stack_flush) || (|(open_prev & ~stack_tx_open));
+      avail0 = allowed(0) && open_prev[0] && stack_tx_open[0] && !port_change &&
+          (queued(0) > 0 || accept0);
+      avail1 = allowed(1) && open_prev[1] && stack_tx_open[1] && !port_change &&
+          (queued(1) > 0 || accept1);
+      blocked0 = allowed(0) && stack_tx_open[0] && !stack_flush[0] && (queued(0) > 0 || accept0) &&
+          restricted(0) && view_payload && !view_stack;
+      blocked1 = allowed(1) && stack_tx_open[1] && !stack_flush[1] && (queued(1) > 0 || accept1) &&
+          restricted(1) && view_payload && view_stack;
       eligible0 = avail0 && (is_68b() || !blocked0);
       eligible1 = avail1 && (is_68b() || !blocked1);
       window_ok = is_raw() || (window + int'(t1_payload) < WINDOW);
@@ -832,6 +843,8 @@ module tb_lk_txarb;
       if (!raw_active) begin
         if (stage3.valid) refund += stage3.chunks;
         if (stage2.valid) refund += stage2.chunks;
+        refund += occupancy % 16;
+        occupancy -= occupancy % 16;
         stage3 = EMPTY_STAGE;
         stage2 = EMPTY_STAGE;
         link_phase = 0;
@@ -876,11 +889,11 @@ module tb_lk_txarb;
           fail($sformatf("retimer buffer overrun: %0d of %0d units", occupancy, capacity));
         end
       end
-      if (occupancy > 0 && chance(ph.drain_pm)) begin
-        int step;
-        step = (occupancy < 16) ? occupancy : 16;
-        occupancy -= step;
-        drained_units += longint'(step);
+      // The retimer forwards whole beats only, so the part of a beat that is charged but still
+      // waits in the gearbox stays here, and a flush refunds it.
+      if (occupancy >= 16 && chance(ph.drain_pm)) begin
+        occupancy -= 16;
+        drained_units += 16;
       end
       returned = int'(drained_units / 16);
       for (int index = CREDIT_DELAY - 1; index > 0; index--) begin
@@ -1048,6 +1061,8 @@ module tb_lk_txarb;
     if (draining && !allowed(0)) s_flit0_valid <= 1'b0;
     if (draining && !allowed(1)) s_flit1_valid <= 1'b0;
 
+    open_prev = rst ? 2'b00 : stack_tx_open;
+    replay_busy_q = !rst && replay_busy;
     rst_q <= rst;
     hold_q <= hold;
     raw_active_q <= raw_active;
@@ -1120,20 +1135,20 @@ module tb_lk_txarb;
   endfunction
 
   // Wait for the retimer to empty, report the full count and compare the counter
-  // Every charged unit has then come back except the part of a credit the retimer still holds.
+  // Every charged unit has then come back except the part of a beat still in the gearbox.
   task automatic check_credit_return();
     int settle;
     int expected;
     int actual;
     settle = 0;
-    while ((occupancy != 0 || t1_valid || stage2.valid || stage3.valid) && settle < DRAIN_LIMIT) begin
+    while ((occupancy >= 16 || t1_valid || stage2.valid || stage3.valid) && settle < DRAIN_LIMIT) begin
       @(posedge clk);
       settle++;
     end
     force_full = 1;
     repeat (CREDIT_DELAY + 4) @(posedge clk);
     force_full = 0;
-    expected = capacity - int'(drained_units % 16);
+    expected = capacity - occupancy;
     actual = int'(dut.u_credit.units_reg);
     if (actual != expected) begin
       fail($sformatf("credit count settled at %0d units, expected %0d", actual, expected));
