@@ -1629,7 +1629,8 @@ module tb_lk_txarb;
     // Three credits in 68B format
     // A group and the reserve for its tail need 34 chunks, and the tail of a FILL word waiting in
     // the gearbox holds up to 15 charged chunks that the retimer never sees. With 48 chunks of
-    // credit the link can then stop for good with payload queued. This case fails today.
+    // credit the link keeps going only because a word that ends on a beat boundary needs no
+    // reserve.
     p = busy(FMT_68B, MUX_SINGLE, 2'b01, 2'b00);
     p.retimer = 1;
     p.credits = 3;
