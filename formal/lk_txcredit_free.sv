@@ -11,6 +11,7 @@ module lk_txcredit (
     input  logic        fmt_68b,
     input  logic        word_to_t2,
     input  logic        t1_valid_next,
+    input  logic        word_aligned,
     input  logic        charge_valid,
     input  logic [ 4:0] charge_chunks,
     input  logic        rx_credit_valid,
@@ -19,11 +20,18 @@ module lk_txcredit (
     input  logic [15:0] rx_credit_full,
     input  logic        refund_valid,
     input  logic [ 8:0] refund_chunks,
-    output logic        credit_ok
+    output logic        credit_ok,
+    output logic        fill_ok
 );
 
   (* anyseq *) logic credit_free;
+  (* anyseq *) logic fill_free;
 
-  assign credit_ok = credit_free;
+  // Register the free grants, as the counter does
+  // Each grant is then one value per cycle for every reader in the arbiter.
+  always_ff @(posedge clk) begin
+    credit_ok <= credit_free;
+    fill_ok   <= fill_free;
+  end
 
 endmodule
