@@ -266,15 +266,18 @@ an ack is owed (see the acks and NAKs part of `Retry`_).
 
 Retimer credits
    When the partner advertised itself as a retimer, the transmitter paces the stream by the
-   partner's credit count (9 bits, one credit per 256 stream bytes, advertised in the capability
-   word). Every flit or group sent costs its size in credits (a group costs 17/16 of a credit),
-   including replays, NOPs and fill NOPs. A credit stands for 256 data bytes, and parity bytes
-   cost nothing, so a retimer partner must hold 64 x N bytes beyond its advertised credits when
-   parity is on. Credits return through the
-   3-bit header field and the 16-bit count in NOP bodies. Beats that were flushed when the raw
-   interface left ACTIVE are refunded. Without credit the transmitter leaves raw cycles empty.
-   A retimer partner must send a NOP with its full count at least once for every four credits
-   it frees, and after every retrain, because the 3-bit field cannot tell a change of 8.
+   partner's credit count (9 bits, advertised in the capability word). A credit stands for 256
+   data bytes. Every flit or group sent costs its size in credits (a group costs 17/16 of a
+   credit), including replays, NOPs and fill NOPs. Parity bytes cost nothing, so a retimer
+   partner must hold 64 x N bytes beyond its advertised credits when parity is on. Credits return
+   through the 3-bit header field and the 16-bit count in NOP bodies. Without credit the
+   transmitter leaves raw cycles empty. A retimer partner must send a NOP with its full count at
+   least once for every four credits it frees, because the 3-bit field cannot tell a change of 8.
+
+   A retrain empties the retimer's buffer, and beats in flight are lost. When the raw interface
+   enters ACTIVE, the transmitter therefore restarts from the advertised credits, and a retimer
+   partner restarts its cumulative count at zero and sends a NOP with its full count before it
+   returns any credit. No credit is lost or counted twice across a retrain.
 
 Retry
 -----
