@@ -646,8 +646,9 @@ Handshake rules
    state again until the protocol layer's request changes.
 
    Before a power state request is sent, the stack's transmit side closes (its flit port ready
-   falls while the status stays ACTIVE) and the request waits until none of the stack's units is
-   unacknowledged.
+   falls while the status stays ACTIVE) and the request waits until the stack's lane queue is
+   empty and none of its units is unacknowledged, so no flit that the port took is held through
+   the power state.
 
 Errors
 ------
