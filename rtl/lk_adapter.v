@@ -426,18 +426,24 @@ module lk_adapter (
 
     // Receive deformatter
     lk_rxdefmt u_rxdefmt (
-        .clk        (clk),
-        .rst        (rst),
-        .s_raw_valid(s_raw_valid),
-        .s_raw_data (s_raw_data),
-        .cfg_fmt    (cfg_fmt),
-        .raw_active (raw_active),
-        .r2_valid   (r2_valid),
-        .r2_data    (r2_data),
-        .r2_hdr     (r2_hdr),
-        .r2_crc_ok  (r2_crc_ok),
-        .r2_part    (r2_part),
-        .ce_crc     (ce_crc)
+        .clk               (clk),
+        .rst               (rst),
+        .s_raw_valid       (s_raw_valid),
+        .s_raw_data        (s_raw_data),
+        .cfg_fmt           (cfg_fmt),
+        .raw_active        (raw_active),
+        .par_rx_en         (par_rx_en),
+        .par_rx_n          (par_rx_n),
+        .rx_par_beat_valid (rx_par_beat_valid),
+        .rx_par_beat       (rx_par_beat),
+        .rx_par_block      (rx_par_block),
+        .rx_par_block_chunk(rx_par_block_chunk),
+        .r2_valid          (r2_valid),
+        .r2_data           (r2_data),
+        .r2_hdr            (r2_hdr),
+        .r2_crc_ok         (r2_crc_ok),
+        .r2_part           (r2_part),
+        .ce_crc            (ce_crc)
     );
 
     // Receive retry

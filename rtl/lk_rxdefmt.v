@@ -7,6 +7,12 @@ module lk_rxdefmt (
     s_raw_data,
     cfg_fmt,
     raw_active,
+    par_rx_en,
+    par_rx_n,
+    rx_par_beat_valid,
+    rx_par_beat,
+    rx_par_block,
+    rx_par_block_chunk,
     r2_valid,
     r2_data,
     r2_hdr,
@@ -27,6 +33,16 @@ module lk_rxdefmt (
   localparam FILL_W = 5;
   localparam UNIT_W = `LK_68B_GROUP_CHUNKS * `LK_CHUNK_BYTES * 8;
   localparam [FILL_W-1:0] BEAT_CHUNKS = `LK_CHUNKS;
+
+  // Parity blocks follow every 4096 x N data chunks and last 4 x N chunks
+  localparam PAR_COUNT_W = 15;
+  localparam [PAR_COUNT_W-1:0] PAR_PERIOD_N1 = 15'd4096;
+  localparam [PAR_COUNT_W-1:0] PAR_PERIOD_N2 = 15'd8192;
+  localparam [PAR_COUNT_W-1:0] PAR_PERIOD_N4 = 15'd16384;
+  localparam [FILL_W-1:0] PAR_CHUNKS_N1 = 5'd4;
+  localparam [FILL_W-1:0] PAR_CHUNKS_N2 = 5'd8;
+  localparam [FILL_W-1:0] PAR_CHUNKS_N4 = 5'd16;
+  localparam [PAR_COUNT_W-1:0] PAR_BEAT_CHUNKS = `LK_CHUNKS;
   localparam STD_CRC_LSB = `LK_STD_CRC_BYTE * 8;
   localparam LAT_CRC0_LSB = `LK_LAT_CRC0_BYTE * 8;
   localparam LAT_CRC1_LSB = `LK_LAT_CRC1_BYTE * 8;
@@ -40,6 +56,12 @@ module lk_rxdefmt (
   input wire [`LK_DATA_W-1:0] s_raw_data;
   input wire [`LK_FMT_W-1:0] cfg_fmt;
   input wire raw_active;
+  input wire par_rx_en;
+  input wire [`LK_PAR_N_W-1:0] par_rx_n;
+  output wire rx_par_beat_valid;
+  output wire [`LK_DATA_W-1:0] rx_par_beat;
+  output wire rx_par_block;
+  output wire [`LK_PHASE_W-1:0] rx_par_block_chunk;
   output wire r2_valid;
   output wire [`LK_DATA_W-1:0] r2_data;
   output wire [HDR4_W-1:0] r2_hdr;
@@ -50,6 +72,14 @@ module lk_rxdefmt (
   reg [`LK_FMT_W-1:0] fmt_reg;
   reg r0_valid_reg;
   reg [`LK_DATA_W-1:0] r0_data_reg;
+  reg r0_par_valid_reg;
+  reg r0_block_reg;
+  reg [`LK_PHASE_W-1:0] r0_block_chunk_reg;
+
+  reg [PAR_COUNT_W-1:0] par_count_reg;
+  reg [PAR_COUNT_W-1:0] par_count_next;
+  reg [PAR_COUNT_W-1:0] par_period;
+  reg [FILL_W-1:0] par_chunks;
 
   reg r1_valid_reg;
   reg [1:0] r1_part_reg;
@@ -70,6 +100,10 @@ module lk_rxdefmt (
 
   wire fmt_68b;
   wire fmt_lat;
+  wire beat_take;
+  wire next_block;
+  wire [`LK_PHASE_W-1:0] next_block_chunk;
+  wire [FILL_W-1:0] block_end;
   wire unit_valid;
   wire [1:0] unit_part;
   wire [UNIT_W-1:0] unit_data;
@@ -100,15 +134,68 @@ module lk_rxdefmt (
     end
   end
 
-  assign fmt_68b = fmt_reg == `LK_FMT_68B;
-  assign fmt_lat = (fmt_reg == `LK_FMT_LAT) || (fmt_reg == `LK_FMT_LATSPARE);
+  assign fmt_68b   = fmt_reg == `LK_FMT_68B;
+  assign fmt_lat   = (fmt_reg == `LK_FMT_LAT) || (fmt_reg == `LK_FMT_LATSPARE);
 
-  // Register the raw beat (R0)
+  assign beat_take = s_raw_valid && raw_active;
+
+  // Look up the block period and length of N
+  always @* begin
+    case (par_rx_n)
+      `LK_PAR_N1: begin
+        par_period = PAR_PERIOD_N1;
+        par_chunks = PAR_CHUNKS_N1;
+      end
+      `LK_PAR_N2: begin
+        par_period = PAR_PERIOD_N2;
+        par_chunks = PAR_CHUNKS_N2;
+      end
+      default: begin
+        par_period = PAR_PERIOD_N4;
+        par_chunks = PAR_CHUNKS_N4;
+      end
+    endcase
+  end
+
+  // Find the parity block of the next beat
+  // The count holds the data chunks since the last block, a multiple of 4N,
+  // so a block is due in the next beat when fewer than 16 chunks remain. It
+  // starts where the remainder ends, and blocks never span two beats.
+  assign next_block = par_rx_en && (par_count_reg + PAR_BEAT_CHUNKS > par_period);
+  assign next_block_chunk = -par_count_reg[`LK_PHASE_W-1:0];
+  assign block_end = {1'b0, next_block_chunk} + par_chunks;
+
+  // Count data chunks from Active entry
+  always @* begin
+    if (!beat_take) begin
+      par_count_next = par_count_reg;
+    end else if (next_block) begin
+      par_count_next = {{(PAR_COUNT_W - FILL_W) {1'b0}}, BEAT_CHUNKS - block_end};
+    end else begin
+      par_count_next = par_count_reg + PAR_BEAT_CHUNKS;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || !raw_active || !par_rx_en) begin
+      par_count_reg <= {PAR_COUNT_W{1'b0}};
+    end else begin
+      par_count_reg <= par_count_next;
+    end
+  end
+
+  // Register the raw beat and its block position (R0)
   always @(posedge clk) begin
     if (rst) begin
       r0_valid_reg <= 1'b0;
+      r0_par_valid_reg <= 1'b0;
+      r0_block_reg <= 1'b0;
+      r0_block_chunk_reg <= {`LK_PHASE_W{1'b0}};
     end else begin
-      r0_valid_reg <= s_raw_valid && raw_active;
+      r0_valid_reg <= beat_take;
+      r0_par_valid_reg <= beat_take && par_rx_en;
+      r0_block_reg <= beat_take && next_block;
+      r0_block_chunk_reg <= next_block_chunk;
     end
   end
 
@@ -118,20 +205,26 @@ module lk_rxdefmt (
     end
   end
 
-  // Align units in the gearbox (R1)
-  // Every beat is full here. Parity removal will hand over fewer data
-  // chunks, packed from chunk 0, in the beats that carry parity.
+  // Hand the beat to the parity check as received
+  assign rx_par_beat_valid = r0_par_valid_reg;
+  assign rx_par_beat = r0_data_reg;
+  assign rx_par_block = r0_block_reg;
+  assign rx_par_block_chunk = r0_block_chunk_reg;
+
+  // Align units in the gearbox, stripping parity (R1)
   lk_rxgearbox u_gearbox (
-      .clk       (clk),
-      .rst       (rst),
-      .clear     (!raw_active),
-      .cfg_fmt   (fmt_reg),
-      .in_valid  (r0_valid_reg),
-      .in_data   (r0_data_reg),
-      .in_chunks (BEAT_CHUNKS),
-      .unit_valid(unit_valid),
-      .unit_part (unit_part),
-      .unit_data (unit_data)
+      .clk             (clk),
+      .rst             (rst),
+      .clear           (!raw_active),
+      .cfg_fmt         (fmt_reg),
+      .in_valid        (r0_valid_reg),
+      .in_data         (r0_data_reg),
+      .next_skip       (next_block),
+      .next_skip_chunk (next_block_chunk),
+      .next_skip_chunks(par_chunks),
+      .unit_valid      (unit_valid),
+      .unit_part       (unit_part),
+      .unit_data       (unit_data)
   );
 
   // Unpack the four 68B flits of a group
@@ -183,8 +276,10 @@ module lk_rxdefmt (
     end
   end
 
+  // Load on every beat rather than on a unit, so the wide enable starts
+  // from a flop and not from raw_active through the gearbox.
   always @(posedge clk) begin
-    if (unit_valid) begin
+    if (r0_valid_reg) begin
       r1_part_reg <= unit_part;
       r1_data_reg <= unit_payload;
       r1_hdr_reg <= unit_hdr;

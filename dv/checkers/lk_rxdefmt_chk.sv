@@ -5,6 +5,11 @@ module lk_rxdefmt_chk (
     input logic       rst,
     input logic       s_raw_valid,
     input logic       raw_active,
+    input logic       par_rx_en,
+    input logic [1:0] par_rx_n,
+    input logic       rx_par_beat_valid,
+    input logic       rx_par_block,
+    input logic [3:0] rx_par_block_chunk,
     input logic [2:0] cfg_fmt,
     input logic       r1_valid,
     input logic       r2_valid,
@@ -17,6 +22,7 @@ module lk_rxdefmt_chk (
 
   logic fmt_lat;
   logic half_open;
+  int   block_chunks;
 
   assign fmt_lat = (cfg_fmt == `LK_FMT_LAT) || (cfg_fmt == `LK_FMT_LATSPARE);
 
@@ -27,6 +33,15 @@ module lk_rxdefmt_chk (
     end else if (r2_valid && fmt_lat) begin
       half_open <= r2_part[0] && (half_open || !r2_part[1]);
     end
+  end
+
+  // Take the block length from the N code of the beat's cycle
+  always_ff @(posedge clk) begin
+    case (par_rx_n)
+      `LK_PAR_N1: block_chunks <= 4;
+      `LK_PAR_N2: block_chunks <= 8;
+      default: block_chunks <= 16;
+    endcase
   end
 
   default clocking cb @(posedge clk);
@@ -49,6 +64,29 @@ module lk_rxdefmt_chk (
   a_fixed_latency :
   assert property (r2_valid |-> $past(s_raw_valid && raw_active, 3));
 
+  // Parity configuration holds while the link is up
+  a_par_stable_active :
+  assert property (raw_active && $past(raw_active) |-> $stable(par_rx_en) && $stable(par_rx_n));
+
+  // Parity beat contract: one report per beat taken with parity expected,
+  // a cycle after the beat, and each block 4N chunks long inside the beat
+  a_par_no_x :
+  assert property (!$isunknown({rx_par_beat_valid, rx_par_block}));
+  a_par_chunk_known :
+  assert property (rx_par_block |-> !$isunknown(rx_par_block_chunk));
+  a_par_beat_valid :
+  assert property (!$past(
+      rst
+  ) |-> rx_par_beat_valid == $past(
+      s_raw_valid && raw_active && par_rx_en
+  ));
+  a_par_block_in_beat :
+  assert property (rx_par_block |-> rx_par_beat_valid);
+  a_par_block_aligned :
+  assert property (rx_par_block |->
+                   (int'(rx_par_block_chunk) % block_chunks == 0) &&
+                   (int'(rx_par_block_chunk) + block_chunks <= 16));
+
   // Report contents
   a_part_nonzero :
   assert property (r2_valid |-> r2_part != 2'b00);
@@ -68,14 +106,19 @@ module lk_rxdefmt_chk (
 endmodule
 
 bind lk_rxdefmt lk_rxdefmt_chk u_lk_rxdefmt_chk (
-    .clk        (clk),
-    .rst        (rst),
-    .s_raw_valid(s_raw_valid),
-    .raw_active (raw_active),
-    .cfg_fmt    (fmt_reg),
-    .r1_valid   (r1_valid_reg),
-    .r2_valid   (r2_valid),
-    .r2_part    (r2_part),
-    .r2_crc_ok  (r2_crc_ok),
-    .ce_crc     (ce_crc)
+    .clk               (clk),
+    .rst               (rst),
+    .s_raw_valid       (s_raw_valid),
+    .raw_active        (raw_active),
+    .par_rx_en         (par_rx_en),
+    .par_rx_n          (par_rx_n),
+    .rx_par_beat_valid (rx_par_beat_valid),
+    .rx_par_block      (rx_par_block),
+    .rx_par_block_chunk(rx_par_block_chunk),
+    .cfg_fmt           (fmt_reg),
+    .r1_valid          (r1_valid_reg),
+    .r2_valid          (r2_valid),
+    .r2_part           (r2_part),
+    .r2_crc_ok         (r2_crc_ok),
+    .ce_crc            (ce_crc)
 );

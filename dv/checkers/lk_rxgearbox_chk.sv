@@ -6,12 +6,18 @@ module lk_rxgearbox_chk (
     input logic         clear,
     input logic [  2:0] cfg_fmt,
     input logic         in_valid,
-    input logic [  4:0] in_chunks,
+    input logic         next_skip,
+    input logic [  3:0] next_skip_chunk,
+    input logic [  4:0] next_skip_chunks,
     input logic         unit_valid,
     input logic [  1:0] unit_part,
     input logic [  4:0] fill_reg,
+    input logic [  4:0] chunks_reg,
     input logic [255:0] source_reg,
-    input logic [ 15:0] held_reg
+    input logic [ 15:0] held_reg,
+    input logic         flit_full_reg,
+    input logic         group_full_reg,
+    input logic         next_first_reg
 );
 
   `include "lk_defs.vh"
@@ -21,13 +27,31 @@ module lk_rxgearbox_chk (
   logic half_open;
   logic [255:0] source_expect;
   logic [15:0] held_expect;
+  int sum;
+  logic skip_seen;
+  logic [3:0] skip_chunk_seen;
+  logic [4:0] skip_chunks_seen;
+  int offset;
+  logic [9:0] next_skip_info;
 
-  // Derive the rotation selects and held mask from the fill level
+  assign next_skip_info = {next_skip, next_skip_chunk, next_skip_chunks};
+
+  // Keep the block that the last beat was announced with
+  always_ff @(posedge clk) begin
+    skip_seen <= next_skip;
+    skip_chunk_seen <= next_skip_chunk;
+    skip_chunks_seen <= next_skip_chunks;
+  end
+
+  // Derive the selects and merge mask from the fill level and block
   always_comb begin
     for (int chunk = 0; chunk < 16; chunk++) begin
-      source_expect[16*chunk+:16] = 16'd1 << ((chunk - int'(fill_reg)) & 15);
-      held_expect[chunk] = chunk < int'(fill_reg);
+      offset = (chunk - int'(fill_reg)) & 15;
+      if (skip_seen && offset >= int'(skip_chunk_seen)) offset = offset + int'(skip_chunks_seen);
+      source_expect[16*chunk+:16] = 16'd1 << (offset & 15);
     end
+    sum = int'(fill_reg) + int'(chunks_reg);
+    for (int chunk = 0; chunk < 16; chunk++) held_expect[chunk] = chunk < int'(fill_reg);
   end
 
   assign fmt_68b = cfg_fmt == `LK_FMT_68B;
@@ -47,8 +71,14 @@ module lk_rxgearbox_chk (
   default disable iff (rst);
 
   // Inputs
-  a_chunks_range :
-  assert property (in_valid |-> in_chunks <= 5'd16);
+  a_skip_in_beat :
+  assert property (next_skip |-> 6'(next_skip_chunk) + 6'(next_skip_chunks) <= 6'd16);
+  a_skip_known :
+  assert property (!$isunknown(next_skip));
+  a_skip_place_known :
+  assert property (next_skip |-> !$isunknown({next_skip_chunk, next_skip_chunks}));
+  a_skip_moves_with_beat :
+  assert property (!$past(rst) && !$past(clear) && !$stable(next_skip_info) |-> in_valid);
   a_no_x_valid :
   assert property (!$isunknown({in_valid, clear}));
 
@@ -60,11 +90,18 @@ module lk_rxgearbox_chk (
   a_reset_empties :
   assert property (@(posedge clk) disable iff (1'b0) rst |=> fill_reg == 5'd0);
 
-  // Registered selects agree with the fill level
+  // Registered selects and chunk count agree with the fill level and block
   a_source_matches_fill :
-  assert property (source_reg == source_expect);
+  assert property (!$past(rst) |-> source_reg == source_expect);
+  a_chunks_match_block :
+  assert property (!$past(rst) |-> chunks_reg == (skip_seen ? 5'd16 - skip_chunks_seen : 5'd16));
   a_held_matches_fill :
   assert property (held_reg == held_expect);
+  a_ends_match_fill :
+  assert property (!$past(
+      rst
+  ) |-> flit_full_reg == (sum >= 16) && group_full_reg == (sum >= 17) &&
+      next_first_reg == (sum >= 24));
 
   // Unit reports
   a_unit_needs_beat :
@@ -83,23 +120,29 @@ module lk_rxgearbox_chk (
   // A full beat finishes one flit, and sixteen groups come in seventeen beats
   a_full_beat_flit :
   assert property (
-      in_valid && !clear && !fmt_68b && in_chunks == 5'd16 |-> unit_valid && unit_part == 2'b11);
+      in_valid && !clear && !fmt_68b && chunks_reg == 5'd16 |-> unit_valid && unit_part == 2'b11);
   a_full_beat_group :
   assert property (
-      in_valid && !clear && fmt_68b && in_chunks == 5'd16 |-> unit_valid == (fill_reg != 5'd0));
+      in_valid && !clear && fmt_68b && chunks_reg == 5'd16 |-> unit_valid == (fill_reg != 5'd0));
 
 endmodule
 
 bind lk_rxgearbox lk_rxgearbox_chk u_lk_rxgearbox_chk (
-    .clk       (clk),
-    .rst       (rst),
-    .clear     (clear),
-    .cfg_fmt   (cfg_fmt),
-    .in_valid  (in_valid),
-    .in_chunks (in_chunks),
-    .unit_valid(unit_valid),
-    .unit_part (unit_part),
-    .fill_reg  (fill_reg),
-    .source_reg(source_reg),
-    .held_reg  (held_reg)
+    .clk             (clk),
+    .rst             (rst),
+    .clear           (clear),
+    .cfg_fmt         (cfg_fmt),
+    .in_valid        (in_valid),
+    .next_skip       (next_skip),
+    .next_skip_chunk (next_skip_chunk),
+    .next_skip_chunks(next_skip_chunks),
+    .unit_valid      (unit_valid),
+    .unit_part       (unit_part),
+    .fill_reg        (fill_reg),
+    .chunks_reg      (chunks_reg),
+    .source_reg      (source_reg),
+    .held_reg        (held_reg),
+    .flit_full_reg   (flit_full_reg),
+    .group_full_reg  (group_full_reg),
+    .next_first_reg  (next_first_reg)
 );
