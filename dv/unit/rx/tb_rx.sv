@@ -21,6 +21,8 @@ module tb_rx;
   localparam int R2_LATENCY = 3;
   localparam int PORT_LATENCY = R2_LATENCY + 2;
   localparam int PORT_LIMIT_FIRST_HALF = 5;
+  localparam int PORT_LIMIT_FULL = 7;
+  localparam int PORT_STAGES = 2;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int ERROR_PRINT_LIMIT = 20;
 
@@ -47,7 +49,23 @@ module tb_rx;
     logic [63:0] hdr;
     logic [3:0] crc_ok;
     logic [1:0] part;
+    logic [3:0] lanes;
+    bit split;
+    int lat_count;
+    int lat_beat[4];
+    int lat_cycle[4];
+    int lat_limit[4];
+    bit lat_measured[4];
   } defmt_exp_t;
+
+  typedef struct {
+    int cycle;
+    int n_index;
+    int group_offset;
+    logic block;
+    logic [3:0] chunk;
+    logic [2047:0] beat;
+  } par_exp_t;
 
   typedef struct {
     int cycle;
@@ -71,6 +89,12 @@ module tb_rx;
   logic [2047:0] raw_data = '0;
   logic raw_active = 1'b0;
   logic [2:0] defmt_fmt = `LK_FMT_STD;
+  logic par_rx_en = 1'b0;
+  logic [1:0] par_rx_n = `LK_PAR_N1;
+  logic rx_par_beat_valid;
+  logic [2047:0] rx_par_beat;
+  logic rx_par_block;
+  logic [3:0] rx_par_block_chunk;
   logic r2_valid;
   logic [2047:0] r2_data;
   logic [63:0] r2_hdr;
@@ -79,41 +103,51 @@ module tb_rx;
   logic ce_crc;
 
   lk_rxdefmt u_defmt (
-      .clk        (clk),
-      .rst        (rst),
-      .s_raw_valid(raw_valid),
-      .s_raw_data (raw_data),
-      .cfg_fmt    (defmt_fmt),
-      .raw_active (raw_active),
-      .r2_valid   (r2_valid),
-      .r2_data    (r2_data),
-      .r2_hdr     (r2_hdr),
-      .r2_crc_ok  (r2_crc_ok),
-      .r2_part    (r2_part),
-      .ce_crc     (ce_crc)
+      .clk               (clk),
+      .rst               (rst),
+      .s_raw_valid       (raw_valid),
+      .s_raw_data        (raw_data),
+      .cfg_fmt           (defmt_fmt),
+      .raw_active        (raw_active),
+      .par_rx_en         (par_rx_en),
+      .par_rx_n          (par_rx_n),
+      .rx_par_beat_valid (rx_par_beat_valid),
+      .rx_par_beat       (rx_par_beat),
+      .rx_par_block      (rx_par_block),
+      .rx_par_block_chunk(rx_par_block_chunk),
+      .r2_valid          (r2_valid),
+      .r2_data           (r2_data),
+      .r2_hdr            (r2_hdr),
+      .r2_crc_ok         (r2_crc_ok),
+      .r2_part           (r2_part),
+      .ce_crc            (ce_crc)
   );
 
-  // Gearbox on its own, fed with short beats as parity removal will leave them
+  // Gearbox on its own, with a block of any size and place announced per beat
   logic gb_clear = 1'b1;
   logic [2:0] gb_fmt = `LK_FMT_STD;
   logic gb_valid = 1'b0;
   logic [2047:0] gb_data = '0;
-  logic [4:0] gb_chunks = 5'd16;
+  logic gb_skip = 1'b0;
+  logic [3:0] gb_skip_chunk = '0;
+  logic [4:0] gb_skip_chunks = '0;
   logic gb_unit_valid;
   logic [1:0] gb_unit_part;
   logic [2175:0] gb_unit_data;
 
   lk_rxgearbox u_gearbox (
-      .clk       (clk),
-      .rst       (rst),
-      .clear     (gb_clear),
-      .cfg_fmt   (gb_fmt),
-      .in_valid  (gb_valid),
-      .in_data   (gb_data),
-      .in_chunks (gb_chunks),
-      .unit_valid(gb_unit_valid),
-      .unit_part (gb_unit_part),
-      .unit_data (gb_unit_data)
+      .clk             (clk),
+      .rst             (rst),
+      .clear           (gb_clear),
+      .cfg_fmt         (gb_fmt),
+      .in_valid        (gb_valid),
+      .in_data         (gb_data),
+      .next_skip       (gb_skip),
+      .next_skip_chunk (gb_skip_chunk),
+      .next_skip_chunks(gb_skip_chunks),
+      .unit_valid      (gb_unit_valid),
+      .unit_part       (gb_unit_part),
+      .unit_data       (gb_unit_data)
   );
 
   // Demultiplexer
@@ -163,6 +197,7 @@ module tb_rx;
 
   // Scoreboards and statistics
   defmt_exp_t defmt_q[$];
+  par_exp_t par_q[$];
   demux_exp_t demux_q[$];
   int units_checked[8];
   int crc_fail_seen[8];
@@ -177,6 +212,17 @@ module tb_rx;
   int gb_first_alone = 0;
   int gb_second_alone = 0;
   int gb_split = 0;
+  int lat_checked[2];
+  int lat_skipped = 0;
+  int lat_max[2];
+  int par_segment_blocks = 0;
+  int par_blocks[3][16];
+  int par_group_offsets[3][17];
+  int par_gap_phases[16];
+  int par_lat_first_alone = 0;
+  int par_lat_second_alone = 0;
+  int par_lat_split = 0;
+  int par_units[8][3];
   int dm_beats = 0;
   int dm_violations = 0;
   int dm_directed = 0;
@@ -322,7 +368,11 @@ module tb_rx;
         return;
       end
       if (r2_part !== e.part) fail($sformatf("r2_part %b, expected %b", r2_part, e.part));
-      if (r2_data !== e.data) fail($sformatf("%s r2_data mismatch", fmt_name(e.fmt)));
+      for (int lane = 0; lane < 4; lane++) begin
+        if (e.lanes[lane] && r2_data[512*lane+:512] !== e.data[512*lane+:512]) begin
+          fail($sformatf("%s r2_data lane %0d mismatch (part %b)", fmt_name(e.fmt), lane, e.part));
+        end
+      end
       if (e.fmt != `LK_FMT_RAW && r2_hdr !== e.hdr) begin
         fail($sformatf("r2_hdr %h, expected %h", r2_hdr, e.hdr));
       end
@@ -335,8 +385,69 @@ module tb_rx;
       if (e.crc_ok != 4'hF) crc_fail_seen[e.fmt]++;
       if (e.fmt == `LK_FMT_68B) phase_units[e.phase]++;
       if (e.fmt == `LK_FMT_LAT || e.fmt == `LK_FMT_LATSPARE) lat_first_checked++;
+      if (par_rx_en && (e.fmt == `LK_FMT_LAT || e.fmt == `LK_FMT_LATSPARE)) begin
+        if (e.part == 2'b01) par_lat_first_alone++;
+        if (e.part == 2'b10) par_lat_second_alone++;
+        if (e.split) par_lat_split++;
+      end
+      if (par_rx_en) par_units[e.fmt][n_index(par_rx_n)]++;
+      check_latency(e);
     end else if (r2_valid !== 1'b0 || ce_crc !== 1'b0) begin
       fail($sformatf("unexpected R2 report (valid %b, ce_crc %b)", r2_valid, ce_crc));
+    end
+  endtask
+
+  // Check each flit of a report against the receive latency limits, from the
+  // beat holding its last byte to the flit port, R3 and R4 after R2. A flit
+  // with an idle cycle inside its unit is left out, because the transmitter
+  // never idles inside a payload unit.
+  function automatic void check_latency(defmt_exp_t e);
+    int latency;
+    int kind;
+    for (int k = 0; k < e.lat_count; k++) begin
+      if (!e.lat_measured[k]) begin
+        lat_skipped++;
+        continue;
+      end
+      latency = cycle + PORT_STAGES - e.lat_cycle[k];
+      kind = (e.lat_limit[k] == PORT_LIMIT_FIRST_HALF) ? 0 : 1;
+      lat_checked[kind]++;
+      if (latency > lat_max[kind]) lat_max[kind] = latency;
+      if (latency > e.lat_limit[k]) begin
+        fail($sformatf(
+             "%s receive latency %0d cycles, limit %0d", fmt_name(e.fmt), latency, e.lat_limit[k]));
+      end
+    end
+  endfunction
+
+  // Check the beat, block flag and block chunk handed to the parity check
+  task automatic check_par();
+    par_exp_t e;
+    if (par_q.size() > 0 && par_q[0].cycle < cycle) begin
+      fail($sformatf("parity beat due in cycle %0d never came", par_q[0].cycle));
+      void'(par_q.pop_front());
+    end
+    if (par_q.size() > 0 && par_q[0].cycle == cycle) begin
+      e = par_q.pop_front();
+      if (rx_par_beat_valid !== 1'b1) begin
+        fail("rx_par_beat_valid low for a beat with parity expected");
+        return;
+      end
+      if (rx_par_beat !== e.beat) fail("rx_par_beat differs from the received beat");
+      if (rx_par_block !== e.block) begin
+        fail($sformatf("rx_par_block %b, expected %b", rx_par_block, e.block));
+      end else if (e.block) begin
+        if (rx_par_block_chunk !== e.chunk) begin
+          fail($sformatf("rx_par_block_chunk %0d, expected %0d", rx_par_block_chunk, e.chunk));
+        end else begin
+          par_segment_blocks++;
+          par_blocks[e.n_index][e.chunk]++;
+          if (e.group_offset >= 0) par_group_offsets[e.n_index][e.group_offset]++;
+        end
+      end
+    end else if (rx_par_beat_valid !== 1'b0 || rx_par_block !== 1'b0) begin
+      fail($sformatf("unexpected parity beat (valid %b, block %b)", rx_par_beat_valid, rx_par_block
+           ));
     end
   endtask
 
@@ -374,6 +485,7 @@ module tb_rx;
       finish_test();
     end
     check_defmt();
+    check_par();
     check_demux();
   endtask
 
@@ -382,6 +494,34 @@ module tb_rx;
     while (defmt_q.size() > 0 && defmt_q[defmt_q.size()-1].cycle > cycle) begin
       void'(defmt_q.pop_back());
     end
+    while (par_q.size() > 0 && par_q[par_q.size()-1].cycle > cycle) void'(par_q.pop_back());
+  endfunction
+
+  // Decode the N code, with code 3 acting as N = 4
+  function automatic int n_value(logic [1:0] code);
+    case (code)
+      `LK_PAR_N1: return 1;
+      `LK_PAR_N2: return 2;
+      default: return 4;
+    endcase
+  endfunction
+
+  function automatic int n_index(logic [1:0] code);
+    case (code)
+      `LK_PAR_N1: return 0;
+      `LK_PAR_N2: return 1;
+      default: return 2;
+    endcase
+  endfunction
+
+  // Place a data byte in the stream, behind the parity blocks before it
+  function automatic int wire_offset(int data_offset, int n);
+    if (n == 0) return data_offset;
+    return data_offset + 64 * n * (data_offset / (65536 * n));
+  endfunction
+
+  function automatic bit lat_half_ok(unit_image_t img, int half);
+    return tb_rx_crc32(img, 128 * half, 124) == img[8*(128*half+124)+:32];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -389,27 +529,57 @@ module tb_rx;
   // ---------------------------------------------------------------------------
 
   // Stream units with idles and bit errors; a flip_byte of 0 or more puts
-  // exactly one error in that byte of every unit (of a random flit in 68B)
+  // exactly one error in that byte of every unit (of a random flit in 68B).
+  // A par_code of 0 or more inserts parity blocks with that N code.
   task automatic defmt_segment(fmt_t fmt, int unit_count, int idle_pct, int err_pct, int end_mode,
-                               int flip_byte = -1);
+                               int flip_byte = -1, int par_code = -1);
     logic [7:0] stream[$];
+    logic [7:0] wire_bytes[$];
+    unit_image_t imgs[$];
     defmt_exp_t exps[$];
+    defmt_exp_t reports[$];
+    int report_beat[$];
     int starts[$];
     int ends[$];
+    int block_chunk[$];
+    int block_group[$];
+    int beat_cycle[$];
+    int first_beat[$];
+    int second_beat[$];
     unit_image_t img;
     defmt_exp_t e;
+    bit lat;
     int unit_len;
     int beats;
     int stop_beat;
     int next_unit;
+    int next_report;
     int flips;
     int position;
     int flipped[$];
     int domains;
     int reset_cycles;
+    int n;
+    int block_bytes;
+    int period;
+    int data_count;
+    int blocks;
+    int first;
+    int second;
+    int source;
+    int pad_start;
+    logic [255:0] parity;
+    logic [7:0] value;
     logic [2047:0] beat;
+    par_exp_t pe;
 
+    lat = (fmt == `LK_FMT_LAT) || (fmt == `LK_FMT_LATSPARE);
     unit_len = (fmt == `LK_FMT_68B) ? GROUP_BYTES : BEAT_BYTES;
+    n = (par_code < 0) ? 0 : n_value(2'(par_code));
+    block_bytes = 64 * n;
+    period = 65536 * n;
+
+    // Build the units and their data stream
     for (int u = 0; u < unit_count; u++) begin
       img = make_unit(fmt);
       domains = 0;
@@ -439,32 +609,175 @@ module tb_rx;
       starts.push_back(stream.size());
       for (int i = 0; i < unit_len; i++) stream.push_back(img[8*i+:8]);
       ends.push_back(stream.size() - 1);
-      e.phase = (starts[u] % BEAT_BYTES) / CHUNK_BYTES;
+      e.phase = (wire_offset(starts[u], n) % BEAT_BYTES) / CHUNK_BYTES;
+      e.lanes = 4'b1111;
+      e.split = 1'b0;
+      e.lat_count = 0;
+      imgs.push_back(img);
       exps.push_back(e);
     end
 
-    beats = (stream.size() + BEAT_BYTES - 1) / BEAT_BYTES;
+    // Insert a parity block after every period of data bytes, from the
+    // data bytes of the period, and pad the last beat with random data
+    data_count = 0;
+    blocks = 0;
+    parity = '0;
+    pad_start = stream.size();
+    for (int d = 0; d < stream.size() || (wire_bytes.size() % BEAT_BYTES) != 0; d++) begin
+      if (d >= stream.size()) stream.push_back(8'($urandom));
+      value = stream[d];
+      wire_bytes.push_back(value);
+      if (n != 0) begin
+        parity[data_count%block_bytes] = parity[data_count%block_bytes] ^ (^value);
+        data_count++;
+        if (data_count == period) begin
+          blocks++;
+          while (block_chunk.size() <= wire_bytes.size() / BEAT_BYTES) begin
+            block_chunk.push_back(-1);
+            block_group.push_back(-1);
+          end
+          block_chunk[wire_bytes.size()/BEAT_BYTES] = (wire_bytes.size() % BEAT_BYTES) / CHUNK_BYTES;
+          if (fmt == `LK_FMT_68B) begin
+            block_group[wire_bytes.size()/BEAT_BYTES] = ((blocks * period) / CHUNK_BYTES) % 17;
+          end
+          for (int k = 0; k < block_bytes; k++) wire_bytes.push_back({7'd0, parity[k]});
+          parity = '0;
+          data_count = 0;
+        end
+      end
+    end
+    beats = wire_bytes.size() / BEAT_BYTES;
+    while (block_chunk.size() < beats) begin
+      block_chunk.push_back(-1);
+      block_group.push_back(-1);
+    end
+
+    // Expect one R2 report per unit, or per beat that ends a
+    // latency-optimized half, with the beats that the latency runs from
+    if (!lat) begin
+      for (int u = 0; u < unit_count; u++) begin
+        e = exps[u];
+        if (fmt == `LK_FMT_68B) begin
+          e.lat_count = 4;
+          for (int f = 0; f < 4; f++) begin
+            e.lat_beat[f]  = wire_offset(starts[u] + 68 * f + 67, n) / BEAT_BYTES;
+            e.lat_limit[f] = PORT_LIMIT_FULL;
+          end
+        end else begin
+          e.lat_count = 1;
+          e.lat_beat[0] = wire_offset(ends[u], n) / BEAT_BYTES;
+          e.lat_limit[0] = PORT_LIMIT_FULL;
+        end
+        reports.push_back(e);
+        report_beat.push_back(wire_offset(ends[u], n) / BEAT_BYTES);
+      end
+    end else begin
+      for (int u = 0; u < unit_count; u++) begin
+        first_beat.push_back(wire_offset(starts[u] + 127, n) / BEAT_BYTES);
+        second_beat.push_back(wire_offset(ends[u], n) / BEAT_BYTES);
+      end
+      // Random data that pads the last beat is framed like a flit, so a
+      // first half of it is reported too
+      if (stream.size() - pad_start >= 128) begin
+        img = '0;
+        for (int i = 0; i < 128; i++) img[8*i+:8] = stream[pad_start+i];
+        imgs.push_back(img);
+        first_beat.push_back(wire_offset(pad_start + 127, n) / BEAT_BYTES);
+      end
+      first  = 0;
+      second = 0;
+      for (int b = 0; b < beats; b++) begin
+        e = exps[0];
+        e.part = 2'b00;
+        e.lat_count = 0;
+        e.crc_ok = 4'hF;
+        e.hdr = '0;
+        if (first < first_beat.size() && first_beat[first] == b) begin
+          e.part[0] = 1'b1;
+          e.data[1023:0] = imgs[first][1023:0];
+          e.hdr[15:0] = imgs[first][15:0];
+          e.crc_ok[0] = lat_half_ok(imgs[first], 0);
+          e.lat_beat[e.lat_count] = b;
+          e.lat_limit[e.lat_count] = PORT_LIMIT_FIRST_HALF;
+          e.lat_count++;
+        end
+        if (second < unit_count && second_beat[second] == b) begin
+          e.part[1] = 1'b1;
+          e.data[2047:1024] = imgs[second][2047:1024];
+          e.crc_ok[1] = lat_half_ok(imgs[second], 1);
+          e.lat_beat[e.lat_count] = b;
+          e.lat_limit[e.lat_count] = PORT_LIMIT_FULL;
+          e.lat_count++;
+          // A second half alone sits behind its own first half
+          if (!e.part[0]) begin
+            e.data[1023:0] = imgs[second][1023:0];
+            e.hdr[15:0] = imgs[second][15:0];
+          end
+        end
+        e.lanes = e.part[1] ? 4'b1111 : 4'b0011;
+        e.split = (e.part == 2'b11) && (first != second);
+        if (e.part[0]) first++;
+        if (e.part[1]) second++;
+        if (e.part != 2'b00) begin
+          reports.push_back(e);
+          report_beat.push_back(b);
+        end
+      end
+    end
+
     stop_beat = (end_mode == END_DRAIN) ? beats : 1 + $urandom_range(beats - 1);
+
+    // Change the parity settings only while the link is down
+    if (par_rx_en != (n != 0) || (n != 0 && par_rx_n != 2'(par_code))) begin
+      raw_active = 1'b0;
+      step();
+    end
+    par_rx_en = (n != 0);
+    if (n != 0) par_rx_n = 2'(par_code);
+    par_segment_blocks = 0;
 
     defmt_fmt = fmt;
     raw_active = 1'b1;
     next_unit = 0;
+    next_report = 0;
     for (int b = 0; b < stop_beat; b++) begin
       if (b > 0 && $urandom_range(99) < idle_pct) begin
-        if (fmt == `LK_FMT_68B) begin
+        if (fmt == `LK_FMT_68B && n == 0) begin
           phase_gaps[pending_phase(starts, next_unit)]++;
+        end
+        if (fmt == `LK_FMT_68B && n != 0 && next_unit < unit_count) begin
+          par_gap_phases[exps[next_unit].phase]++;
         end
         raw_valid = 1'b0;
         repeat (1 + $urandom_range(2)) step();
       end
-      for (int i = 0; i < BEAT_BYTES; i++) begin
-        beat[8*i+:8] = (BEAT_BYTES * b + i < stream.size()) ? stream[BEAT_BYTES*b+i] : 8'($urandom);
-      end
+      for (int i = 0; i < BEAT_BYTES; i++) beat[8*i+:8] = wire_bytes[BEAT_BYTES*b+i];
+      beat_cycle.push_back(cycle);
       raw_valid = 1'b1;
       raw_data  = beat;
-      while (next_unit < unit_count && ends[next_unit] < BEAT_BYTES * (b + 1)) begin
-        exps[next_unit].cycle = cycle + R2_LATENCY;
-        defmt_q.push_back(exps[next_unit]);
+      if (n != 0) begin
+        pe.cycle = cycle + 1;
+        pe.n_index = n_index(2'(par_code));
+        pe.block = (block_chunk[b] >= 0);
+        pe.chunk = 4'(block_chunk[b]);
+        pe.group_offset = block_group[b];
+        pe.beat = beat;
+        par_q.push_back(pe);
+      end
+      while (next_report < reports.size() && report_beat[next_report] == b) begin
+        e = reports[next_report];
+        e.cycle = cycle + R2_LATENCY;
+        for (int k = 0; k < e.lat_count; k++) begin
+          source = e.lat_beat[k];
+          e.lat_cycle[k] = beat_cycle[source];
+          e.lat_measured[k] = (cycle - beat_cycle[source]) == (b - source);
+        end
+        defmt_q.push_back(e);
+        next_report++;
+      end
+      while (next_unit < unit_count && wire_offset(
+          ends[next_unit], n
+      ) < BEAT_BYTES * (b + 1)) begin
         next_unit++;
       end
       step();
@@ -477,10 +790,14 @@ module tb_rx;
         repeat (R2_LATENCY + 1) step();
         raw_active = 1'b0;
         repeat (2) step();
+        // A parity case must meet the blocks it was built to cross
+        if (n != 0 && blocks > 0 && par_segment_blocks != blocks) begin
+          fail($sformatf("parity case saw %0d of %0d blocks", par_segment_blocks, blocks));
+        end
       end
       END_DROP: begin
         repeat ($urandom_range(3)) step();
-        if (fmt == `LK_FMT_68B) begin
+        if (fmt == `LK_FMT_68B && n == 0) begin
           phase_stops[pending_phase(starts, next_unit)]++;
         end
         raw_active = 1'b0;
@@ -490,7 +807,7 @@ module tb_rx;
       default: begin
         // Reset alone, with the link left up and garbage offered during reset
         repeat ($urandom_range(3)) step();
-        if (fmt == `LK_FMT_68B) begin
+        if (fmt == `LK_FMT_68B && n == 0) begin
           phase_stops[pending_phase(starts, next_unit)]++;
         end
         rst = 1'b1;
@@ -505,6 +822,46 @@ module tb_rx;
         raw_valid = 1'b0;
       end
     endcase
+    if (n != 0 && end_mode == END_DRAIN && blocks == 0) begin
+      fail("parity case built with no block");
+    end
+  endtask
+
+  // Units needed to cross a number of parity blocks
+  function automatic int units_for_blocks(fmt_t fmt, int code, int blocks);
+    int unit_len;
+    unit_len = (fmt == `LK_FMT_68B) ? GROUP_BYTES : BEAT_BYTES;
+    return (blocks * 65536 * n_value(2'(code))) / unit_len + 2 + $urandom_range(20);
+  endfunction
+
+  task automatic defmt_parity_tests();
+    fmt_t fmts [4];
+    int   codes[3];
+    fmts  = '{`LK_FMT_STD, `LK_FMT_LAT, `LK_FMT_LATSPARE, `LK_FMT_68B};
+    codes = '{0, 1, 2};
+    foreach (codes[c]) begin
+      foreach (fmts[i]) begin
+        $display("[%0d] parity N=%0d %s: blocks at every phase, idles and bit errors", cycle,
+                 n_value(2'(codes[c])), fmt_name(fmts[i]));
+        // A 68B block steps one chunk back in the group per block, so
+        // seventeen blocks reach every offset. 256B phases repeat sooner.
+        defmt_segment(fmts[i], units_for_blocks(fmts[i], codes[c], (fmts[i] == `LK_FMT_68B) ? 17 : 5
+                      ), 20, 2, END_DRAIN, -1, codes[c]);
+      end
+      $display("[%0d] parity N=%0d: link drop and reset, then counts restart", cycle, n_value(
+               2'(codes[c])));
+      defmt_segment(`LK_FMT_68B, units_for_blocks(`LK_FMT_68B, codes[c], 2), 20, 5, END_DROP, -1,
+                    codes[c]);
+      defmt_segment(`LK_FMT_LAT, units_for_blocks(`LK_FMT_LAT, codes[c], 2), 20, 5, END_RESET, -1,
+                    codes[c]);
+      defmt_segment(`LK_FMT_STD, units_for_blocks(`LK_FMT_STD, codes[c], 1), 0, 5, END_DRAIN, -1,
+                    codes[c]);
+    end
+    $display("[%0d] parity code 3 acts as N=4", cycle);
+    defmt_segment(`LK_FMT_68B, units_for_blocks(`LK_FMT_68B, 3, 2), 20, 5, END_DRAIN, -1, 3);
+    defmt_segment(`LK_FMT_LAT, units_for_blocks(`LK_FMT_LAT, 3, 2), 20, 5, END_DRAIN, -1, 3);
+    $display("[%0d] parity off again", cycle);
+    defmt_segment(`LK_FMT_68B, 40, 20, 5, END_DRAIN);
   endtask
 
   task automatic defmt_tests();
@@ -557,22 +914,28 @@ module tb_rx;
     int second_index;
     int unit_index;
     int pick;
+    int skip_start;
+    int skip_length;
 
     lat = (fmt == `LK_FMT_LAT) || (fmt == `LK_FMT_LATSPARE);
     unit_chunks = (fmt == `LK_FMT_68B) ? 17 : 16;
     total = 0;
+
+    // Set the format a cycle before the first beat
     gb_fmt = fmt;
+    gb_valid = 1'b0;
+    gb_clear = 1'b1;
+    step();
     gb_clear = 1'b0;
     for (int b = 0; b < beats; b++) begin
       gb_clear = ($urandom_range(99) < 2);
       gb_valid = ($urandom_range(99) < 85);
-      pick = $urandom_range(3);
-      case (pick)
-        0, 1: n = 16;
-        default: n = $urandom_range(16);
-      endcase
-      gb_chunks = 5'(n);
-      gb_data   = random_beat();
+      gb_data = random_beat();
+
+      // Take the data chunks around the block announced for this beat
+      skip_start = gb_skip ? int'(gb_skip_chunk) : 16;
+      skip_length = gb_skip ? int'(gb_skip_chunks) : 0;
+      n = 16 - skip_length;
       #2;
 
       exp_valid = 1'b0;
@@ -581,7 +944,10 @@ module tb_rx;
       second_index = -1;
       unit_index = -1;
       if (gb_valid && !gb_clear) begin
-        for (int i = 0; i < n; i++) chunks.push_back(gb_data[128*i+:128]);
+        for (int i = 0; i < 16; i++) begin
+          if (i < skip_start || i >= skip_start + skip_length)
+            chunks.push_back(gb_data[128*i+:128]);
+        end
         for (int c = total; c < total + n; c++) begin
           if (lat && (c % 8) == 7) begin
             if (((c / 8) % 2) == 0) first_index = c - 7;
@@ -601,13 +967,14 @@ module tb_rx;
 
       if (gb_unit_valid !== exp_valid) begin
         fail($sformatf(
-             "gearbox %s unit_valid %b, expected %b (n %0d)",
+             "gearbox %s unit_valid %b, expected %b (block at %0d, %0d chunks)",
              fmt_name(
                  fmt
              ),
              gb_unit_valid,
              exp_valid,
-             n
+             skip_start,
+             skip_length
              ));
       end else if (exp_valid) begin
         if (gb_unit_part !== exp_part) begin
@@ -644,6 +1011,27 @@ module tb_rx;
       if (gb_clear) begin
         chunks.delete();
         total = 0;
+      end
+
+      // Announce the block of the next beat once this one is taken: none, one
+      // placed as parity places it, or any run of chunks
+      if (gb_valid) begin
+        pick = $urandom_range(3);
+        gb_skip = (pick != 0);
+        case (pick)
+          1: begin
+            gb_skip_chunks = 5'(4 << $urandom_range(2));
+            gb_skip_chunk =
+                4'(int'(gb_skip_chunks) * $urandom_range(16 / int'(gb_skip_chunks) - 1));
+          end
+          default: begin
+            gb_skip_chunk  = 4'($urandom_range(15));
+            gb_skip_chunks = 5'(1 + $urandom_range(15 - int'(gb_skip_chunk)));
+          end
+        endcase
+        if (pick >= 2 && $urandom_range(3) == 0) begin
+          gb_skip_chunk = 4'(16 - int'(gb_skip_chunks));
+        end
       end
       step();
     end
@@ -886,7 +1274,7 @@ module tb_rx;
     repeat (3) step();
     rst = 1'b0;
 
-    $display("[%0d] gearbox: short beats as left by parity removal", cycle);
+    $display("[%0d] gearbox: beats with a run of chunks skipped", cycle);
     gearbox_run(`LK_FMT_STD, 3000);
     gearbox_run(`LK_FMT_LAT, 3000);
     gearbox_run(`LK_FMT_LATSPARE, 1000);
@@ -894,6 +1282,7 @@ module tb_rx;
     gearbox_run(`LK_FMT_RAW, 500);
 
     defmt_tests();
+    defmt_parity_tests();
 
     demux_directed();
     $display("[%0d] demux: random slot streams", cycle);
@@ -923,6 +1312,32 @@ module tb_rx;
     end
     if (dm_violations == 0) fail("no slot rule violation reported");
 
+    // Parity coverage: every block phase of every N, every block offset in a
+    // 68B group, idles at every 68B phase, and split latency-optimized flits
+    for (int k = 0; k < 3; k++) begin
+      for (int chunk = 0; chunk < 16; chunk += 4 << k) begin
+        if (par_blocks[k][chunk] == 0) begin
+          fail($sformatf("no parity block for N=%0d at chunk %0d", 1 << k, chunk));
+        end
+      end
+      foreach (par_group_offsets[k][offset]) begin
+        if (par_group_offsets[k][offset] == 0) begin
+          fail($sformatf("no parity block for N=%0d at 68B group chunk %0d", 1 << k, offset));
+        end
+      end
+      for (int f = 1; f <= 4; f++) begin
+        if (par_units[f][k] == 0)
+          fail($sformatf("no %s units with N=%0d", fmt_name(3'(f)), 1 << k));
+      end
+    end
+    foreach (par_gap_phases[p]) begin
+      if (par_gap_phases[p] == 0) fail($sformatf("no idle cycle at 68B phase %0d with parity", p));
+    end
+    if (par_lat_first_alone == 0 || par_lat_second_alone == 0 || par_lat_split == 0) begin
+      fail("parity cases did not split latency-optimized halves across beats");
+    end
+    if (lat_checked[0] == 0 || lat_checked[1] == 0) fail("receive latency not measured");
+
     $display("units checked at R2: STD %0d, LAT %0d, LATSPARE %0d, 68B %0d, RAW %0d",
              units_checked[`LK_FMT_STD], units_checked[`LK_FMT_LAT],
              units_checked[`LK_FMT_LATSPARE], units_checked[`LK_FMT_68B],
@@ -933,6 +1348,24 @@ module tb_rx;
     $display("raw beat to R2: %0d cycles for every unit; raw to flit port with R3 and R4: %0d",
              R2_LATENCY, PORT_LATENCY);
     if (PORT_LATENCY > PORT_LIMIT_FIRST_HALF) fail("first-half latency above the limit");
+    $display("receive latency from the beat with the last byte: first halves %0d checked, max %0d;",
+             lat_checked[0], lat_max[0]);
+    $display("  full flits %0d checked, max %0d; %0d left out for an idle inside their unit",
+             lat_checked[1], lat_max[1], lat_skipped);
+    for (int k = 0; k < 3; k++) begin
+      string counts;
+      counts = "";
+      for (int chunk = 0; chunk < 16; chunk++)
+      counts = {counts, $sformatf(" %0d", par_blocks[k][chunk])};
+      $display("parity N=%0d blocks per chunk 0..15:%s", 1 << k, counts);
+      counts = "";
+      foreach (par_group_offsets[k][offset]) begin
+        counts = {counts, $sformatf(" %0d", par_group_offsets[k][offset])};
+      end
+      $display("parity N=%0d blocks per 68B group chunk 0..16:%s", 1 << k, counts);
+    end
+    $display("parity latency-optimized reports: first alone %0d, second alone %0d, split %0d",
+             par_lat_first_alone, par_lat_second_alone, par_lat_split);
     begin
       string counts;
       counts = "";
