@@ -204,6 +204,7 @@ module lk_rxretry (
   wire [ACT_W-1:0] head_act;
   wire head_suppress;
   wire head_release;
+  wire head_end;
   wire head_episode;
 
   wire whole;
@@ -304,7 +305,11 @@ module lk_rxretry (
   // Release a latency-optimized first half unless the marker shows it left already
   assign head_suppress = mid_marker && (marker_num_reg == head_number);
   assign head_release = fmt_lat && (head_act == ACT_DELIVER) && !head_suppress;
-  assign head_episode = mid_episode || head_fail || head_gap;
+
+  // End an episode at the expected explicit number in the first half, so a
+  // failing second half starts a new episode with its own NAK
+  assign head_end = head_match && (head_act != ACT_DROP);
+  assign head_episode = (mid_episode && !head_end) || head_fail || head_gap;
 
   // Finish a flit or group that arrived whole
   assign whole = fmt_68b || !fmt_lat || ((r2_part == PART_WHOLE) && !half_open_reg);

@@ -29,6 +29,7 @@ module lk_rxretry_chk (
     input logic [7:0] expected,
     input logic       episode,
     input logic       episode_start,
+    input logic       head_end,
     input logic       nak_pending,
     input logic       ack_force,
     input logic [7:0] last_done,
@@ -146,7 +147,11 @@ module lk_rxretry_chk (
 
   // Every episode owes one NAK, raised only by an episode start
   a_episode_start_nak :
-  assert property (episode_start |=> nak_pending && episode);
+  assert property (episode_start |=> nak_pending);
+  // A second half that fails ahead of the expected first half in the same
+  // unit starts an episode that this first half ends again
+  a_episode_start_open :
+  assert property (episode_start && !head_end |=> episode);
   a_nak_needs_episode :
   assert property (nak_pending && !nak_pending_prev |-> episode_start_prev);
   a_nak_held :
@@ -265,6 +270,7 @@ bind lk_rxretry lk_rxretry_chk u_lk_rxretry_chk (
     .expected            (expected_reg),
     .episode             (episode_reg),
     .episode_start       (episode_start),
+    .head_end            (head_end),
     .nak_pending         (nak_pending_reg),
     .ack_force           (ack_force_reg),
     .last_done           (last_done_reg),

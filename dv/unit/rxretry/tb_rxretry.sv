@@ -177,6 +177,24 @@ module tb_rxretry;
   int unsigned next_id = 1;
   string phase_name;
 
+  // Directed latency-optimized units for the first-half rule
+  typedef struct {
+    logic [1:0]  part;
+    logic [15:0] hdr;
+    logic [1:0]  ok;
+    int unsigned id;
+    int unsigned tail_id;
+  } dir_unit_t;
+  dir_unit_t dir_q[$];
+  bit directed = 1'b0;
+  int dir_taken = 0;
+  bit dir_hdr_req = 1'b0;
+  logic [7:0] dir_hdr_num;
+  bit dir_hdr_nak;
+  logic [7:0] dir_e;
+  logic [7:0] dir_last;
+  int dir_rows[string];
+
   // Partner transmitter
   unit_t tx_q[$];
   logic [7:0] tx_seq_next;
@@ -648,10 +666,30 @@ module tb_rxretry;
     inject_req = 1'b0;
   endtask
 
+  // Drive one directed unit: lanes 0 and 1 carry the head's flit, lanes 2
+  // and 3 the tail's
+  task automatic encode_directed();
+    dir_unit_t u;
+    u = dir_q.pop_front();
+    r2_valid  = 1'b1;
+    r2_part   = u.part;
+    r2_hdr    = {$urandom, 16'(urand(65536)), u.hdr};
+    r2_crc_ok = {2'b11, u.ok};
+    for (int lane = 0; lane < Lanes; lane++) begin
+      r2_data[lane*LaneW+:LaneW] = lane_pattern((lane < 2) ? u.id : u.tail_id, lane, 1'b0);
+    end
+    r2_data[15:0] = u.hdr;
+    dir_taken++;
+  endtask
+
   task automatic encode_cycle(bit allow);
     bit have;
     slot_t s;
     drive_idle();
+    if (directed) begin
+      if (allow && dir_q.size() > 0) encode_directed();
+      return;
+    end
     if (inject_req) begin
       encode_inject();
       return;
@@ -848,6 +886,9 @@ module tb_rxretry;
       n_releases++;
       if (rf_episode) n_episode_releases++;
     end
+    // The expected number in the first half ends an episode; its second half
+    // is judged on its own
+    if (act != ActDrop) rf_episode = 1'b0;
   endtask
 
   // Tail of a 256B flit: second half, or the whole STD flit
@@ -1118,6 +1159,13 @@ module tb_rxretry;
     tx_ack_done_num = 8'(urand(256));
     tx_ack_done_nak = 1'(urand(2));
     if (!raw_active) return;
+    if (directed) begin
+      tx_ack_done = dir_hdr_req;
+      tx_ack_done_num = dir_hdr_num;
+      tx_ack_done_nak = dir_hdr_nak;
+      dir_hdr_req = 1'b0;
+      return;
+    end
     if (done_q.size() > 0 && done_q[0].due <= cycle) begin
       h = done_q.pop_front();
       tx_ack_done = 1'b1;
@@ -1219,7 +1267,7 @@ module tb_rxretry;
       scoreboard();
       link_cycle();
       ack_cycle();
-      partner_cycle();
+      if (!directed) partner_cycle();
       // The deformatter hands over at most one unit in the first cycle down
       allow = raw_active || (retrain_first && chance(50));
       if (!raw_active) retrain_first = 1'b0;
@@ -1356,6 +1404,311 @@ module tb_rxretry;
     end
   endtask
 
+  // First-half rule, one directed case per row of its table
+
+  // Send one directed unit and wait until the stage has taken it
+  task automatic dir_send(logic [1:0] part, logic [15:0] hdr, logic [1:0] ok, int unsigned id,
+                          int unsigned tail_id);
+    dir_unit_t u;
+    int taken;
+    u.part = part;
+    u.hdr = hdr;
+    u.ok = ok;
+    u.id = id;
+    u.tail_id = tail_id;
+    taken = dir_taken;
+    dir_q.push_back(u);
+    wait (dir_taken == taken + 1);
+    @(posedge clk);
+    #0.5;
+  endtask
+
+  function automatic logic [15:0] dir_hdr(bit expl, logic [7:0] n);
+    return make_hdr(TypePayload, 1'b0, expl ? NumSeq : NumAck, expl ? n : 8'd0, 1'b0, 3'd0);
+  endfunction
+
+  function automatic logic [15:0] dir_nop();
+    return make_hdr(TypeNop, 1'b0, NumAck, 8'd0, 1'b0, 3'd0);
+  endfunction
+
+  task automatic dir_item(int unsigned id, logic [3:0] lanes);
+    item_t it;
+    it.id = id;
+    it.lanes = lanes;
+    expect_q[0].push_back(it);
+  endtask
+
+  // Compare the stage with one row of the table right after a unit
+  task automatic dir_check(string row, logic [3:0] lanes, bit marker, logic [7:0] marker_num,
+                           bit episode, bit nak, bit gap);
+    string where;
+    where = $sformatf("first-half rule %s", row);
+    if (r3_lane_deliver !== lanes)
+      fail($sformatf("%s: lanes %b delivered, expected %b", where, r3_lane_deliver, lanes));
+    if (u_dut.marker_valid_reg !== marker || (marker && u_dut.marker_num_reg !== marker_num))
+      fail($sformatf(
+           "%s: marker %0b/%0d, expected %0b/%0d",
+           where,
+           u_dut.marker_valid_reg,
+           u_dut.marker_num_reg,
+           marker,
+           marker_num
+           ));
+    if (ack_num !== dir_e - 8'd1)
+      fail($sformatf("%s: expected number %0d, want %0d", where, ack_num + 8'd1, dir_e));
+    if (u_dut.episode_reg !== episode)
+      fail($sformatf("%s: episode %0b, expected %0b", where, u_dut.episode_reg, episode));
+    if (ack_nak !== nak) fail($sformatf("%s: NAK owed %0b, expected %0b", where, ack_nak, nak));
+    if (ce_seq_gap !== gap)
+      fail($sformatf("%s: gap log %0b, expected %0b", where, ce_seq_gap, gap));
+    dir_rows[row] = dir_rows.exists(row) ? dir_rows[row] + 1 : 1;
+  endtask
+
+  task automatic dir_check_ack(string row, bit owed);
+    if (ack_req !== owed)
+      fail($sformatf("first-half rule %s: ack owed %0b, expected %0b", row, ack_req, owed));
+  endtask
+
+  // Let a header with the current ack and NAK leave, so that nothing is owed
+  task automatic dir_settle();
+    wait_cycles(2);
+    dir_hdr_num = ack_num;
+    dir_hdr_nak = ack_nak;
+    dir_hdr_req = 1'b1;
+    wait_cycles(4);
+    if (ack_req !== 1'b0 || ack_nak !== 1'b0)
+      fail("first-half rule: still owes an ack after a header");
+  endtask
+
+  // End an open episode with a clean whole flit at the expected number
+  task automatic dir_close(string row);
+    int unsigned id;
+    id = next_id++;
+    dir_item(id, 4'b0011);
+    dir_item(id, 4'b1100);
+    dir_send(2'b11, dir_hdr(1'b1, dir_e), 2'b11, id, id);
+    dir_e = dir_e + 8'd1;
+    dir_check(row, 4'b1111, 1'b0, 8'd0, 1'b0, 1'b0, 1'b0);
+    dir_settle();
+  endtask
+
+  task automatic first_half_rule();
+    int unsigned a;
+    int unsigned b;
+    int unsigned c;
+    int unsigned x;
+    $display("[%0d] first-half rule: directed rows", cycle);
+    link_reset(`LK_FMT_LAT, 1'b1, 2'b01);
+    set_defaults();
+    stack_mix = 2'b01;
+    drain();
+    directed = 1'b1;
+    dir_e = rf_expected;
+
+    // Row 4, explicit, and table B with a good second half
+    a = next_id++;
+    dir_item(a, 4'b0011);
+    dir_item(a, 4'b1100);
+    dir_send(2'b01, dir_hdr(1'b1, dir_e), 2'b01, a, a);
+    dir_check("4 explicit", 4'b0011, 1'b1, dir_e, 1'b0, 1'b0, 1'b0);
+    dir_send(2'b10, dir_hdr(1'b1, dir_e), 2'b11, a, a);
+    dir_e = dir_e + 8'd1;
+    dir_check("B ok", 4'b1100, 1'b0, 8'd0, 1'b0, 1'b0, 1'b0);
+    dir_check_ack("B ok", 1'b1);
+    dir_settle();
+
+    // Row 4, implicit, then a failing second half brings a NAK at once
+    b = next_id++;
+    dir_item(b, 4'b0011);
+    dir_send(2'b01, dir_hdr(1'b0, dir_e), 2'b01, b, b);
+    dir_check("4 implicit", 4'b0011, 1'b1, dir_e, 1'b0, 1'b0, 1'b0);
+    dir_send(2'b10, dir_hdr(1'b0, dir_e), 2'b01, b, b);
+    dir_check("B fail", 4'b0000, 1'b1, dir_e, 1'b1, 1'b1, 1'b0);
+    dir_settle();
+
+    // Row 7: the replayed first half is out already and ends the episode
+    dir_item(b, 4'b1100);
+    dir_send(2'b01, dir_hdr(1'b1, dir_e), 2'b01, b, b);
+    dir_check("7", 4'b0000, 1'b1, dir_e, 1'b0, 1'b0, 1'b0);
+    dir_send(2'b10, dir_hdr(1'b1, dir_e), 2'b11, b, b);
+    dir_e = dir_e + 8'd1;
+    dir_check("B ok", 4'b1100, 1'b0, 8'd0, 1'b0, 1'b0, 1'b0);
+    dir_settle();
+
+    // Row 1 opens an episode; row 5 ends it while its NAK is still pending,
+    // and the failing second half is served by that NAK
+    x = next_id++;
+    dir_send(2'b01, dir_hdr(1'b1, dir_e), 2'b00, x, x);
+    dir_check("1 closed", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b1, 1'b0);
+    dir_send(2'b10, dir_hdr(1'b1, dir_e), 2'b11, x, x);
+    dir_check("1 closed", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b1, 1'b0);
+    c = next_id++;
+    dir_item(c, 4'b0011);
+    dir_send(2'b01, dir_hdr(1'b1, dir_e), 2'b01, c, c);
+    dir_check("5 NAK pending", 4'b0011, 1'b1, dir_e, 1'b0, 1'b1, 1'b0);
+    dir_send(2'b10, dir_hdr(1'b1, dir_e), 2'b01, c, c);
+    dir_check("B fail", 4'b0000, 1'b1, dir_e, 1'b1, 1'b1, 1'b0);
+    dir_settle();
+
+    // Row 7 with the second half failing again: a second NAK at once
+    dir_send(2'b01, dir_hdr(1'b1, dir_e), 2'b01, c, c);
+    dir_check("7", 4'b0000, 1'b1, dir_e, 1'b0, 1'b0, 1'b0);
+    dir_send(2'b10, dir_hdr(1'b1, dir_e), 2'b01, c, c);
+    dir_check("B fail", 4'b0000, 1'b1, dir_e, 1'b1, 1'b1, 1'b0);
+    dir_settle();
+    dir_item(c, 4'b1100);
+    dir_send(2'b01, dir_hdr(1'b1, dir_e), 2'b01, c, c);
+    dir_check("7", 4'b0000, 1'b1, dir_e, 1'b0, 1'b0, 1'b0);
+    dir_send(2'b10, dir_hdr(1'b1, dir_e), 2'b11, c, c);
+    dir_e = dir_e + 8'd1;
+    dir_check("B ok", 4'b1100, 1'b0, 8'd0, 1'b0, 1'b0, 1'b0);
+    dir_settle();
+
+    // Rows 9, 3, 8, 1 and 2 inside an episode change nothing but the ack
+    x = next_id++;
+    dir_send(2'b01, dir_hdr(1'b1, dir_e + 8'd5), 2'b01, x, x);
+    dir_check("9 closed", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b1, 1'b1);
+    dir_send(2'b10, dir_hdr(1'b1, dir_e + 8'd5), 2'b01, x, x);
+    dir_check("9 closed", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b1, 1'b0);
+    dir_settle();
+    dir_send(2'b01, dir_hdr(1'b0, dir_e), 2'b01, x, x);
+    dir_check("3", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b0, 1'b0);
+    dir_send(2'b10, dir_hdr(1'b0, dir_e), 2'b01, x, x);
+    dir_check("3", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b0, 1'b0);
+    dir_send(2'b11, dir_hdr(1'b1, dir_e + 8'd3), 2'b11, x, x);
+    dir_check("9 open", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b0, 1'b0);
+    dir_send(2'b01, dir_hdr(1'b1, dir_e - 8'd1), 2'b01, x, x);
+    dir_check("8 open", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b0, 1'b0);
+    dir_check_ack("8 open", 1'b1);
+    dir_send(2'b10, dir_hdr(1'b1, dir_e - 8'd1), 2'b01, x, x);
+    dir_check("8 open", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b0, 1'b0);
+    dir_settle();
+    dir_send(2'b01, dir_hdr(1'b1, dir_e), 2'b00, x, x);
+    dir_check("1 open", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b0, 1'b0);
+    dir_send(2'b10, dir_hdr(1'b1, dir_e), 2'b11, x, x);
+    dir_check("1 open", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b0, 1'b0);
+    dir_send(2'b11, make_hdr(2'b10, 1'b0, NumSeq, dir_e, 1'b0, 3'd0), 2'b11, x, x);
+    dir_check("1 open", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b0, 1'b0);
+    dir_send(2'b01, dir_nop(), 2'b01, x, x);
+    dir_check("2 open", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b0, 1'b0);
+    dir_send(2'b10, dir_nop(), 2'b01, x, x);
+    dir_check("2 open", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b0, 1'b0);
+
+    // Row 5 with its NAK sent, then a good second half
+    c = next_id++;
+    dir_item(c, 4'b0011);
+    dir_item(c, 4'b1100);
+    dir_send(2'b01, dir_hdr(1'b1, dir_e), 2'b01, c, c);
+    dir_check("5 NAK sent", 4'b0011, 1'b1, dir_e, 1'b0, 1'b0, 1'b0);
+    dir_send(2'b10, dir_hdr(1'b1, dir_e), 2'b11, c, c);
+    dir_e = dir_e + 8'd1;
+    dir_check("B ok", 4'b1100, 1'b0, 8'd0, 1'b0, 1'b0, 1'b0);
+    dir_settle();
+
+    // Rows 2, 8 and 1 with the episode closed: a failing second half after a
+    // NOP or a duplicate, and a failing or reserved first half, each bring a NAK
+    dir_send(2'b01, dir_nop(), 2'b01, x, x);
+    dir_check("2 closed", 4'b0000, 1'b0, 8'd0, 1'b0, 1'b0, 1'b0);
+    dir_send(2'b10, dir_nop(), 2'b01, x, x);
+    dir_check("2 closed", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b1, 1'b0);
+    dir_settle();
+    dir_close("5 whole");
+    dir_send(2'b01, dir_hdr(1'b1, dir_e - 8'd2), 2'b01, x, x);
+    dir_check("8 closed", 4'b0000, 1'b0, 8'd0, 1'b0, 1'b0, 1'b0);
+    dir_check_ack("8 closed", 1'b1);
+    dir_send(2'b10, dir_hdr(1'b1, dir_e - 8'd2), 2'b01, x, x);
+    dir_check("8 closed", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b1, 1'b0);
+    dir_settle();
+    dir_close("5 whole");
+    dir_send(2'b11, make_hdr(2'b11, 1'b0, NumSeq, dir_e, 1'b0, 3'd0), 2'b11, x, x);
+    dir_check("1 closed", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b1, 1'b0);
+    dir_settle();
+
+    // Whole flit inside an episode: released, second half fails, new NAK,
+    // and the replay delivers only the second half
+    c = next_id++;
+    dir_item(c, 4'b0011);
+    dir_send(2'b11, dir_hdr(1'b1, dir_e), 2'b01, c, c);
+    dir_check("5 whole", 4'b0011, 1'b1, dir_e, 1'b1, 1'b1, 1'b0);
+    dir_settle();
+    dir_item(c, 4'b1100);
+    dir_send(2'b11, dir_hdr(1'b1, dir_e), 2'b11, c, c);
+    dir_e = dir_e + 8'd1;
+    dir_check("7 whole", 4'b1100, 1'b0, 8'd0, 1'b0, 1'b0, 1'b0);
+    dir_settle();
+
+    // Row 6: a first half out, its second half lost in a retrain, the
+    // explicit replay drops the first half and delivers the second
+    a = next_id++;
+    dir_item(a, 4'b0011);
+    dir_item(a, 4'b1100);
+    dir_send(2'b01, dir_hdr(1'b1, dir_e), 2'b01, a, a);
+    dir_check("4 explicit", 4'b0011, 1'b1, dir_e, 1'b0, 1'b0, 1'b0);
+    retrain_request();
+    wait (!raw_active);
+    wait (raw_active);
+    wait_cycles(2);
+    dir_send(2'b01, dir_hdr(1'b1, dir_e), 2'b01, a, a);
+    dir_check("6 explicit", 4'b0000, 1'b1, dir_e, 1'b0, 1'b0, 1'b0);
+    dir_send(2'b10, dir_hdr(1'b1, dir_e), 2'b11, a, a);
+    dir_e = dir_e + 8'd1;
+    dir_check("B ok", 4'b1100, 1'b0, 8'd0, 1'b0, 1'b0, 1'b0);
+    dir_settle();
+
+    // Row 6 with an implicit number: the replay after the retrain starts at
+    // an older unit, so the released flit follows with an implicit number
+    a = next_id++;
+    dir_item(a, 4'b0011);
+    dir_item(a, 4'b1100);
+    dir_send(2'b01, dir_hdr(1'b1, dir_e), 2'b01, a, a);
+    dir_check("4 explicit", 4'b0011, 1'b1, dir_e, 1'b0, 1'b0, 1'b0);
+    retrain_request();
+    wait (!raw_active);
+    wait (raw_active);
+    wait_cycles(2);
+    dir_send(2'b11, dir_hdr(1'b1, dir_e - 8'd1), 2'b11, x, x);
+    dir_check("8 closed", 4'b0000, 1'b1, dir_e, 1'b0, 1'b0, 1'b0);
+    dir_send(2'b01, dir_hdr(1'b0, dir_e), 2'b01, a, a);
+    dir_check("6 implicit", 4'b0000, 1'b1, dir_e, 1'b0, 1'b0, 1'b0);
+    dir_send(2'b10, dir_hdr(1'b0, dir_e), 2'b11, a, a);
+    dir_e = dir_e + 8'd1;
+    dir_check("B ok", 4'b1100, 1'b0, 8'd0, 1'b0, 1'b0, 1'b0);
+    dir_settle();
+
+    wait_cycles(4);
+    directed = 1'b0;
+    if (expect_q[0].size() != 0) fail("first-half rule: a directed delivery never came");
+    expect_q[0].delete();
+    foreach (dir_rows[row])
+      $display("  first-half rule row %-14s checked %0d times", row, dir_rows[row]);
+    begin
+      string rows[] = '{
+          "1 closed",
+          "1 open",
+          "2 closed",
+          "2 open",
+          "3",
+          "4 explicit",
+          "4 implicit",
+          "5 NAK pending",
+          "5 NAK sent",
+          "5 whole",
+          "6 explicit",
+          "6 implicit",
+          "7",
+          "7 whole",
+          "8 closed",
+          "8 open",
+          "9 closed",
+          "9 open",
+          "B ok",
+          "B fail"
+      };
+      foreach (rows[k])
+      if (!dir_rows.exists(rows[k])) fail($sformatf("first-half rule row %s not run", rows[k]));
+    end
+  endtask
+
   task automatic require(string what, int count);
     string padded;
     padded = what;
@@ -1443,6 +1796,8 @@ module tb_rxretry;
     pt_close = 15;
     pm_crc = 5;
     run_phase("lat closed stacks", 6000);
+
+    first_half_rule();
 
     link_reset(`LK_FMT_LATSPARE, 1'b1, 2'b11);
     set_defaults();
