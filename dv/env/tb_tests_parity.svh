@@ -302,12 +302,12 @@ class test_parity_latency extends test_parity;
     return missing == "";
   endfunction
 
-  // Offer single flits at phases not yet measured, each on an idle link, and move the stream
-  // across the next block when its resting phase is measured already
+  // Single flits on an idle link until every phase is measured. Each flit moves the resting
+  // phase by its own length and fill; a loaded run across a block moves it further.
   task automatic fill_phases(int d, int step, longint block);
     string missing;
     int    quiet;
-    for (int r = 0; r < 8 && !phases_done(d, step, missing); r++) begin
+    for (int r = 0; r < 12 && !phases_done(d, step, missing); r++) begin
       env.cycles(200);
       env.set_measure(1'b1);
       quiet = 0;
@@ -315,7 +315,7 @@ class test_parity_latency extends test_parity;
         env.cycles(1);
         if (env.proto[d][0].cur_valid || env.proto[d][0].sent < env.proto[d][0].to_send) quiet = 0;
         else quiet++;
-        if (quiet > 60 && phase_missing(d, step, env.mon[d].stream_phase())) begin
+        if (quiet > 60) begin
           env.start_traffic(d, 0, 1, 100);
           quiet = 0;
         end
@@ -893,6 +893,17 @@ class test_parity_lat_episode extends test_parity;
     end
   endtask
 
+  // Wait for B's NAK, so that the next payload flit on the A to B wire is the replay
+  task automatic wait_nak(int naks);
+    int n;
+    n = 0;
+    while (env.mon[0].naks == naks && n < 400) begin
+      env.cycles(1);
+      n++;
+    end
+    expect_true(env.mon[0].naks > naks, "no NAK within 400 cycles of the corruption");
+  endtask
+
   task automatic case_start(string what);
     bit [31:0] data;
     tb_log::note(name, $sformatf("%s, A to B at phase %0d", what, env.mon[0].stream_phase()));
@@ -929,37 +940,37 @@ class test_parity_lat_episode extends test_parity;
 
   // Second half of a lone flit, then again of its replay: two episodes, no timer
   task automatic second_half_twice();
+    int naks;
     case_start("second-half failure of a lone flit and of its replay");
+    naks = env.mon[0].naks;
     env.start_traffic(0, 0, 1, 100);
     hit(5);
+    wait_nak(naks);
     hit(5);
     case_end(2, 2, 2);
   endtask
 
   // First half of a lone flit, then the second half of its replay
   task automatic first_then_second();
+    int naks;
     case_start("first-half failure of a lone flit, then second-half failure of its replay");
+    naks = env.mon[0].naks;
     env.start_traffic(0, 0, 1, 100);
     hit(1);
+    wait_nak(naks);
     hit(5);
     case_end(2, 2, 2);
   endtask
 
   // A corrupted NOP opens an episode with nothing to replay; the next flit fails in its second half
   task automatic nop_then_second();
-    int n;
     int naks;
     case_start("NOP failure, then second-half failure of the next flit");
     naks = env.mon[0].naks;
     env.start_traffic(0, 0, 1, 100);
     env.start_traffic(1, 0, 1, 100);
     hit(6);
-    n = 0;
-    while (env.mon[0].naks == naks && n < 400) begin
-      env.cycles(1);
-      n++;
-    end
-    expect_true(env.mon[0].naks > naks, "no NAK for the corrupted NOP");
+    wait_nak(naks);
     env.cycles(env.chan[1].latency + 40);
     env.start_traffic(0, 0, 1, 100);
     hit(5);
