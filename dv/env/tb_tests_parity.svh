@@ -163,19 +163,20 @@ class test_parity extends test_traffic;
     end
   endtask
 
-  // Wait until the A to B stream is within 600 data bytes of a block, on either side of it
-  task automatic wait_near_block();
+  // Wait until the A to B stream is a few beats before a block, or just past one. At full load
+  // the stream moves about 256 bytes a cycle, so the window ahead is wider than the delay.
+  task automatic wait_near_block(bit ahead);
     int n;
     longint size;
     size = env.mon[0].block_data;
     n = 0;
     while (!(env.mon[0].data_count >= size &&
-             (env.mon[0].data_count % size < 600 || env.mon[0].left_before_block() < 600)) && n < 40000) begin
+             (ahead ? env.mon[0].data_count % size > size - 5000 : env.mon[0].data_count % size < 600)) && n < 40000) begin
       env.cycles(1);
       n++;
     end
     expect_true(n < 40000, "the stream never came near a block for the retrain");
-    env.cycles($urandom_range(20));
+    env.cycles($urandom_range(8));
   endtask
 
   task automatic stop_errors();
@@ -196,7 +197,7 @@ class test_parity extends test_traffic;
       for (int i = 0; i < block_hits; i++) env.chan[d].add_hit(HIT_STREAM, 4);
     end
     for (int r = 0; r < mid_retrains; r++) begin
-      if (retrain_near_block) wait_near_block();
+      if (retrain_near_block) wait_near_block(r % 2);
       else env.cycles(500 + $urandom_range(1500));
       tb_log::note(name, $sformatf("retrain in mid-traffic, %0d data bytes before the next block",
                                    env.mon[0].left_before_block()));
