@@ -440,12 +440,27 @@ endclass
 
 // Retimer partner pacing a parity stream: credits run out at nonzero phases
 class test_parity_retimer extends test_parity;
+  int starved;   // cycles A sent nothing at a nonzero phase after a block, with a beat offered
+
   function new(tb_env env, string name);
     super.new(env, name);
   endfunction
 
+  // Sample at the falling edge, where the outputs of the last rising edge are settled
+  task automatic watch_starved();
+    forever begin
+      @(negedge env.vif[0].clk);
+      if (env.phy.is_active() && env.vif[0].m_raw_valid !== 1'b1 && env.vif[0].s_flit_valid[0] === 1'b1 &&
+          env.mon[0].parity_blocks > 0 && env.mon[0].stream_phase() != 0)
+        starved++;
+    end
+  endtask
+
   virtual task body();
     int n;
+    fork
+      watch_starved();
+    join_none
     env.set_partner(1, 1'b1);
     env.partner[1].retimer = 1'b1;
     env.partner[1].credits = 8;
@@ -469,10 +484,9 @@ class test_parity_retimer extends test_parity;
     negotiate();
     env.wait_delivered(drain_limit);
     env.cycles(200);
-    tb_log::note(name, $sformatf("retimer buffer peak %0d of %0d credits, %0d idle cycles at a nonzero phase after a block",
-                                 env.partner[1].rt_max_fill, env.partner[1].credits, env.mon[0].idles_off_phase));
-    expect_true(env.partner[1].rt_max_fill >= env.partner[1].credits, "the credits never ran out");
-    expect_true(env.mon[0].idles_off_phase > 0, "A never left the stream resting at a nonzero phase after a block");
+    tb_log::note(name, $sformatf("retimer buffer peak %0d of %0d credits, %0d empty cycles at a nonzero phase after a block with a beat offered",
+                                 env.partner[1].rt_max_fill, env.partner[1].credits, starved));
+    expect_true(starved > 0, "A never ran out of credit at a nonzero phase after a block");
     expect_true(env.chan[0].corrupted > 0, "no flit was corrupted");
     require_blocks();
   endtask
