@@ -271,6 +271,7 @@ module lk_adapter (
         .raw_active        (raw_active),
         .par_en            (par_en),
         .par_n             (par_n),
+        .cfg_fmt           (cfg_fmt),
         .par_tx_valid      (par_tx_valid),
         .par_tx_ready      (par_tx_ready),
         .par_tx_opc        (par_tx_opc),

@@ -8,6 +8,7 @@ module lk_parity (
     raw_active,
     par_en,
     par_n,
+    cfg_fmt,
     par_tx_valid,
     par_tx_ready,
     par_tx_opc,
@@ -56,6 +57,9 @@ module lk_parity (
   // Register fields
   input wire par_en;
   input wire [`LK_PAR_N_W-1:0] par_n;
+
+  // Negotiated format
+  input wire [`LK_FMT_W-1:0] cfg_fmt;
 
   // Sideband requests
   output wire par_tx_valid;
@@ -158,7 +162,10 @@ module lk_parity (
   // Own request timing
   // An answer counts only once a copy of the request went to the sideband. After
   // a timeout par_done stays low, so the retrain cannot exit before LinkError.
-  wire req_due = raw_is_retrain && par_en && !req_issued_reg;
+  // Raw format has no stream framing, so it neither requests nor accepts parity
+  wire par_usable = par_en && (cfg_fmt != `LK_FMT_RAW);
+
+  wire req_due = raw_is_retrain && par_usable && !req_issued_reg;
   wire answer_in = raw_is_retrain && req_wait_reg && req_sent_reg && (rx_par_ack || rx_par_nak);
   wire timer_last = timer_reg == `LK_TIMEOUT_TICKS - 1'b1;
   wire timeout = req_wait_reg && !answer_in && tick && timer_last;
@@ -169,7 +176,7 @@ module lk_parity (
   wire req_arrives = rx_par_req && !answer_waiting;
   wire held_release = held_reg && !raw_is_active;
   wire answer_decide = held_release || (req_arrives && !raw_is_active);
-  wire answer_ack = raw_is_retrain && par_en;
+  wire answer_ack = raw_is_retrain && par_usable;
   wire [`LK_PAR_N_W-1:0] answer_n = held_reg ? held_n_reg : rx_par_n;
 
   wire load_answer = out_free && answer_pend_reg;

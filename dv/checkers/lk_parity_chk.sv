@@ -6,7 +6,7 @@ module lk_parity_chk (
     tick,
     raw_state_sts,
     raw_active,
-    par_en,
+    par_usable,
     par_tx_valid,
     par_tx_ready,
     par_tx_opc,
@@ -34,7 +34,7 @@ module lk_parity_chk (
   input logic tick;
   input logic [`LK_STATE_W-1:0] raw_state_sts;
   input logic raw_active;
-  input logic par_en;
+  input logic par_usable;
   input logic par_tx_valid;
   input logic par_tx_ready;
   input logic [`LK_OPC_W-1:0] par_tx_opc;
@@ -158,7 +158,7 @@ module lk_parity_chk (
   assert property (@(posedge clk) disable iff (rst) !par_done |-> $past(retrain));
 
   a_done_falls :
-  assert property (@(posedge clk) disable iff (rst) (retrain_entry && par_en) |=> !par_done);
+  assert property (@(posedge clk) disable iff (rst) (retrain_entry && par_usable) |=> !par_done);
 
   a_done_rises :
   assert property (@(posedge clk) disable iff (rst) $rose(
@@ -194,7 +194,7 @@ module lk_parity_chk (
   assert property (@(posedge clk) disable iff (rst) $rose(
       par_rx_en
   ) |-> $past(
-      retrain && par_en && (rx_par_req || retrain_entry)
+      retrain && par_usable && (rx_par_req || retrain_entry)
   ));
 
   a_rx_n_active :
@@ -271,7 +271,7 @@ bind lk_parity lk_parity_chk u_lk_parity_chk (
     .tick(tick),
     .raw_state_sts(raw_state_sts),
     .raw_active(raw_active),
-    .par_en(par_en),
+    .par_usable(par_usable),
     .par_tx_valid(par_tx_valid),
     .par_tx_ready(par_tx_ready),
     .par_tx_opc(par_tx_opc),

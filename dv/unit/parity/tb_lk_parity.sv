@@ -60,6 +60,7 @@ module tb_lk_parity;
   logic [`LK_PAR_N_W-1:0] par_tx_n;
   logic par_rx_en;
   logic [`LK_PAR_N_W-1:0] par_rx_n;
+  logic [`LK_FMT_W-1:0] cfg_fmt = `LK_FMT_STD;
   logic rx_par_beat_valid;
   logic [`LK_DATA_W-1:0] rx_par_beat;
   logic rx_par_block;
@@ -83,6 +84,7 @@ module tb_lk_parity;
       .raw_active(raw_active),
       .par_en(par_en),
       .par_n(par_n),
+      .cfg_fmt(cfg_fmt),
       .par_tx_valid(par_tx_valid),
       .par_tx_ready(par_tx_ready),
       .par_tx_opc(par_tx_opc),
@@ -546,6 +548,21 @@ module tb_lk_parity;
     for (int n = 0; n < 4; n++) begin
       negotiate(1'b1, n[1:0], ANSWER_ACK, PARTNER_NONE, `LK_PAR_N1, $sformatf("ack N code %0d", n));
     end
+
+    $display("[%0d] case: raw format, enable set, no request and a partner request refused", cycle);
+    cfg_fmt = `LK_FMT_RAW;
+    par_en = 1'b1;
+    par_n = `LK_PAR_N1;
+    enter_retrain(1'b0);
+    step((RESEND_TICKS + 64) * TICK_DIV);
+    check(count_msgs(`LK_OPC_PAR_REQ) == 0, "raw format: PAR_REQ sent");
+    partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N1);
+    take_msg(`LK_OPC_PAR_NAK, code, found, MSG_CYCLES);
+    check_states(1'b0, 1'b0, "raw format");
+    expect_no_msg("raw format");
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(ANSWER_CYCLES);
+    cfg_fmt = `LK_FMT_STD;
 
     $display("[%0d] case: request and nak", cycle);
     negotiate(1'b1, `LK_PAR_N2, ANSWER_NAK, PARTNER_NONE, `LK_PAR_N1, "nak");
