@@ -1177,6 +1177,34 @@ class test_parity_selftest extends test_parity;
   endtask
 endclass
 
+// Raw format carries no parity, whatever the enables
+class test_parity_raw extends test_parity;
+  function new(tb_env env, string name);
+    super.new(env, name);
+    count = 800;
+  endfunction
+
+  virtual task body();
+    int acks;
+    set_caps(env, CAP_RAW_ONLY);
+    set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
+    start_reset();
+    bring_up();
+    acks = env.sbmon.par_ack_seen[0] + env.sbmon.par_ack_seen[1];
+    expect_given = 1'b1;
+    expect_on = 2'b00;
+    negotiate();
+    expect_true(env.sbmon.par_ack_seen[0] + env.sbmon.par_ack_seen[1] == acks, "a parity request was acked in raw format");
+    start_all(count, load);
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+    for (int d = 0; d < 2; d++)
+      expect_true(env.mon[d].beats >= 65536 / 256, $sformatf("%s carried %0d beats, fewer than one block period",
+                                                             env.mon[d].name, env.mon[d].beats));
+    check_parity_log();
+  endtask
+endclass
+
 // Build a parity test by name, or return null
 function automatic tb_test make_parity_test(tb_env env, string name);
   test_parity t;
@@ -1284,6 +1312,11 @@ function automatic tb_test make_parity_test(tb_env env, string name);
     "selftest_parity_byte", "selftest_parity_68b_rule": begin
       test_parity_selftest q;
       q = new(env, name, (name == "selftest_parity_byte") ? 10 : 11);
+      return q;
+    end
+    "parity_raw": begin
+      test_parity_raw q;
+      q = new(env, name);
       return q;
     end
     "parity_l1_wake": begin
