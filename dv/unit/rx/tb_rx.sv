@@ -521,7 +521,7 @@ module tb_rx;
   endfunction
 
   function automatic bit lat_half_ok(unit_image_t img, int half);
-    return tb_rx_crc32(img, 128 * half, 124) == img[8*(128*half+124)+:32];
+    return tb_crc32(img, 128 * half, 124) == img[8*(128*half+124)+:32];
   endfunction
 
   // ---------------------------------------------------------------------------
