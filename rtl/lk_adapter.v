@@ -1,701 +1,754 @@
 // Larkspur-D2D adapter top level
 
-`include "lk_defs.vh"
-
 module lk_adapter (
-    input  wire                    clk,
-    input  wire                    rst,
-    input  wire                    tick_toggle,
-
-    // Stack 0 flit port
-    input  wire                    s_flit0_valid,
-    output wire                    s_flit0_ready,
-    input  wire [`LK_DATA_W-1:0]   s_flit0_data,
-    input  wire [`LK_LANES-1:0]    s_flit0_lane_valid,
-    output wire                    m_flit0_valid,
-    output wire [`LK_DATA_W-1:0]   m_flit0_data,
-    output wire [`LK_LANES-1:0]    m_flit0_lane_valid,
-    input  wire [`LK_STATE_W-1:0]  flit0_state_req,
-    output wire [`LK_STATE_W-1:0]  flit0_state_sts,
-    output wire                    flit0_rx_active_req,
-    input  wire                    flit0_rx_active_ack,
-    output wire                    flit0_pm_nak,
-    output wire [`LK_FMT_W-1:0]    flit0_fmt,
-    output wire [`LK_MUX_W-1:0]    flit0_mux,
-
-    // Stack 1 flit port
-    input  wire                    s_flit1_valid,
-    output wire                    s_flit1_ready,
-    input  wire [`LK_DATA_W-1:0]   s_flit1_data,
-    input  wire [`LK_LANES-1:0]    s_flit1_lane_valid,
-    output wire                    m_flit1_valid,
-    output wire [`LK_DATA_W-1:0]   m_flit1_data,
-    output wire [`LK_LANES-1:0]    m_flit1_lane_valid,
-    input  wire [`LK_STATE_W-1:0]  flit1_state_req,
-    output wire [`LK_STATE_W-1:0]  flit1_state_sts,
-    output wire                    flit1_rx_active_req,
-    input  wire                    flit1_rx_active_ack,
-    output wire                    flit1_pm_nak,
-    output wire [`LK_FMT_W-1:0]    flit1_fmt,
-    output wire [`LK_MUX_W-1:0]    flit1_mux,
-
-    // Raw PHY port
-    output wire                    m_raw_valid,
-    input  wire                    m_raw_ready,
-    output wire [`LK_DATA_W-1:0]   m_raw_data,
-    input  wire                    s_raw_valid,
-    input  wire [`LK_DATA_W-1:0]   s_raw_data,
-    output wire [`LK_STATE_W-1:0]  raw_state_req,
-    output wire                    raw_linkerror_req,
-    input  wire [`LK_STATE_W-1:0]  raw_state_sts,
-    input  wire                    raw_phy_retrain_req,
-    input  wire                    raw_phy_ce,
-    input  wire                    raw_phy_ue,
-    input  wire                    raw_train_retry_ok,
-
-    // Sideband
-    output wire                    m_sb_valid,
-    input  wire                    m_sb_ready,
-    output wire [`LK_SB_W-1:0]     m_sb_data,
-    input  wire                    s_sb_valid,
-    input  wire [`LK_SB_W-1:0]     s_sb_data,
-
-    // APB4
-    input  wire                    s_apb_psel,
-    input  wire                    s_apb_penable,
-    input  wire                    s_apb_pwrite,
-    input  wire [`LK_APB_AW-1:0]   s_apb_paddr,
-    input  wire [31:0]             s_apb_pwdata,
-    input  wire [3:0]              s_apb_pstrb,
-    input  wire [2:0]              s_apb_pprot,
-    output wire [31:0]             s_apb_prdata,
-    output wire                    s_apb_pready,
-    output wire                    s_apb_pslverr,
-
-    output wire                    irq
+    clk,
+    rst,
+    tick_toggle,
+    s_flit0_valid,
+    s_flit0_ready,
+    s_flit0_data,
+    s_flit0_lane_valid,
+    m_flit0_valid,
+    m_flit0_data,
+    m_flit0_lane_valid,
+    flit0_state_req,
+    flit0_state_sts,
+    flit0_rx_active_req,
+    flit0_rx_active_ack,
+    flit0_pm_nak,
+    flit0_fmt,
+    flit0_mux,
+    s_flit1_valid,
+    s_flit1_ready,
+    s_flit1_data,
+    s_flit1_lane_valid,
+    m_flit1_valid,
+    m_flit1_data,
+    m_flit1_lane_valid,
+    flit1_state_req,
+    flit1_state_sts,
+    flit1_rx_active_req,
+    flit1_rx_active_ack,
+    flit1_pm_nak,
+    flit1_fmt,
+    flit1_mux,
+    m_raw_valid,
+    m_raw_ready,
+    m_raw_data,
+    s_raw_valid,
+    s_raw_data,
+    raw_state_req,
+    raw_linkerror_req,
+    raw_state_sts,
+    raw_phy_retrain_req,
+    raw_phy_ce,
+    raw_phy_ue,
+    raw_train_retry_ok,
+    m_sb_valid,
+    m_sb_ready,
+    m_sb_data,
+    s_sb_valid,
+    s_sb_data,
+    s_apb_psel,
+    s_apb_penable,
+    s_apb_pwrite,
+    s_apb_paddr,
+    s_apb_pwdata,
+    s_apb_pstrb,
+    s_apb_pprot,
+    s_apb_prdata,
+    s_apb_pready,
+    s_apb_pslverr,
+    irq
 );
 
-    // Timebase tick
-    wire tick_sync;
-    reg  tick_sync_reg;
-    wire tick;
+  `include "lk_defs.vh"
 
-    lk_sync u_tick_sync (
-        .clk(clk),
-        .rst(rst),
-        .d  (tick_toggle),
-        .q  (tick_sync)
-    );
+  input wire clk;
+  input wire rst;
+  input wire tick_toggle;
 
-    always @(posedge clk) begin
-        if (rst) begin
-            tick_sync_reg <= 1'b0;
-        end else begin
-            tick_sync_reg <= tick_sync;
-        end
+  // Stack 0 flit port
+  input wire s_flit0_valid;
+  output wire s_flit0_ready;
+  input wire [`LK_DATA_W-1:0] s_flit0_data;
+  input wire [`LK_LANES-1:0] s_flit0_lane_valid;
+  output wire m_flit0_valid;
+  output wire [`LK_DATA_W-1:0] m_flit0_data;
+  output wire [`LK_LANES-1:0] m_flit0_lane_valid;
+  input wire [`LK_STATE_W-1:0] flit0_state_req;
+  output wire [`LK_STATE_W-1:0] flit0_state_sts;
+  output wire flit0_rx_active_req;
+  input wire flit0_rx_active_ack;
+  output wire flit0_pm_nak;
+  output wire [`LK_FMT_W-1:0] flit0_fmt;
+  output wire [`LK_MUX_W-1:0] flit0_mux;
+
+  // Stack 1 flit port
+  input wire s_flit1_valid;
+  output wire s_flit1_ready;
+  input wire [`LK_DATA_W-1:0] s_flit1_data;
+  input wire [`LK_LANES-1:0] s_flit1_lane_valid;
+  output wire m_flit1_valid;
+  output wire [`LK_DATA_W-1:0] m_flit1_data;
+  output wire [`LK_LANES-1:0] m_flit1_lane_valid;
+  input wire [`LK_STATE_W-1:0] flit1_state_req;
+  output wire [`LK_STATE_W-1:0] flit1_state_sts;
+  output wire flit1_rx_active_req;
+  input wire flit1_rx_active_ack;
+  output wire flit1_pm_nak;
+  output wire [`LK_FMT_W-1:0] flit1_fmt;
+  output wire [`LK_MUX_W-1:0] flit1_mux;
+
+  // Raw PHY port
+  output wire m_raw_valid;
+  input wire m_raw_ready;
+  output wire [`LK_DATA_W-1:0] m_raw_data;
+  input wire s_raw_valid;
+  input wire [`LK_DATA_W-1:0] s_raw_data;
+  output wire [`LK_STATE_W-1:0] raw_state_req;
+  output wire raw_linkerror_req;
+  input wire [`LK_STATE_W-1:0] raw_state_sts;
+  input wire raw_phy_retrain_req;
+  input wire raw_phy_ce;
+  input wire raw_phy_ue;
+  input wire raw_train_retry_ok;
+
+  // Sideband
+  output wire m_sb_valid;
+  input wire m_sb_ready;
+  output wire [`LK_SB_W-1:0] m_sb_data;
+  input wire s_sb_valid;
+  input wire [`LK_SB_W-1:0] s_sb_data;
+
+  // APB4
+  input wire s_apb_psel;
+  input wire s_apb_penable;
+  input wire s_apb_pwrite;
+  input wire [`LK_APB_AW-1:0] s_apb_paddr;
+  input wire [31:0] s_apb_pwdata;
+  input wire [3:0] s_apb_pstrb;
+  input wire [2:0] s_apb_pprot;
+  output wire [31:0] s_apb_prdata;
+  output wire s_apb_pready;
+  output wire s_apb_pslverr;
+
+  output wire irq;
+
+  // Timebase tick
+  wire tick_sync;
+  reg  tick_sync_reg;
+  wire tick;
+
+  lk_sync u_tick_sync (
+      .clk(clk),
+      .rst(rst),
+      .d  (tick_toggle),
+      .q  (tick_sync)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tick_sync_reg <= 1'b0;
+    end else begin
+      tick_sync_reg <= tick_sync;
     end
+  end
 
-    assign tick = tick_sync ^ tick_sync_reg;
+  assign tick = tick_sync ^ tick_sync_reg;
 
-    // Register the PHY status
-    // The state machines decode it deeply, so it enters through a flop and every
-    // unit sees the same copy one cycle after the PHY.
-    reg [`LK_STATE_W-1:0] raw_state_sts_reg;
+  // Register the PHY status
+  // The state machines decode it deeply, so it enters through a flop and every
+  // unit sees the same copy one cycle after the PHY.
+  reg [`LK_STATE_W-1:0] raw_state_sts_reg;
 
-    always @(posedge clk) begin
-        if (rst) begin
-            raw_state_sts_reg <= `LK_ST_RESET;
-        end else begin
-            raw_state_sts_reg <= raw_state_sts;
-        end
+  always @(posedge clk) begin
+    if (rst) begin
+      raw_state_sts_reg <= `LK_ST_RESET;
+    end else begin
+      raw_state_sts_reg <= raw_state_sts;
     end
+  end
 
-    // Negotiated configuration
-    wire [`LK_FMT_W-1:0]    cfg_fmt;
-    wire                    cfg_retry;
-    wire [`LK_MUX_W-1:0]    cfg_mux;
-    wire [1:0]              cfg_stack_en;
-    wire [1:0]              cfg_partner_limit;
-    wire [1:0]              cfg_local_limit;
-    wire                    cfg_retimer;
-    wire [`LK_CREDIT_W-1:0] cfg_credits;
-    wire                    cfg_valid;
+  // Negotiated configuration
+  wire [   `LK_FMT_W-1:0] cfg_fmt;
+  wire                    cfg_retry;
+  wire [   `LK_MUX_W-1:0] cfg_mux;
+  wire [             1:0] cfg_stack_en;
+  wire [             1:0] cfg_partner_limit;
+  wire [             1:0] cfg_local_limit;
+  wire                    cfg_retimer;
+  wire [`LK_CREDIT_W-1:0] cfg_credits;
+  wire                    cfg_valid;
 
-    // Link control
-    wire       raw_active;
-    wire       raw_reset_seen;
-    wire       tx_may_send;
-    wire [1:0] stack_tx_active;
-    wire [1:0] stack_rx_open;
-    wire [1:0] stack_rx_consume;
-    wire [1:0] stack_flush;
-    wire       cap_fail;
-    wire       par_done;
-    wire       par_timeout;
-    wire       par_tx_en;
-    wire       par_rx_en;
+  // Link control
+  wire                    raw_active;
+  wire                    raw_reset_seen;
+  wire                    tx_may_send;
+  wire [             1:0] stack_tx_active;
+  wire [             1:0] stack_rx_open;
+  wire [             1:0] stack_rx_consume;
+  wire [             1:0] stack_flush;
+  wire                    cap_fail;
+  wire                    par_done;
+  wire                    par_timeout;
+  wire                    par_tx_en;
+  wire                    par_rx_en;
 
-    // Register fields
-    wire                    ctrl_dp;
-    wire                    ctrl_streaming;
-    wire                    ctrl_cap_hold;
-    wire                    ctrl_link_en;
-    wire                    ctrl_retrain;
-    wire [11:0]             cap_en;
-    wire                    par_en;
-    wire [`LK_PAR_N_W-1:0]  par_n;
-    wire [`LK_TIMER_W-1:0]  replay_threshold;
+  // Register fields
+  wire                    ctrl_dp;
+  wire                    ctrl_streaming;
+  wire                    ctrl_cap_hold;
+  wire                    ctrl_link_en;
+  wire                    ctrl_retrain;
+  wire [            11:0] cap_en;
+  wire                    par_en;
+  wire [ `LK_PAR_N_W-1:0] par_n;
+  wire [ `LK_TIMER_W-1:0] replay_threshold;
 
-    // T1
-    wire                    t1_valid;
-    wire [`LK_DATA_W-1:0]   t1_data;
-    wire [7:0]              t1_kind;
-    wire [3:0]              t1_stack;
-    wire                    t1_sep;
-    wire                    credit_ok;
+  // T1
+  wire                    t1_valid;
+  wire [  `LK_DATA_W-1:0] t1_data;
+  wire [             7:0] t1_kind;
+  wire [             3:0] t1_stack;
+  wire                    t1_sep;
+  wire                    credit_ok;
 
-    // T2
-    wire                    t2_valid;
-    wire [`LK_DATA_W-1:0]   t2_data;
-    wire [7:0]              t2_kind;
-    wire [3:0]              t2_stack;
-    wire                    t2_unit;
-    wire [`LK_SEQ_W-1:0]    t2_seq;
-    wire                    t2_explicit;
-    wire [511:0]            t2_crc_part;
-    wire [`LK_WIN_W-1:0]    win_used;
-    wire                    replay_busy;
-    wire                    charge_valid;
-    wire [4:0]              charge_chunks;
-    wire [1:0]              stack_unacked;
-    wire                    retry_retrain_req;
-    wire                    ev_replay;
-    wire                    ce_replay_timeout;
-    wire                    ce_replay_roll;
-    wire                    ue_ack_window;
+  // T2
+  wire                    t2_valid;
+  wire [  `LK_DATA_W-1:0] t2_data;
+  wire [             7:0] t2_kind;
+  wire [             3:0] t2_stack;
+  wire                    t2_unit;
+  wire [   `LK_SEQ_W-1:0] t2_seq;
+  wire                    t2_explicit;
+  wire [           511:0] t2_crc_part;
+  wire [   `LK_WIN_W-1:0] win_used;
+  wire                    replay_busy;
+  wire                    charge_valid;
+  wire [             4:0] charge_chunks;
+  wire [             1:0] stack_unacked;
+  wire                    retry_retrain_req;
+  wire                    ev_replay;
+  wire                    ce_replay_timeout;
+  wire                    ce_replay_roll;
+  wire                    ue_ack_window;
 
-    // T3 and T4
-    wire                    hold;
-    wire                    t3_valid;
-    wire                    gb_need_fill;
-    wire                    tx_ack_done;
-    wire [`LK_SEQ_W-1:0]    tx_ack_done_num;
-    wire                    tx_ack_done_nak;
-    wire                    refund_valid;
-    wire [8:0]              refund_chunks;
+  // T3 and T4
+  wire                    hold;
+  wire                    t3_valid;
+  wire                    gb_need_fill;
+  wire                    tx_ack_done;
+  wire [   `LK_SEQ_W-1:0] tx_ack_done_num;
+  wire                    tx_ack_done_nak;
+  wire                    refund_valid;
+  wire [             8:0] refund_chunks;
 
-    // R2
-    wire                    r2_valid;
-    wire [`LK_DATA_W-1:0]   r2_data;
-    wire [63:0]             r2_hdr;
-    wire [3:0]              r2_crc_ok;
-    wire [1:0]              r2_part;
-    wire                    ce_crc;
+  // R2
+  wire                    r2_valid;
+  wire [  `LK_DATA_W-1:0] r2_data;
+  wire [            63:0] r2_hdr;
+  wire [             3:0] r2_crc_ok;
+  wire [             1:0] r2_part;
+  wire                    ce_crc;
 
-    // R3
-    wire                    r3_valid;
-    wire [`LK_DATA_W-1:0]   r3_data;
-    wire [3:0]              r3_lane_deliver;
-    wire [3:0]              r3_lane_stack;
-    wire [3:0]              r3_slot_valid;
-    wire [7:0]              r3_slot_kind;
-    wire [3:0]              r3_slot_stack;
-    wire [`LK_SEQ_W-1:0]    ack_num;
-    wire                    ack_nak;
-    wire                    ack_req;
-    wire                    rx_ack_valid;
-    wire [`LK_SEQ_W-1:0]    rx_ack_num;
-    wire                    rx_ack_nak;
-    wire                    rx_credit_valid;
-    wire [2:0]              rx_credit_low;
-    wire                    rx_credit_full_valid;
-    wire [15:0]             rx_credit_full;
-    wire                    ce_seq_gap;
-    wire                    ue_closed_stack;
-    wire                    ev_nak_sent;
-    wire                    ue_slot_rule;
+  // R3
+  wire                    r3_valid;
+  wire [  `LK_DATA_W-1:0] r3_data;
+  wire [             3:0] r3_lane_deliver;
+  wire [             3:0] r3_lane_stack;
+  wire [             3:0] r3_slot_valid;
+  wire [             7:0] r3_slot_kind;
+  wire [             3:0] r3_slot_stack;
+  wire [   `LK_SEQ_W-1:0] ack_num;
+  wire                    ack_nak;
+  wire                    ack_req;
+  wire                    rx_ack_valid;
+  wire [   `LK_SEQ_W-1:0] rx_ack_num;
+  wire                    rx_ack_nak;
+  wire                    rx_credit_valid;
+  wire [             2:0] rx_credit_low;
+  wire                    rx_credit_full_valid;
+  wire [            15:0] rx_credit_full;
+  wire                    ce_seq_gap;
+  wire                    ue_closed_stack;
+  wire                    ev_nak_sent;
+  wire                    ue_slot_rule;
 
-    // Sideband requests and decoded messages
-    wire                    lm_tx_valid;
-    wire [`LK_OPC_W-1:0]    lm_tx_opc;
-    wire                    lm_tx_stack;
-    wire [`LK_STATE_W-1:0]  lm_tx_state;
-    wire                    lm_tx_ready;
-    wire                    par_tx_valid;
-    wire [`LK_OPC_W-1:0]    par_tx_opc;
-    wire                    par_tx_ready;
-    wire                    cap_tx_valid;
-    wire [`LK_OPC_W-1:0]    cap_tx_opc;
-    wire [`LK_CAP_W-1:0]    cap_tx_word;
-    wire                    cap_tx_ready;
-    wire                    stall_tx_valid;
-    wire                    stall_tx_ready;
-    wire                    rx_adv_cap;
-    wire                    rx_fin_cap;
-    wire [`LK_CAP_W-1:0]    rx_cap_word;
-    wire                    rx_stall;
-    wire                    rx_lm_req;
-    wire                    rx_lm_rsp;
-    wire                    rx_lm_pmnak;
-    wire                    rx_lm_stack;
-    wire [`LK_STATE_W-1:0]  rx_lm_state;
-    wire                    rx_par_req;
-    wire                    rx_par_ack;
-    wire                    rx_par_nak;
-    wire                    ce_sb;
-    wire                    ue_cap_timeout;
-    wire                    ue_resolve;
-    wire                    ue_hs_timeout;
+  // Sideband requests and decoded messages
+  wire                    lm_tx_valid;
+  wire [   `LK_OPC_W-1:0] lm_tx_opc;
+  wire                    lm_tx_stack;
+  wire [ `LK_STATE_W-1:0] lm_tx_state;
+  wire                    lm_tx_ready;
+  wire                    par_tx_valid;
+  wire [   `LK_OPC_W-1:0] par_tx_opc;
+  wire                    par_tx_ready;
+  wire                    cap_tx_valid;
+  wire [   `LK_OPC_W-1:0] cap_tx_opc;
+  wire [   `LK_CAP_W-1:0] cap_tx_word;
+  wire                    cap_tx_ready;
+  wire                    stall_tx_valid;
+  wire                    stall_tx_ready;
+  wire                    rx_adv_cap;
+  wire                    rx_fin_cap;
+  wire [   `LK_CAP_W-1:0] rx_cap_word;
+  wire                    rx_stall;
+  wire                    rx_lm_req;
+  wire                    rx_lm_rsp;
+  wire                    rx_lm_pmnak;
+  wire                    rx_lm_stack;
+  wire [ `LK_STATE_W-1:0] rx_lm_state;
+  wire                    rx_par_req;
+  wire                    rx_par_ack;
+  wire                    rx_par_nak;
+  wire                    ce_sb;
+  wire                    ue_cap_timeout;
+  wire                    ue_resolve;
+  wire                    ue_hs_timeout;
 
-    // Error logs
-    wire [`LK_ERR_W-1:0]    ce_set;
-    wire [`LK_ERR_W-1:0]    ue_set;
+  // Error logs
+  wire [   `LK_ERR_W-1:0] ce_set;
+  wire [   `LK_ERR_W-1:0] ue_set;
 
-    // Parity between the gearboxes and lk_parity
-    wire [`LK_PAR_N_W-1:0]  par_tx_n;
-    wire [`LK_PAR_N_W-1:0]  par_rx_n;
-    wire [`LK_PAR_N_W-1:0]  par_tx_req_n;
-    wire [`LK_PAR_N_W-1:0]  rx_par_n;
-    wire                    rx_par_beat_valid;
-    wire [`LK_DATA_W-1:0]   rx_par_beat;
-    wire                    rx_par_block;
-    wire [`LK_PHASE_W-1:0]  rx_par_block_chunk;
-    wire                    ce_parity;
+  // Parity between the gearboxes and lk_parity
+  wire [ `LK_PAR_N_W-1:0] par_tx_n;
+  wire [ `LK_PAR_N_W-1:0] par_rx_n;
+  wire [ `LK_PAR_N_W-1:0] par_tx_req_n;
+  wire [ `LK_PAR_N_W-1:0] rx_par_n;
+  wire                    rx_par_beat_valid;
+  wire [  `LK_DATA_W-1:0] rx_par_beat;
+  wire                    rx_par_block;
+  wire [ `LK_PHASE_W-1:0] rx_par_block_chunk;
+  wire                    ce_parity;
 
-    // Parity negotiation and receive check
-    lk_parity u_parity (
-        .clk               (clk),
-        .rst               (rst),
-        .tick              (tick),
-        .raw_state_sts     (raw_state_sts_reg),
-        .raw_active        (raw_active),
-        .par_en            (par_en),
-        .par_n             (par_n),
-        .cfg_fmt           (cfg_fmt),
-        .par_tx_valid      (par_tx_valid),
-        .par_tx_ready      (par_tx_ready),
-        .par_tx_opc        (par_tx_opc),
-        .par_tx_req_n      (par_tx_req_n),
-        .rx_par_req        (rx_par_req),
-        .rx_par_ack        (rx_par_ack),
-        .rx_par_nak        (rx_par_nak),
-        .rx_par_n          (rx_par_n),
-        .par_done          (par_done),
-        .par_timeout       (par_timeout),
-        .par_tx_en         (par_tx_en),
-        .par_tx_n          (par_tx_n),
-        .par_rx_en         (par_rx_en),
-        .par_rx_n          (par_rx_n),
-        .rx_par_beat_valid (rx_par_beat_valid),
-        .rx_par_beat       (rx_par_beat),
-        .rx_par_block      (rx_par_block),
-        .rx_par_block_chunk(rx_par_block_chunk),
-        .ce_parity         (ce_parity)
-    );
+  // Parity negotiation and receive check
+  lk_parity u_parity (
+      .clk               (clk),
+      .rst               (rst),
+      .tick              (tick),
+      .raw_state_sts     (raw_state_sts_reg),
+      .raw_active        (raw_active),
+      .par_en            (par_en),
+      .par_n             (par_n),
+      .cfg_fmt           (cfg_fmt),
+      .par_tx_valid      (par_tx_valid),
+      .par_tx_ready      (par_tx_ready),
+      .par_tx_opc        (par_tx_opc),
+      .par_tx_req_n      (par_tx_req_n),
+      .rx_par_req        (rx_par_req),
+      .rx_par_ack        (rx_par_ack),
+      .rx_par_nak        (rx_par_nak),
+      .rx_par_n          (rx_par_n),
+      .par_done          (par_done),
+      .par_timeout       (par_timeout),
+      .par_tx_en         (par_tx_en),
+      .par_tx_n          (par_tx_n),
+      .par_rx_en         (par_rx_en),
+      .par_rx_n          (par_rx_n),
+      .rx_par_beat_valid (rx_par_beat_valid),
+      .rx_par_beat       (rx_par_beat),
+      .rx_par_block      (rx_par_block),
+      .rx_par_block_chunk(rx_par_block_chunk),
+      .ce_parity         (ce_parity)
+  );
 
-    assign ce_set = {
-        1'b0,
-        raw_phy_ce,
-        ce_sb,
-        ce_parity,
-        ce_replay_roll,
-        ce_replay_timeout,
-        ce_seq_gap,
-        ce_crc
-    };
+  assign ce_set = {
+    1'b0, raw_phy_ce, ce_sb, ce_parity, ce_replay_roll, ce_replay_timeout, ce_seq_gap, ce_crc
+  };
 
-    assign ue_set = {
-        1'b0,
-        raw_phy_ue,
-        ue_closed_stack,
-        ue_slot_rule,
-        ue_resolve,
-        // State handshake and parity request timeouts share a bit
-        ue_hs_timeout | par_timeout,
-        ue_cap_timeout,
-        ue_ack_window
-    };
+  assign ue_set = {
+    1'b0,
+    raw_phy_ue,
+    ue_closed_stack,
+    ue_slot_rule,
+    ue_resolve,
+    // State handshake and parity request timeouts share a bit
+    ue_hs_timeout | par_timeout,
+    ue_cap_timeout,
+    ue_ack_window
+  };
 
-    // Negotiated result on the flit ports
-    assign flit0_fmt = cfg_fmt;
-    assign flit1_fmt = cfg_fmt;
-    assign flit0_mux = cfg_mux;
-    assign flit1_mux = cfg_mux;
+  // Negotiated result on the flit ports
+  assign flit0_fmt = cfg_fmt;
+  assign flit1_fmt = cfg_fmt;
+  assign flit0_mux = cfg_mux;
+  assign flit1_mux = cfg_mux;
 
-    // Transmit arbiter
-    lk_txarb u_txarb (
-        .clk                 (clk),
-        .rst                 (rst),
-        .s_flit0_valid       (s_flit0_valid),
-        .s_flit0_ready       (s_flit0_ready),
-        .s_flit0_data        (s_flit0_data),
-        .s_flit0_lane_valid  (s_flit0_lane_valid),
-        .s_flit1_valid       (s_flit1_valid),
-        .s_flit1_ready       (s_flit1_ready),
-        .s_flit1_data        (s_flit1_data),
-        .s_flit1_lane_valid  (s_flit1_lane_valid),
-        .cfg_fmt             (cfg_fmt),
-        .cfg_mux             (cfg_mux),
-        .cfg_stack_en        (cfg_stack_en),
-        .cfg_partner_limit   (cfg_partner_limit),
-        .cfg_retimer         (cfg_retimer),
-        .cfg_credits         (cfg_credits),
-        .cfg_valid           (cfg_valid),
-        .par_tx_en           (par_tx_en),
-        .par_tx_n            (par_tx_n),
-        .tx_may_send         (tx_may_send),
-        .stack_tx_open       (stack_tx_active),
-        .stack_flush         (stack_flush),
-        .raw_active          (raw_active),
-        .hold                (hold),
-        .win_used            (win_used),
-        .replay_busy         (replay_busy),
-        .ack_req             (ack_req),
-        .tx_ack_done         (tx_ack_done),
-        .gb_need_fill        (gb_need_fill),
-        .t2_valid            (t2_valid),
-        .t3_valid            (t3_valid),
-        .charge_valid        (charge_valid),
-        .charge_chunks       (charge_chunks),
-        .rx_credit_valid     (rx_credit_valid),
-        .rx_credit_low       (rx_credit_low),
-        .rx_credit_full_valid(rx_credit_full_valid),
-        .rx_credit_full      (rx_credit_full),
-        .refund_valid        (refund_valid),
-        .refund_chunks       (refund_chunks),
-        .t1_valid            (t1_valid),
-        .t1_data             (t1_data),
-        .t1_kind             (t1_kind),
-        .t1_stack            (t1_stack),
-        .t1_sep              (t1_sep),
-        .credit_ok           (credit_ok)
-    );
+  // Transmit arbiter
+  lk_txarb u_txarb (
+      .clk                 (clk),
+      .rst                 (rst),
+      .s_flit0_valid       (s_flit0_valid),
+      .s_flit0_ready       (s_flit0_ready),
+      .s_flit0_data        (s_flit0_data),
+      .s_flit0_lane_valid  (s_flit0_lane_valid),
+      .s_flit1_valid       (s_flit1_valid),
+      .s_flit1_ready       (s_flit1_ready),
+      .s_flit1_data        (s_flit1_data),
+      .s_flit1_lane_valid  (s_flit1_lane_valid),
+      .cfg_fmt             (cfg_fmt),
+      .cfg_mux             (cfg_mux),
+      .cfg_stack_en        (cfg_stack_en),
+      .cfg_partner_limit   (cfg_partner_limit),
+      .cfg_retimer         (cfg_retimer),
+      .cfg_credits         (cfg_credits),
+      .cfg_valid           (cfg_valid),
+      .par_tx_en           (par_tx_en),
+      .par_tx_n            (par_tx_n),
+      .tx_may_send         (tx_may_send),
+      .stack_tx_open       (stack_tx_active),
+      .stack_flush         (stack_flush),
+      .raw_active          (raw_active),
+      .hold                (hold),
+      .win_used            (win_used),
+      .replay_busy         (replay_busy),
+      .ack_req             (ack_req),
+      .tx_ack_done         (tx_ack_done),
+      .gb_need_fill        (gb_need_fill),
+      .t2_valid            (t2_valid),
+      .t3_valid            (t3_valid),
+      .charge_valid        (charge_valid),
+      .charge_chunks       (charge_chunks),
+      .rx_credit_valid     (rx_credit_valid),
+      .rx_credit_low       (rx_credit_low),
+      .rx_credit_full_valid(rx_credit_full_valid),
+      .rx_credit_full      (rx_credit_full),
+      .refund_valid        (refund_valid),
+      .refund_chunks       (refund_chunks),
+      .t1_valid            (t1_valid),
+      .t1_data             (t1_data),
+      .t1_kind             (t1_kind),
+      .t1_stack            (t1_stack),
+      .t1_sep              (t1_sep),
+      .credit_ok           (credit_ok)
+  );
 
-    // Transmit retry
-    lk_txretry u_txretry (
-        .clk              (clk),
-        .rst              (rst),
-        .t1_valid         (t1_valid),
-        .t1_data          (t1_data),
-        .t1_kind          (t1_kind),
-        .t1_stack         (t1_stack),
-        .t1_sep           (t1_sep),
-        .hold             (hold),
-        .cfg_fmt          (cfg_fmt),
-        .cfg_retry        (cfg_retry),
-        .raw_active       (raw_active),
-        .tx_may_send      (tx_may_send),
-        .raw_reset_seen   (raw_reset_seen),
-        .credit_ok        (credit_ok),
-        .rx_ack_valid     (rx_ack_valid),
-        .rx_ack_num       (rx_ack_num),
-        .rx_ack_nak       (rx_ack_nak),
-        .replay_threshold (replay_threshold),
-        .t2_valid         (t2_valid),
-        .t2_data          (t2_data),
-        .t2_kind          (t2_kind),
-        .t2_stack         (t2_stack),
-        .t2_unit          (t2_unit),
-        .t2_seq           (t2_seq),
-        .t2_explicit      (t2_explicit),
-        .t2_crc_part      (t2_crc_part),
-        .win_used         (win_used),
-        .replay_busy      (replay_busy),
-        .charge_valid     (charge_valid),
-        .charge_chunks    (charge_chunks),
-        .stack_unacked    (stack_unacked),
-        .retrain_req      (retry_retrain_req),
-        .ev_replay        (ev_replay),
-        .ce_replay_timeout(ce_replay_timeout),
-        .ce_replay_roll   (ce_replay_roll),
-        .ue_ack_window    (ue_ack_window)
-    );
+  // Transmit retry
+  lk_txretry u_txretry (
+      .clk              (clk),
+      .rst              (rst),
+      .t1_valid         (t1_valid),
+      .t1_data          (t1_data),
+      .t1_kind          (t1_kind),
+      .t1_stack         (t1_stack),
+      .t1_sep           (t1_sep),
+      .hold             (hold),
+      .cfg_fmt          (cfg_fmt),
+      .cfg_retry        (cfg_retry),
+      .raw_active       (raw_active),
+      .tx_may_send      (tx_may_send),
+      .raw_reset_seen   (raw_reset_seen),
+      .credit_ok        (credit_ok),
+      .rx_ack_valid     (rx_ack_valid),
+      .rx_ack_num       (rx_ack_num),
+      .rx_ack_nak       (rx_ack_nak),
+      .replay_threshold (replay_threshold),
+      .t2_valid         (t2_valid),
+      .t2_data          (t2_data),
+      .t2_kind          (t2_kind),
+      .t2_stack         (t2_stack),
+      .t2_unit          (t2_unit),
+      .t2_seq           (t2_seq),
+      .t2_explicit      (t2_explicit),
+      .t2_crc_part      (t2_crc_part),
+      .win_used         (win_used),
+      .replay_busy      (replay_busy),
+      .charge_valid     (charge_valid),
+      .charge_chunks    (charge_chunks),
+      .stack_unacked    (stack_unacked),
+      .retrain_req      (retry_retrain_req),
+      .ev_replay        (ev_replay),
+      .ce_replay_timeout(ce_replay_timeout),
+      .ce_replay_roll   (ce_replay_roll),
+      .ue_ack_window    (ue_ack_window)
+  );
 
-    // Transmit formatter
-    lk_txfmt u_txfmt (
-        .clk            (clk),
-        .rst            (rst),
-        .t2_valid       (t2_valid),
-        .t2_data        (t2_data),
-        .t2_kind        (t2_kind),
-        .t2_stack       (t2_stack),
-        .t2_unit        (t2_unit),
-        .t2_seq         (t2_seq),
-        .t2_explicit    (t2_explicit),
-        .t2_crc_part    (t2_crc_part),
-        .cfg_fmt        (cfg_fmt),
-        .raw_active     (raw_active),
-        .par_tx_en      (par_tx_en),
-        .par_tx_n       (par_tx_n),
-        .ack_num        (ack_num),
-        .ack_nak        (ack_nak),
-        .m_raw_valid    (m_raw_valid),
-        .m_raw_ready    (m_raw_ready),
-        .m_raw_data     (m_raw_data),
-        .hold           (hold),
-        .t3_valid       (t3_valid),
-        .gb_need_fill   (gb_need_fill),
-        .tx_ack_done    (tx_ack_done),
-        .tx_ack_done_num(tx_ack_done_num),
-        .tx_ack_done_nak(tx_ack_done_nak),
-        .refund_valid   (refund_valid),
-        .refund_chunks  (refund_chunks)
-    );
+  // Transmit formatter
+  lk_txfmt u_txfmt (
+      .clk            (clk),
+      .rst            (rst),
+      .t2_valid       (t2_valid),
+      .t2_data        (t2_data),
+      .t2_kind        (t2_kind),
+      .t2_stack       (t2_stack),
+      .t2_unit        (t2_unit),
+      .t2_seq         (t2_seq),
+      .t2_explicit    (t2_explicit),
+      .t2_crc_part    (t2_crc_part),
+      .cfg_fmt        (cfg_fmt),
+      .raw_active     (raw_active),
+      .par_tx_en      (par_tx_en),
+      .par_tx_n       (par_tx_n),
+      .ack_num        (ack_num),
+      .ack_nak        (ack_nak),
+      .m_raw_valid    (m_raw_valid),
+      .m_raw_ready    (m_raw_ready),
+      .m_raw_data     (m_raw_data),
+      .hold           (hold),
+      .t3_valid       (t3_valid),
+      .gb_need_fill   (gb_need_fill),
+      .tx_ack_done    (tx_ack_done),
+      .tx_ack_done_num(tx_ack_done_num),
+      .tx_ack_done_nak(tx_ack_done_nak),
+      .refund_valid   (refund_valid),
+      .refund_chunks  (refund_chunks)
+  );
 
-    // Receive deformatter
-    lk_rxdefmt u_rxdefmt (
-        .clk               (clk),
-        .rst               (rst),
-        .s_raw_valid       (s_raw_valid),
-        .s_raw_data        (s_raw_data),
-        .cfg_fmt           (cfg_fmt),
-        .raw_active        (raw_active),
-        .par_rx_en         (par_rx_en),
-        .par_rx_n          (par_rx_n),
-        .rx_par_beat_valid (rx_par_beat_valid),
-        .rx_par_beat       (rx_par_beat),
-        .rx_par_block      (rx_par_block),
-        .rx_par_block_chunk(rx_par_block_chunk),
-        .r2_valid          (r2_valid),
-        .r2_data           (r2_data),
-        .r2_hdr            (r2_hdr),
-        .r2_crc_ok         (r2_crc_ok),
-        .r2_part           (r2_part),
-        .ce_crc            (ce_crc)
-    );
+  // Receive deformatter
+  lk_rxdefmt u_rxdefmt (
+      .clk               (clk),
+      .rst               (rst),
+      .s_raw_valid       (s_raw_valid),
+      .s_raw_data        (s_raw_data),
+      .cfg_fmt           (cfg_fmt),
+      .raw_active        (raw_active),
+      .par_rx_en         (par_rx_en),
+      .par_rx_n          (par_rx_n),
+      .rx_par_beat_valid (rx_par_beat_valid),
+      .rx_par_beat       (rx_par_beat),
+      .rx_par_block      (rx_par_block),
+      .rx_par_block_chunk(rx_par_block_chunk),
+      .r2_valid          (r2_valid),
+      .r2_data           (r2_data),
+      .r2_hdr            (r2_hdr),
+      .r2_crc_ok         (r2_crc_ok),
+      .r2_part           (r2_part),
+      .ce_crc            (ce_crc)
+  );
 
-    // Receive retry
-    lk_rxretry u_rxretry (
-        .clk                 (clk),
-        .rst                 (rst),
-        .r2_valid            (r2_valid),
-        .r2_data             (r2_data),
-        .r2_hdr              (r2_hdr),
-        .r2_crc_ok           (r2_crc_ok),
-        .r2_part             (r2_part),
-        .cfg_fmt             (cfg_fmt),
-        .cfg_retry           (cfg_retry),
-        .cfg_stack_en        (cfg_stack_en),
-        .stack_rx_open       (stack_rx_open),
-        .stack_rx_consume    (stack_rx_consume),
-        .raw_reset_seen      (raw_reset_seen),
-        .raw_active          (raw_active),
-        .tx_ack_done         (tx_ack_done),
-        .tx_ack_done_num     (tx_ack_done_num),
-        .tx_ack_done_nak     (tx_ack_done_nak),
-        .r3_valid            (r3_valid),
-        .r3_data             (r3_data),
-        .r3_lane_deliver     (r3_lane_deliver),
-        .r3_lane_stack       (r3_lane_stack),
-        .r3_slot_valid       (r3_slot_valid),
-        .r3_slot_kind        (r3_slot_kind),
-        .r3_slot_stack       (r3_slot_stack),
-        .ack_num             (ack_num),
-        .ack_nak             (ack_nak),
-        .ack_req             (ack_req),
-        .rx_ack_valid        (rx_ack_valid),
-        .rx_ack_num          (rx_ack_num),
-        .rx_ack_nak          (rx_ack_nak),
-        .rx_credit_valid     (rx_credit_valid),
-        .rx_credit_low       (rx_credit_low),
-        .rx_credit_full_valid(rx_credit_full_valid),
-        .rx_credit_full      (rx_credit_full),
-        .ce_seq_gap          (ce_seq_gap),
-        .ue_closed_stack     (ue_closed_stack),
-        .ev_nak_sent         (ev_nak_sent)
-    );
+  // Receive retry
+  lk_rxretry u_rxretry (
+      .clk                 (clk),
+      .rst                 (rst),
+      .r2_valid            (r2_valid),
+      .r2_data             (r2_data),
+      .r2_hdr              (r2_hdr),
+      .r2_crc_ok           (r2_crc_ok),
+      .r2_part             (r2_part),
+      .cfg_fmt             (cfg_fmt),
+      .cfg_retry           (cfg_retry),
+      .cfg_stack_en        (cfg_stack_en),
+      .stack_rx_open       (stack_rx_open),
+      .stack_rx_consume    (stack_rx_consume),
+      .raw_reset_seen      (raw_reset_seen),
+      .raw_active          (raw_active),
+      .tx_ack_done         (tx_ack_done),
+      .tx_ack_done_num     (tx_ack_done_num),
+      .tx_ack_done_nak     (tx_ack_done_nak),
+      .r3_valid            (r3_valid),
+      .r3_data             (r3_data),
+      .r3_lane_deliver     (r3_lane_deliver),
+      .r3_lane_stack       (r3_lane_stack),
+      .r3_slot_valid       (r3_slot_valid),
+      .r3_slot_kind        (r3_slot_kind),
+      .r3_slot_stack       (r3_slot_stack),
+      .ack_num             (ack_num),
+      .ack_nak             (ack_nak),
+      .ack_req             (ack_req),
+      .rx_ack_valid        (rx_ack_valid),
+      .rx_ack_num          (rx_ack_num),
+      .rx_ack_nak          (rx_ack_nak),
+      .rx_credit_valid     (rx_credit_valid),
+      .rx_credit_low       (rx_credit_low),
+      .rx_credit_full_valid(rx_credit_full_valid),
+      .rx_credit_full      (rx_credit_full),
+      .ce_seq_gap          (ce_seq_gap),
+      .ue_closed_stack     (ue_closed_stack),
+      .ev_nak_sent         (ev_nak_sent)
+  );
 
-    // Receive demultiplexer
-    lk_rxdemux u_rxdemux (
-        .clk               (clk),
-        .rst               (rst),
-        .r3_valid          (r3_valid),
-        .r3_data           (r3_data),
-        .r3_lane_deliver   (r3_lane_deliver),
-        .r3_lane_stack     (r3_lane_stack),
-        .r3_slot_valid     (r3_slot_valid),
-        .r3_slot_kind      (r3_slot_kind),
-        .r3_slot_stack     (r3_slot_stack),
-        .raw_active        (raw_active),
-        .cfg_fmt           (cfg_fmt),
-        .cfg_mux           (cfg_mux),
-        .cfg_local_limit   (cfg_local_limit),
-        .cfg_stack_en      (cfg_stack_en),
-        .m_flit0_valid     (m_flit0_valid),
-        .m_flit0_data      (m_flit0_data),
-        .m_flit0_lane_valid(m_flit0_lane_valid),
-        .m_flit1_valid     (m_flit1_valid),
-        .m_flit1_data      (m_flit1_data),
-        .m_flit1_lane_valid(m_flit1_lane_valid),
-        .ue_slot_rule      (ue_slot_rule)
-    );
+  // Receive demultiplexer
+  lk_rxdemux u_rxdemux (
+      .clk               (clk),
+      .rst               (rst),
+      .r3_valid          (r3_valid),
+      .r3_data           (r3_data),
+      .r3_lane_deliver   (r3_lane_deliver),
+      .r3_lane_stack     (r3_lane_stack),
+      .r3_slot_valid     (r3_slot_valid),
+      .r3_slot_kind      (r3_slot_kind),
+      .r3_slot_stack     (r3_slot_stack),
+      .raw_active        (raw_active),
+      .cfg_fmt           (cfg_fmt),
+      .cfg_mux           (cfg_mux),
+      .cfg_local_limit   (cfg_local_limit),
+      .cfg_stack_en      (cfg_stack_en),
+      .m_flit0_valid     (m_flit0_valid),
+      .m_flit0_data      (m_flit0_data),
+      .m_flit0_lane_valid(m_flit0_lane_valid),
+      .m_flit1_valid     (m_flit1_valid),
+      .m_flit1_data      (m_flit1_data),
+      .m_flit1_lane_valid(m_flit1_lane_valid),
+      .ue_slot_rule      (ue_slot_rule)
+  );
 
-    // Sideband engine
-    lk_sb u_sb (
-        .clk           (clk),
-        .rst           (rst),
-        .m_sb_valid    (m_sb_valid),
-        .m_sb_ready    (m_sb_ready),
-        .m_sb_data     (m_sb_data),
-        .s_sb_valid    (s_sb_valid),
-        .s_sb_data     (s_sb_data),
-        .lm_tx_valid   (lm_tx_valid),
-        .lm_tx_ready   (lm_tx_ready),
-        .lm_tx_opc     (lm_tx_opc),
-        .lm_tx_stack   (lm_tx_stack),
-        .lm_tx_state   (lm_tx_state),
-        .par_tx_valid  (par_tx_valid),
-        .par_tx_ready  (par_tx_ready),
-        .par_tx_opc    (par_tx_opc),
-        .par_tx_req_n  (par_tx_req_n),
-        .cap_tx_valid  (cap_tx_valid),
-        .cap_tx_ready  (cap_tx_ready),
-        .cap_tx_opc    (cap_tx_opc),
-        .cap_tx_word   (cap_tx_word),
-        .stall_tx_valid(stall_tx_valid),
-        .stall_tx_ready(stall_tx_ready),
-        .rx_adv_cap    (rx_adv_cap),
-        .rx_fin_cap    (rx_fin_cap),
-        .rx_cap_word   (rx_cap_word),
-        .rx_stall      (rx_stall),
-        .rx_lm_req     (rx_lm_req),
-        .rx_lm_rsp     (rx_lm_rsp),
-        .rx_lm_pmnak   (rx_lm_pmnak),
-        .rx_lm_stack   (rx_lm_stack),
-        .rx_lm_state   (rx_lm_state),
-        .rx_par_req    (rx_par_req),
-        .rx_par_ack    (rx_par_ack),
-        .rx_par_nak    (rx_par_nak),
-        .rx_par_n      (rx_par_n),
-        .ce_sb         (ce_sb)
-    );
+  // Sideband engine
+  lk_sb u_sb (
+      .clk           (clk),
+      .rst           (rst),
+      .m_sb_valid    (m_sb_valid),
+      .m_sb_ready    (m_sb_ready),
+      .m_sb_data     (m_sb_data),
+      .s_sb_valid    (s_sb_valid),
+      .s_sb_data     (s_sb_data),
+      .lm_tx_valid   (lm_tx_valid),
+      .lm_tx_ready   (lm_tx_ready),
+      .lm_tx_opc     (lm_tx_opc),
+      .lm_tx_stack   (lm_tx_stack),
+      .lm_tx_state   (lm_tx_state),
+      .par_tx_valid  (par_tx_valid),
+      .par_tx_ready  (par_tx_ready),
+      .par_tx_opc    (par_tx_opc),
+      .par_tx_req_n  (par_tx_req_n),
+      .cap_tx_valid  (cap_tx_valid),
+      .cap_tx_ready  (cap_tx_ready),
+      .cap_tx_opc    (cap_tx_opc),
+      .cap_tx_word   (cap_tx_word),
+      .stall_tx_valid(stall_tx_valid),
+      .stall_tx_ready(stall_tx_ready),
+      .rx_adv_cap    (rx_adv_cap),
+      .rx_fin_cap    (rx_fin_cap),
+      .rx_cap_word   (rx_cap_word),
+      .rx_stall      (rx_stall),
+      .rx_lm_req     (rx_lm_req),
+      .rx_lm_rsp     (rx_lm_rsp),
+      .rx_lm_pmnak   (rx_lm_pmnak),
+      .rx_lm_stack   (rx_lm_stack),
+      .rx_lm_state   (rx_lm_state),
+      .rx_par_req    (rx_par_req),
+      .rx_par_ack    (rx_par_ack),
+      .rx_par_nak    (rx_par_nak),
+      .rx_par_n      (rx_par_n),
+      .ce_sb         (ce_sb)
+  );
 
-    // Capability exchange
-    lk_capx u_capx (
-        .clk               (clk),
-        .rst               (rst),
-        .tick              (tick),
-        .raw_state_sts     (raw_state_sts_reg),
-        .raw_train_retry_ok(raw_train_retry_ok),
-        .cap_en            (cap_en),
-        .ctrl_dp           (ctrl_dp),
-        .ctrl_streaming    (ctrl_streaming),
-        .ctrl_cap_hold     (ctrl_cap_hold),
-        .rx_adv_cap        (rx_adv_cap),
-        .rx_fin_cap        (rx_fin_cap),
-        .rx_cap_word       (rx_cap_word),
-        .rx_stall          (rx_stall),
-        .cap_tx_valid      (cap_tx_valid),
-        .cap_tx_ready      (cap_tx_ready),
-        .cap_tx_opc        (cap_tx_opc),
-        .cap_tx_word       (cap_tx_word),
-        .stall_tx_valid    (stall_tx_valid),
-        .stall_tx_ready    (stall_tx_ready),
-        .cfg_fmt           (cfg_fmt),
-        .cfg_retry         (cfg_retry),
-        .cfg_mux           (cfg_mux),
-        .cfg_stack_en      (cfg_stack_en),
-        .cfg_partner_limit (cfg_partner_limit),
-        .cfg_local_limit   (cfg_local_limit),
-        .cfg_retimer       (cfg_retimer),
-        .cfg_credits       (cfg_credits),
-        .cfg_valid         (cfg_valid),
-        .cap_fail          (cap_fail),
-        .ue_cap_timeout    (ue_cap_timeout),
-        .ue_resolve        (ue_resolve)
-    );
+  // Capability exchange
+  lk_capx u_capx (
+      .clk               (clk),
+      .rst               (rst),
+      .tick              (tick),
+      .raw_state_sts     (raw_state_sts_reg),
+      .raw_train_retry_ok(raw_train_retry_ok),
+      .cap_en            (cap_en),
+      .ctrl_dp           (ctrl_dp),
+      .ctrl_streaming    (ctrl_streaming),
+      .ctrl_cap_hold     (ctrl_cap_hold),
+      .rx_adv_cap        (rx_adv_cap),
+      .rx_fin_cap        (rx_fin_cap),
+      .rx_cap_word       (rx_cap_word),
+      .rx_stall          (rx_stall),
+      .cap_tx_valid      (cap_tx_valid),
+      .cap_tx_ready      (cap_tx_ready),
+      .cap_tx_opc        (cap_tx_opc),
+      .cap_tx_word       (cap_tx_word),
+      .stall_tx_valid    (stall_tx_valid),
+      .stall_tx_ready    (stall_tx_ready),
+      .cfg_fmt           (cfg_fmt),
+      .cfg_retry         (cfg_retry),
+      .cfg_mux           (cfg_mux),
+      .cfg_stack_en      (cfg_stack_en),
+      .cfg_partner_limit (cfg_partner_limit),
+      .cfg_local_limit   (cfg_local_limit),
+      .cfg_retimer       (cfg_retimer),
+      .cfg_credits       (cfg_credits),
+      .cfg_valid         (cfg_valid),
+      .cap_fail          (cap_fail),
+      .ue_cap_timeout    (ue_cap_timeout),
+      .ue_resolve        (ue_resolve)
+  );
 
-    // State hierarchy
-    lk_lsm u_lsm (
-        .clk                (clk),
-        .rst                (rst),
-        .tick               (tick),
-        .ctrl_link_en       (ctrl_link_en),
-        .ctrl_retrain       (ctrl_retrain),
-        .raw_state_sts      (raw_state_sts_reg),
-        .raw_phy_retrain_req(raw_phy_retrain_req),
-        .raw_phy_ue         (raw_phy_ue),
-        .retrain_req        (retry_retrain_req),
-        .ue_ack_window      (ue_ack_window),
-        // An unanswered parity request ends in LinkError like a failed exchange
-        .cap_fail           (cap_fail | par_timeout),
-        .par_done           (par_done),
-        .cfg_valid          (cfg_valid),
-        .cfg_stack_en       (cfg_stack_en),
-        .stack_unacked      (stack_unacked),
-        .flit0_state_req    (flit0_state_req),
-        .flit1_state_req    (flit1_state_req),
-        .flit0_rx_active_ack(flit0_rx_active_ack),
-        .flit1_rx_active_ack(flit1_rx_active_ack),
-        .rx_lm_req          (rx_lm_req),
-        .rx_lm_rsp          (rx_lm_rsp),
-        .rx_lm_pmnak        (rx_lm_pmnak),
-        .rx_lm_stack        (rx_lm_stack),
-        .rx_lm_state        (rx_lm_state),
-        .lm_tx_ready        (lm_tx_ready),
-        .raw_state_req      (raw_state_req),
-        .raw_linkerror_req  (raw_linkerror_req),
-        .raw_active         (raw_active),
-        .raw_reset_seen     (raw_reset_seen),
-        .tx_may_send        (tx_may_send),
-        .stack_tx_open      (stack_tx_active),
-        .stack_rx_open      (stack_rx_open),
-        .stack_rx_consume   (stack_rx_consume),
-        .stack_flush        (stack_flush),
-        .flit0_state_sts    (flit0_state_sts),
-        .flit1_state_sts    (flit1_state_sts),
-        .flit0_rx_active_req(flit0_rx_active_req),
-        .flit1_rx_active_req(flit1_rx_active_req),
-        .flit0_pm_nak       (flit0_pm_nak),
-        .flit1_pm_nak       (flit1_pm_nak),
-        .lm_tx_valid        (lm_tx_valid),
-        .lm_tx_opc          (lm_tx_opc),
-        .lm_tx_stack        (lm_tx_stack),
-        .lm_tx_state        (lm_tx_state),
-        .ue_hs_timeout      (ue_hs_timeout)
-    );
+  // State hierarchy
+  lk_lsm u_lsm (
+      .clk                (clk),
+      .rst                (rst),
+      .tick               (tick),
+      .ctrl_link_en       (ctrl_link_en),
+      .ctrl_retrain       (ctrl_retrain),
+      .raw_state_sts      (raw_state_sts_reg),
+      .raw_phy_retrain_req(raw_phy_retrain_req),
+      .raw_phy_ue         (raw_phy_ue),
+      .retrain_req        (retry_retrain_req),
+      .ue_ack_window      (ue_ack_window),
+      // An unanswered parity request ends in LinkError like a failed exchange
+      .cap_fail           (cap_fail | par_timeout),
+      .par_done           (par_done),
+      .cfg_valid          (cfg_valid),
+      .cfg_stack_en       (cfg_stack_en),
+      .stack_unacked      (stack_unacked),
+      .flit0_state_req    (flit0_state_req),
+      .flit1_state_req    (flit1_state_req),
+      .flit0_rx_active_ack(flit0_rx_active_ack),
+      .flit1_rx_active_ack(flit1_rx_active_ack),
+      .rx_lm_req          (rx_lm_req),
+      .rx_lm_rsp          (rx_lm_rsp),
+      .rx_lm_pmnak        (rx_lm_pmnak),
+      .rx_lm_stack        (rx_lm_stack),
+      .rx_lm_state        (rx_lm_state),
+      .lm_tx_ready        (lm_tx_ready),
+      .raw_state_req      (raw_state_req),
+      .raw_linkerror_req  (raw_linkerror_req),
+      .raw_active         (raw_active),
+      .raw_reset_seen     (raw_reset_seen),
+      .tx_may_send        (tx_may_send),
+      .stack_tx_open      (stack_tx_active),
+      .stack_rx_open      (stack_rx_open),
+      .stack_rx_consume   (stack_rx_consume),
+      .stack_flush        (stack_flush),
+      .flit0_state_sts    (flit0_state_sts),
+      .flit1_state_sts    (flit1_state_sts),
+      .flit0_rx_active_req(flit0_rx_active_req),
+      .flit1_rx_active_req(flit1_rx_active_req),
+      .flit0_pm_nak       (flit0_pm_nak),
+      .flit1_pm_nak       (flit1_pm_nak),
+      .lm_tx_valid        (lm_tx_valid),
+      .lm_tx_opc          (lm_tx_opc),
+      .lm_tx_stack        (lm_tx_stack),
+      .lm_tx_state        (lm_tx_state),
+      .ue_hs_timeout      (ue_hs_timeout)
+  );
 
-    // Registers
-    lk_regs u_regs (
-        .clk              (clk),
-        .rst              (rst),
-        .s_apb_psel       (s_apb_psel),
-        .s_apb_penable    (s_apb_penable),
-        .s_apb_pwrite     (s_apb_pwrite),
-        .s_apb_paddr      (s_apb_paddr),
-        .s_apb_pwdata     (s_apb_pwdata),
-        .s_apb_pstrb      (s_apb_pstrb),
-        .s_apb_pprot      (s_apb_pprot),
-        .s_apb_prdata     (s_apb_prdata),
-        .s_apb_pready     (s_apb_pready),
-        .s_apb_pslverr    (s_apb_pslverr),
-        .ce_set           (ce_set),
-        .ue_set           (ue_set),
-        .ev_replay        (ev_replay),
-        .ev_nak_sent      (ev_nak_sent),
-        .cfg_fmt          (cfg_fmt),
-        .cfg_retry        (cfg_retry),
-        .cfg_mux          (cfg_mux),
-        .cfg_stack_en     (cfg_stack_en),
-        .cfg_partner_limit(cfg_partner_limit),
-        .cfg_retimer      (cfg_retimer),
-        .cfg_credits      (cfg_credits),
-        .cfg_valid        (cfg_valid),
-        .raw_state_sts    (raw_state_sts_reg),
-        .flit0_state_sts  (flit0_state_sts),
-        .flit1_state_sts  (flit1_state_sts),
-        .par_tx_en        (par_tx_en),
-        .par_rx_en        (par_rx_en),
-        .ctrl_dp          (ctrl_dp),
-        .ctrl_streaming   (ctrl_streaming),
-        .ctrl_cap_hold    (ctrl_cap_hold),
-        .ctrl_link_en     (ctrl_link_en),
-        .ctrl_retrain     (ctrl_retrain),
-        .cap_en           (cap_en),
-        .par_en           (par_en),
-        .par_n            (par_n),
-        .replay_threshold (replay_threshold),
-        .irq              (irq)
-    );
+  // Registers
+  lk_regs u_regs (
+      .clk              (clk),
+      .rst              (rst),
+      .s_apb_psel       (s_apb_psel),
+      .s_apb_penable    (s_apb_penable),
+      .s_apb_pwrite     (s_apb_pwrite),
+      .s_apb_paddr      (s_apb_paddr),
+      .s_apb_pwdata     (s_apb_pwdata),
+      .s_apb_pstrb      (s_apb_pstrb),
+      .s_apb_pprot      (s_apb_pprot),
+      .s_apb_prdata     (s_apb_prdata),
+      .s_apb_pready     (s_apb_pready),
+      .s_apb_pslverr    (s_apb_pslverr),
+      .ce_set           (ce_set),
+      .ue_set           (ue_set),
+      .ev_replay        (ev_replay),
+      .ev_nak_sent      (ev_nak_sent),
+      .cfg_fmt          (cfg_fmt),
+      .cfg_retry        (cfg_retry),
+      .cfg_mux          (cfg_mux),
+      .cfg_stack_en     (cfg_stack_en),
+      .cfg_partner_limit(cfg_partner_limit),
+      .cfg_retimer      (cfg_retimer),
+      .cfg_credits      (cfg_credits),
+      .cfg_valid        (cfg_valid),
+      .raw_state_sts    (raw_state_sts_reg),
+      .flit0_state_sts  (flit0_state_sts),
+      .flit1_state_sts  (flit1_state_sts),
+      .par_tx_en        (par_tx_en),
+      .par_rx_en        (par_rx_en),
+      .ctrl_dp          (ctrl_dp),
+      .ctrl_streaming   (ctrl_streaming),
+      .ctrl_cap_hold    (ctrl_cap_hold),
+      .ctrl_link_en     (ctrl_link_en),
+      .ctrl_retrain     (ctrl_retrain),
+      .cap_en           (cap_en),
+      .par_en           (par_en),
+      .par_n            (par_n),
+      .replay_threshold (replay_threshold),
+      .irq              (irq)
+  );
 
 endmodule
