@@ -4,6 +4,7 @@ BUILD       ?= build
 TOP         := lk_adapter
 RTL_LIST    := rtl/lk_adapter.f
 LINT_WAIVER := rtl/lint.vlt
+RTL_SOURCES  = $(shell grep -v '^+' $(RTL_LIST))
 MACRO_MODEL := dv/models/fakeram7_64x256.v
 TB_LIST     := dv/tb.f
 TB_TOP      := tb_top
@@ -43,6 +44,8 @@ lint:
 	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVER) -f $(RTL_LIST) $(MACRO_MODEL)
 	@echo "lint: slang on $(RTL_LIST)"
 	slang -q --top $(TOP) -Wextra -Werror -f $(RTL_LIST) $(MACRO_MODEL)
+	@echo "lint: Verible format of the RTL (--verify only reports, it rewrites nothing)"
+	verible-verilog-format --verify --inplace $(RTL_SOURCES)
 	@echo "lint: passed"
 
 # Elaboration checks in synthesis
