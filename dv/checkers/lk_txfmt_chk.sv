@@ -32,7 +32,9 @@ module lk_txfmt_chk (
     unit_chunks,
     res_par_low,
     obuf_par_head,
-    obuf_par_tail
+    obuf_par_tail,
+    shift_hot,
+    ahead
 );
   `include "lk_defs.vh"
 
@@ -73,10 +75,13 @@ module lk_txfmt_chk (
   input logic [4:0] res_par_low;
   input logic [4:0] obuf_par_head;
   input logic [4:0] obuf_par_tail;
+  input logic [`LK_CHUNKS-1:0] shift_hot;
+  input logic [`LK_68B_GROUP_CHUNKS-1:0] ahead;
 
   logic fmt_68b;
   logic [`LK_LANES-1:0] nop_lane_dirty;
   logic [`LK_LANES-1:0] payload_lane;
+  logic stream_start;
 
   assign fmt_68b = (cfg_fmt == `LK_FMT_68B);
 
@@ -86,6 +91,12 @@ module lk_txfmt_chk (
       payload_lane[lane]   = (t2_kind[lane*`LK_KIND_W+:`LK_KIND_W] == `LK_KIND_PAYLOAD);
       nop_lane_dirty[lane] = !payload_lane[lane] && (t2_data[lane*`LK_LANE_W+:`LK_LANE_W] != '0);
     end
+  end
+
+  // Mark the first unit of a stream
+  always_ff @(posedge clk) begin
+    if (rst || !raw_active) stream_start <= 1'b1;
+    else if (consume) stream_start <= 1'b0;
   end
 
   // Output buffer never overflows
@@ -167,6 +178,19 @@ module lk_txfmt_chk (
       t2_valid && !hold && raw_active && cfg_fmt != `LK_FMT_RAW |->
       t2_unit == (fmt_68b ? (payload_lane != '0) : payload_lane[0]));
 
+  // The format settles before the first unit of a stream
+  // The capability exchange applies it while the raw interface is active.
+  a_fmt_settled :
+  assert property (@(posedge clk) disable iff (rst) raw_active && !$stable(
+      cfg_fmt
+  ) |-> !t2_valid && !t3_valid && res_chunks == 0);
+
+  // The first unit of a stream goes whole to phase 0, with the size of its format
+  a_start_geometry :
+  assert property (@(posedge clk) disable iff (rst)
+      consume && stream_start |-> shift_hot == `LK_CHUNKS'(1) && !block_now &&
+      ahead == (fmt_68b ? {`LK_68B_GROUP_CHUNKS{1'b1}} : `LK_68B_GROUP_CHUNKS'({`LK_CHUNKS{1'b1}})));
+
   // A block starts on its own size and stays inside one beat
   a_block_aligned :
   assert property (@(posedge clk) disable iff (rst)
@@ -227,5 +251,7 @@ bind lk_txfmt lk_txfmt_chk u_lk_txfmt_chk (
     .unit_chunks  (u_gearbox.unit_chunks),
     .res_par_low  (u_gearbox.res_par_low_reg),
     .obuf_par_head(u_gearbox.obuf_par_head),
-    .obuf_par_tail(u_gearbox.obuf_par_tail)
+    .obuf_par_tail(u_gearbox.obuf_par_tail),
+    .shift_hot    (u_gearbox.shift_hot_reg),
+    .ahead        (u_gearbox.ahead_reg)
 );

@@ -79,6 +79,8 @@ module tb_lk_txfmt;
   bit cur_nak;
   int p_payload = 0;
   int p_acknop = 0;
+  // Percent of cycles in which the ack number and NAK bit move
+  int p_ack_change = 20;
   int p_ready = 100;
   bit eager_fill = 1'b0;
   bit measure_latency = 1'b0;
@@ -134,6 +136,11 @@ module tb_lk_txfmt;
   int stat_dones = 0;
   int stat_refunds = 0;
   int stat_fills = 0;
+  int stat_bringups = 0;
+  int stat_acknop_groups = 0;
+  int stat_nak_headers = 0;
+  int stat_churn_units = 0;
+  bit seen_group_phase[`LK_CHUNKS];
   int stat_flushes = 0;
   int stat_holds = 0;
   int stat_latency = 0;
@@ -425,7 +432,10 @@ module tb_lk_txfmt;
     word_t word;
     word_t moved;
     cycle <= cycle + 1;
-    if ($urandom_range(99, 0) < 20) begin
+    if (p_ack_change >= 100) begin
+      ack_num <= ack_num + 8'($urandom_range(255, 1));
+      ack_nak <= 1'($urandom_range(1, 0));
+    end else if ($urandom_range(99, 0) < p_ack_change) begin
       ack_num <= 8'($urandom());
       ack_nak <= ($urandom_range(3, 0) == 0);
     end
@@ -614,6 +624,11 @@ module tb_lk_txfmt;
           unit_started = 1'b0;
           unit_block   = 1'b0;
           step_beat    = stream_bytes / BeatBytes;
+          if (is_68b()) begin
+            seen_group_phase[(stream_bytes%BeatBytes)/`LK_CHUNK_BYTES] = 1'b1;
+            if (lane_kind(word, 0) == `LK_KIND_ACKNOP) stat_acknop_groups++;
+          end
+          if (p_ack_change >= 100) stat_churn_units++;
           foreach (unit_bytes[i]) push_data(unit_bytes[i]);
           unit_end = stream_bytes;
           stat_units++;
@@ -627,6 +642,7 @@ module tb_lk_txfmt;
               ) == `LK_KIND_PAYLOAD && word.expl))) begin
             ack_q.push_back('{unit_end, ack_num, cur_nak});
             if (cur_nak) begin
+              stat_nak_headers++;
               m_nak_formed = 1'b1;
               m_nak_num = ack_num;
             end
@@ -727,6 +743,39 @@ module tb_lk_txfmt;
     repeat (cycles) @(posedge clk);
     rst <= 1'b0;
     @(posedge clk);
+  endtask
+
+  // Bring the raw interface up in raw format and apply the format later
+  // This is the order of a link bring-up, where the capability exchange
+  // runs while the raw interface is active. The first unit may follow the
+  // format within a cycle or two.
+  task automatic bring_up(input logic [`LK_FMT_W-1:0] fmt);
+    cfg_fmt <= `LK_FMT_RAW;
+    repeat (2) @(posedge clk);
+    raw_active <= 1'b1;
+    repeat ($urandom_range(8, 1)) @(posedge clk);
+    cfg_fmt <= fmt;
+    repeat ($urandom_range(2, 0)) @(posedge clk);
+    stat_bringups++;
+  endtask
+
+  // Take the link down, then bring it up again and send at once
+  // The format drops to raw while the raw interface is down, as a raw
+  // RESET does, and the ack number moves every cycle.
+  task automatic bringup_phase(input logic [`LK_FMT_W-1:0] fmt);
+    p_ack_change <= 100;
+    for (int i = 0; i < 8; i++) begin
+      settle();
+      raw_active <= 1'b0;
+      repeat ($urandom_range(8, 5)) @(posedge clk);
+      @(negedge clk);
+      if (ledger != 0) fail($sformatf("credit ledger off by %0d chunks after link down", ledger));
+      bring_up(fmt);
+      run($urandom_range(150, 30), $urandom_range(100, 20), $urandom_range(40, 0), $urandom_range(
+          100, 40), i[0]);
+    end
+    settle();
+    p_ack_change <= 20;
   endtask
 
   // Latency on an idle link with the PHY always ready
@@ -901,12 +950,9 @@ module tb_lk_txfmt;
     end
 
     foreach (fmts[f]) begin
-      cfg_fmt <= fmts[f];
       raw_active <= 1'b0;
       reset_dut(4);
-      repeat (3) @(posedge clk);
-      raw_active <= 1'b1;
-      @(posedge clk);
+      bring_up(fmts[f]);
       $display("format %0d: latency", fmts[f]);
       latency_phase(1'b1);
       latency_phase(1'b0);
@@ -920,6 +966,14 @@ module tb_lk_txfmt;
       for (int i = 0; i < 8; i++) begin
         run(600, $urandom_range(100, 5), $urandom_range(30, 0), $urandom_range(100, 20), i[0]);
       end
+      $display("format %0d: ack number and NAK bit moving every cycle", fmts[f]);
+      p_ack_change <= 100;
+      for (int i = 0; i < 4; i++) begin
+        run(500, $urandom_range(100, 5), $urandom_range(60, 10), $urandom_range(100, 20), i[0]);
+      end
+      p_ack_change <= 20;
+      $display("format %0d: link bring-ups with traffic at once", fmts[f]);
+      bringup_phase(fmts[f]);
       $display("format %0d: sparse traffic", fmts[f]);
       run(1500, 10, 10, 80, 1'b0);
       run(1500, 10, 10, 80, 1'b1);
@@ -965,6 +1019,14 @@ module tb_lk_txfmt;
 
     $display("beats %0d, units %0d, 68B groups %0d, payload flits %0d, acks done %0d", stat_beats,
              stat_units, stat_groups, stat_payload_flits, stat_dones);
+    $display("bring-ups %0d, ack NOP groups %0d, NAK headers %0d, units under ack churn %0d",
+             stat_bringups, stat_acknop_groups, stat_nak_headers, stat_churn_units);
+    foreach (seen_group_phase[i]) begin
+      if (!seen_group_phase[i]) fail($sformatf("no 68B group placed at phase %0d", i * 16));
+    end
+    if (stat_acknop_groups == 0) fail("no ack-carrying NOP group was sent");
+    if (stat_nak_headers == 0) fail("no header carried a NAK");
+    if (stat_churn_units == 0) fail("no unit was placed while the ack number moved every cycle");
     $display("fills %0d, hold cycles %0d, flushes %0d, refunds %0d, latency samples %0d",
              stat_fills, stat_holds, stat_flushes, stat_refunds, stat_latency);
     foreach (fmts[f]) begin
