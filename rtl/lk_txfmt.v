@@ -223,8 +223,8 @@ module lk_txfmt (
   wire nak_field = ack_nak && !(nak_formed_reg && (nak_formed_num_reg == ack_num));
 
   // Register the format for T4
-  // The format changes only while the raw interface is down, and a flop keeps
-  // its input delay off the header CRC paths.
+  // The format changes only before the first unit of a stream reaches T1,
+  // and a flop keeps its input delay off the header CRC paths.
   reg [`LK_FMT_W-1:0] t4_fmt_reg;
 
   always @(posedge clk) begin

@@ -106,7 +106,7 @@ module lk_txgearbox (
   localparam LAT_CRC_CHUNK = `LK_LAT_CRC0_BYTE / `LK_CHUNK_BYTES;
 
   // Register the format and the parity setting
-  // Both change only while the raw interface is down, so the gearbox reads
+  // Both change only before the first unit of a stream, so the gearbox reads
   // them from flops and keeps the input delay off the geometry paths.
   reg fmt_std;
   reg fmt_lat;
@@ -186,13 +186,27 @@ module lk_txgearbox (
   wire [GAP_W-1:0] par_left_next = (flush || !par_on) ? start_gap :
       (consume ? par_left_after : par_left_reg);
 
+  // Mark a stream that has not placed a unit yet
+  reg stream_start_reg;
+
+  always @(posedge clk) begin
+    if (flush) begin
+      stream_start_reg <= 1'b1;
+    end else if (consume) begin
+      stream_start_reg <= 1'b0;
+    end
+  end
+
   // Decode the geometry of the next step
-  // Only a consume or a flush changes it, since a drain keeps the residue
-  // modulo a beat. The decode works on the state after a consume, which
-  // comes from flops, and a flush loads the plain geometry of a stream start.
-  // The selects of the placement muxes are flops, one per window chunk and
-  // source, so that no select fans out over the whole beat.
-  wire geo_load = flush || consume;
+  // A drain keeps the residue modulo a beat, so only a consume changes it.
+  // The decode works on the state after a consume, which comes from flops.
+  // Until the first consume of a stream the plain geometry of a stream start
+  // is loaded every cycle, because the capability exchange sets the format
+  // after the raw interface enters ACTIVE. The selects of the placement muxes
+  // are flops, one per window chunk and source, so that no select fans out
+  // over the whole beat.
+  wire geo_start = flush || (stream_start_reg && !consume);
+  wire geo_load = geo_start || consume;
   wire after_block = par_on && (par_left_after < unit_gap);
   wire [RES_W-1:0] after_cut = after_block ? {1'b0, par_left_after[BLOCK_W-1:0]} : unit_chunks;
   wire [RES_W-1:0] after_shift = {2'b00, res_chunks_after[3:0]};
@@ -225,11 +239,11 @@ module lk_txgearbox (
 
   always @(posedge clk) begin
     if (geo_load) begin
-      shift_hot_reg <= flush ? {{BEAT_CHUNKS - 1{1'b0}}, 1'b1} : after_near[BEAT_CHUNKS-1:0];
-      ahead_reg <= flush ? start_ahead : after_ahead;
-      block_now_reg <= !flush && after_block;
+      shift_hot_reg <= geo_start ? {{BEAT_CHUNKS - 1{1'b0}}, 1'b1} : after_near[BEAT_CHUNKS-1:0];
+      ahead_reg <= geo_start ? start_ahead : after_ahead;
+      block_now_reg <= !geo_start && after_block;
       block_start_reg <= after_block_start;
-      block_sel_reg <= flush ? {WIN_CHUNKS{1'b0}} : after_block_sel;
+      block_sel_reg <= geo_start ? {WIN_CHUNKS{1'b0}} : after_block_sel;
     end
   end
 
@@ -243,7 +257,7 @@ module lk_txgearbox (
           reg sel_reg;
           always @(posedge clk) begin
             if (geo_load) begin
-              sel_reg <= flush ? (start_ahead[src_chunk] ? (win_chunk == src_chunk) :
+              sel_reg <= geo_start ? (start_ahead[src_chunk] ? (win_chunk == src_chunk) :
                   start_far[win_chunk-src_chunk]) : (after_ahead[src_chunk] ?
                   after_near[win_chunk-src_chunk] : after_far[win_chunk-src_chunk]);
             end
