@@ -231,6 +231,8 @@ class tb_proto;
   bit                enabled;
   bit [3:0]          want_state = `LK_ST_ACTIVE;
   int                load_pct = 100;
+  int                min_gap;
+  int                since_taken = 1000000;
   int                to_send;
   int                ack_delay = 3;
   int                lanes_68b;  // 0 random, else 1..4 lanes per beat
@@ -315,7 +317,9 @@ class tb_proto;
     vif.flit_rx_active_ack[stack_id] = (vif.flit_rx_active_req[stack_id] === 1'b1) && (ack_count >= ack_delay);
 
     // Offer the next beat
-    if (!cur_valid && enabled && sent < to_send && $urandom_range(99) < load_pct) begin
+    // Keep at least min_gap cycles after the last beat taken, for measurements on an idle link
+    if (since_taken < 1000000) since_taken++;
+    if (!cur_valid && enabled && sent < to_send && since_taken >= min_gap && $urandom_range(99) < load_pct) begin
       build_beat();
       cur_valid = 1'b1;
     end
@@ -357,6 +361,7 @@ class tb_proto;
       end
       sent += cur_items.size();
       cur_valid = 1'b0;
+      since_taken = 0;
     end
 
     if (vif.m_flit_valid[stack_id] === 1'b1 && !vif.rst) begin

@@ -1285,6 +1285,13 @@ function automatic test_traffic later_traffic(tb_env env, string name);
       t.count = 80;
       t.load = 3;
       t.check_latency = 1'b1;
+
+      // Measure 68B on an idle link, one direction, so no earlier group or ack NOP is ahead
+      if (name == "latency_68b") begin
+        t.dirs = 2'b01;
+        t.count = 200;
+        env.proto[0][0].min_gap = 30;
+      end
     end
     default: ;
   endcase
