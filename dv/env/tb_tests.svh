@@ -1100,8 +1100,12 @@ class test_case extends test_traffic;
         start_reset();
         bring_up();
         env.start_traffic(0, 0, 200, 60);
-        env.cycles(300);
-        env.chan[0].add_hit(HIT_NEXT_PAYLOAD);
+        env.cycles(30);
+
+        // A 68B group is found by the stream monitor, because its header is at byte 0 only at phase 0
+        env.chan[0].mon = env.mon[0];
+        if (env.cfg.fmt == `LK_FMT_68B) env.chan[0].add_hit(HIT_STREAM, 3);
+        else env.chan[0].add_hit(HIT_NEXT_PAYLOAD);
         env.wait_delivered(20000);
         env.cycles(200);
         env.apb[0].read(REG_REPLAY_CNT, data);
