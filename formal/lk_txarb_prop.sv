@@ -59,6 +59,7 @@ module lk_txarb_prop (
   logic [3:0] t1_stack;
   logic t1_sep;
   logic credit_ok;
+  logic [1:0] stack_queue_empty;
 
   lk_txarb u_dut (
       .clk                 (clk),
@@ -82,6 +83,7 @@ module lk_txarb_prop (
       .par_tx_n            (par_tx_n),
       .tx_may_send         (tx_may_send),
       .stack_tx_open       (stack_tx_open),
+      .stack_tx_drain      (2'b00),
       .stack_flush         (stack_flush),
       .raw_active          (raw_active),
       .hold                (hold),
@@ -105,7 +107,8 @@ module lk_txarb_prop (
       .t1_kind             (t1_kind),
       .t1_stack            (t1_stack),
       .t1_sep              (t1_sep),
-      .credit_ok           (credit_ok)
+      .credit_ok           (credit_ok),
+      .stack_queue_empty   (stack_queue_empty)
   );
 
   // Start in reset

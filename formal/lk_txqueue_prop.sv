@@ -27,12 +27,14 @@ module lk_txqueue_prop (
   logic [2047:0] head_data;
   logic [2:0] head_count;
   logic [4:0] head_count_onehot;
+  logic queue_empty;
 
   lk_txqueue u_dut (
       .clk              (clk),
       .rst              (rst),
       .fmt_68b          (fmt_68b),
       .stack_open       (stack_open),
+      .drain            (1'b0),
       .flush            (flush),
       .pause            (pause),
       .s_valid          (s_valid),
@@ -42,7 +44,8 @@ module lk_txqueue_prop (
       .pop_count        (pop_count),
       .head_data        (head_data),
       .head_count       (head_count),
-      .head_count_onehot(head_count_onehot)
+      .head_count_onehot(head_count_onehot),
+      .empty            (queue_empty)
   );
 
   // Start in reset
@@ -161,6 +164,7 @@ module lk_txqueue_prop (
     if (started && !rst) begin
       assert (count_q <= SLOTS);
       assert (head_count == head_expect);
+      assert (queue_empty == (count_q == 4'd0));
       if (!flush && (stack_open == open_q)) assert (head_count_onehot == (5'd1 << head_count));
       if (!open_q) assert (head_count_onehot == 5'd1);
       assert (!s_ready || (!rst_q && open_q && stack_open && !pause_q && (count_q <= ROOM_LIMIT)));

@@ -126,6 +126,8 @@ module lk_adapter (
     wire       raw_reset_seen;
     wire       tx_may_send;
     wire [1:0] stack_tx_active;
+    wire [1:0] stack_tx_drain;
+    wire [1:0] stack_queue_empty;
     wire [1:0] stack_rx_open;
     wire [1:0] stack_rx_consume;
     wire [1:0] stack_flush;
@@ -344,6 +346,7 @@ module lk_adapter (
         .par_tx_n            (par_tx_n),
         .tx_may_send         (tx_may_send),
         .stack_tx_open       (stack_tx_active),
+        .stack_tx_drain      (stack_tx_drain),
         .stack_flush         (stack_flush),
         .raw_active          (raw_active),
         .hold                (hold),
@@ -367,7 +370,8 @@ module lk_adapter (
         .t1_kind             (t1_kind),
         .t1_stack            (t1_stack),
         .t1_sep              (t1_sep),
-        .credit_ok           (credit_ok)
+        .credit_ok           (credit_ok),
+        .stack_queue_empty   (stack_queue_empty)
     );
 
     // Transmit retry
@@ -616,6 +620,7 @@ module lk_adapter (
         .cfg_valid          (cfg_valid),
         .cfg_stack_en       (cfg_stack_en),
         .stack_unacked      (stack_unacked),
+        .stack_queue_empty  (stack_queue_empty),
         .flit0_state_req    (flit0_state_req),
         .flit1_state_req    (flit1_state_req),
         .flit0_rx_active_ack(flit0_rx_active_ack),
@@ -632,6 +637,7 @@ module lk_adapter (
         .raw_reset_seen     (raw_reset_seen),
         .tx_may_send        (tx_may_send),
         .stack_tx_open      (stack_tx_active),
+        .stack_tx_drain     (stack_tx_drain),
         .stack_rx_open      (stack_rx_open),
         .stack_rx_consume   (stack_rx_consume),
         .stack_flush        (stack_flush),

@@ -16,6 +16,7 @@ module lk_lsm (
     cfg_valid,
     cfg_stack_en,
     stack_unacked,
+    stack_queue_empty,
     flit0_state_req,
     flit1_state_req,
     flit0_rx_active_ack,
@@ -32,6 +33,7 @@ module lk_lsm (
     raw_reset_seen,
     tx_may_send,
     stack_tx_open,
+    stack_tx_drain,
     stack_rx_open,
     stack_rx_consume,
     stack_flush,
@@ -69,6 +71,7 @@ module lk_lsm (
   input wire cfg_valid;
   input wire [1:0] cfg_stack_en;
   input wire [1:0] stack_unacked;
+  input wire [1:0] stack_queue_empty;
   input wire [`LK_STATE_W-1:0] flit0_state_req;
   input wire [`LK_STATE_W-1:0] flit1_state_req;
   input wire flit0_rx_active_ack;
@@ -85,6 +88,7 @@ module lk_lsm (
   output wire raw_reset_seen;
   output wire tx_may_send;
   output wire [1:0] stack_tx_open;
+  output wire [1:0] stack_tx_drain;
   output wire [1:0] stack_rx_open;
   output wire [1:0] stack_rx_consume;
   output wire [1:0] stack_flush;
@@ -262,6 +266,7 @@ module lk_lsm (
       .state_req(flit0_state_req_reg),
       .rx_active_ack(flit0_rx_active_ack),
       .unacked(stack_unacked[0]),
+      .queue_empty(stack_queue_empty[0]),
       .rx_req(rx_lm_req && !rx_lm_stack),
       .rx_rsp(rx_lm_rsp && !rx_lm_stack),
       .rx_pmnak(rx_lm_pmnak && !rx_lm_stack),
@@ -281,6 +286,7 @@ module lk_lsm (
       .rx_active_req(flit0_rx_active_req),
       .pm_nak(flit0_pm_nak),
       .tx_open(stack_tx_open[0]),
+      .tx_drain(stack_tx_drain[0]),
       .rx_open(stack_rx_open[0]),
       .rx_consume(stack_rx_consume[0]),
       .flush(stack_flush[0]),
@@ -297,6 +303,7 @@ module lk_lsm (
       .state_req(flit1_state_req_reg),
       .rx_active_ack(flit1_rx_active_ack),
       .unacked(stack_unacked[1]),
+      .queue_empty(stack_queue_empty[1]),
       .rx_req(rx_lm_req && rx_lm_stack),
       .rx_rsp(rx_lm_rsp && rx_lm_stack),
       .rx_pmnak(rx_lm_pmnak && rx_lm_stack),
@@ -316,6 +323,7 @@ module lk_lsm (
       .rx_active_req(flit1_rx_active_req),
       .pm_nak(flit1_pm_nak),
       .tx_open(stack_tx_open[1]),
+      .tx_drain(stack_tx_drain[1]),
       .rx_open(stack_rx_open[1]),
       .rx_consume(stack_rx_consume[1]),
       .flush(stack_flush[1]),

@@ -10,6 +10,7 @@ module lk_lsm_stack (
     state_req,
     rx_active_ack,
     unacked,
+    queue_empty,
     rx_req,
     rx_rsp,
     rx_pmnak,
@@ -29,6 +30,7 @@ module lk_lsm_stack (
     rx_active_req,
     pm_nak,
     tx_open,
+    tx_drain,
     rx_open,
     rx_consume,
     flush,
@@ -50,6 +52,7 @@ module lk_lsm_stack (
   input wire [`LK_STATE_W-1:0] state_req;
   input wire rx_active_ack;
   input wire unacked;
+  input wire queue_empty;
   input wire rx_req;
   input wire rx_rsp;
   input wire rx_pmnak;
@@ -69,6 +72,7 @@ module lk_lsm_stack (
   output wire rx_active_req;
   output wire pm_nak;
   output wire tx_open;
+  output wire tx_drain;
   output wire rx_open;
   output wire rx_consume;
   output wire flush;
@@ -196,6 +200,8 @@ module lk_lsm_stack (
        ((state_reg == `LK_ST_LINKRESET) && (state_req == `LK_ST_DISABLED)));
 
   // Power requests
+  // A power request goes out only once the queued lanes have left and every unit is acknowledged.
+  wire pm_held = unacked || !queue_empty;
   wire pm_wanted = req_power && !pm_refused_reg && (own_state_reg == `LK_REQ_NOP);
   wire pm_withdrawable = (own_state_reg == `LK_REQ_NOP) && !pm_own_done_reg && !pm_peer_done_reg;
   wire pm_accept = (state_reg == `LK_ST_ACTIVE) && !start_down &&
@@ -282,7 +288,7 @@ module lk_lsm_stack (
           pm_drain_next = {DRAIN_W{1'b0}};
           tx_open_next  = raw_is_active;
         end else if ((own_state_reg == `LK_REQ_NOP) && !pm_own_done_reg &&
-                     (pm_drain_reg == {DRAIN_W{1'b0}}) && !unacked) begin
+                     (pm_drain_reg == {DRAIN_W{1'b0}}) && !pm_held) begin
           own_state_next  = pm_state_reg;
           own_queued_next = 1'b1;
         end
@@ -519,8 +525,8 @@ module lk_lsm_stack (
   assign ans_valid = ans_valid_reg;
   assign ans_opc = ans_nak_reg ? `LK_OPC_LM_PMNAK : `LK_OPC_LM_RSP;
   assign ans_state = ans_state_reg;
-  assign own_valid = own_queued_reg &&
-      !(unacked && (own_power || (state_down && (own_state_reg == `LK_ST_ACTIVE))));
+  assign own_valid = own_queued_reg && !(own_power && pm_held) &&
+      !(unacked && state_down && (own_state_reg == `LK_ST_ACTIVE));
   assign own_state = own_state_reg;
   assign state_sts = state_reg;
   assign fresh_active = active_req_fresh;
@@ -533,6 +539,9 @@ module lk_lsm_stack (
   // The partner's answer sets the transmit flag, but the stack is Active
   // only once its own receiver is open too.
   assign tx_open = tx_open_reg && (state_reg == `LK_ST_ACTIVE);
+
+  // Send the queued lanes while a power request waits
+  assign tx_drain = !tx_open_reg && (state_reg == `LK_ST_ACTIVE) && (pm_state_reg != `LK_REQ_NOP);
   assign rx_open = rx_open_reg;
   assign rx_consume = state_down && !rx_open_reg;
   assign flush = flush_reg;

@@ -22,6 +22,7 @@ module lk_txarb (
     par_tx_n,
     tx_may_send,
     stack_tx_open,
+    stack_tx_drain,
     stack_flush,
     raw_active,
     hold,
@@ -45,7 +46,8 @@ module lk_txarb (
     t1_kind,
     t1_stack,
     t1_sep,
-    credit_ok
+    credit_ok,
+    stack_queue_empty
 );
 
   `include "lk_defs.vh"
@@ -111,6 +113,7 @@ module lk_txarb (
   input wire [`LK_PAR_N_W-1:0] par_tx_n;
   input wire tx_may_send;
   input wire [1:0] stack_tx_open;
+  input wire [1:0] stack_tx_drain;
   input wire [1:0] stack_flush;
   input wire raw_active;
   input wire hold;
@@ -135,6 +138,7 @@ module lk_txarb (
   output wire [LANES-1:0] t1_stack;
   output wire t1_sep;
   output wire credit_ok;
+  output wire [1:0] stack_queue_empty;
 
   reg t1_valid_reg;
   reg t1_payload_reg;
@@ -142,6 +146,7 @@ module lk_txarb (
   reg [KIND_BITS-1:0] t1_kind_reg;
   reg [LANES-1:0] t1_stack_reg;
   reg t1_sep_reg;
+  reg [1:0] t1_unit_stack_reg;
   reg prev_payload_reg;
   reg prev_stack_reg;
   reg grant_stack_reg;
@@ -160,6 +165,7 @@ module lk_txarb (
   reg parity_reg;
   reg parity_68b_reg;
   reg [1:0] open_prev_reg;
+  reg [1:0] drain_prev_reg;
   reg replay_busy_prev_reg;
   reg [COUNT_W-1:0] block_data_reg;
   reg [PHASE_W-1:0] block_size_reg;
@@ -197,6 +203,7 @@ module lk_txarb (
   wire [LANE_COUNT_W-1:0] head_count1;
   wire [COUNTS-1:0] head_onehot0;
   wire [COUNTS-1:0] head_onehot1;
+  wire [1:0] queue_empty;
   wire [COUNTS*COUNTS*PLACE_W-1:0] place_table;
   wire chain_payload;
   wire chain_stack;
@@ -297,6 +304,7 @@ module lk_txarb (
       .rst              (rst),
       .fmt_68b          (fmt_68b),
       .stack_open       (stack_tx_open[0]),
+      .drain            (stack_tx_drain[0]),
       .flush            (stack_flush[0]),
       .pause            (port_pause),
       .s_valid          (s_flit0_valid),
@@ -306,7 +314,8 @@ module lk_txarb (
       .pop_count        (pop_count0),
       .head_data        (head_data0),
       .head_count       (head_count0),
-      .head_count_onehot(head_onehot0)
+      .head_count_onehot(head_onehot0),
+      .empty            (queue_empty[0])
   );
 
   lk_txqueue u_queue1 (
@@ -314,6 +323,7 @@ module lk_txarb (
       .rst              (rst),
       .fmt_68b          (fmt_68b),
       .stack_open       (stack_tx_open[1]),
+      .drain            (stack_tx_drain[1]),
       .flush            (stack_flush[1]),
       .pause            (port_pause),
       .s_valid          (s_flit1_valid),
@@ -323,7 +333,8 @@ module lk_txarb (
       .pop_count        (pop_count1),
       .head_data        (head_data1),
       .head_count       (head_count1),
-      .head_count_onehot(head_onehot1)
+      .head_count_onehot(head_onehot1),
+      .empty            (queue_empty[1])
   );
 
   // Place lanes slot by slot
@@ -426,7 +437,8 @@ module lk_txarb (
   // The head counts of an empty queue follow the flit port's valid late in the cycle, so every
   // outcome is placed ahead of them and the counts only pick one.
   assign send_ok = tx_may_send && !replay_busy && !replay_busy_prev_reg;
-  assign port_change = (|stack_flush) || (|(open_prev_reg & ~stack_tx_open));
+  assign port_change = (|stack_flush) || (|(open_prev_reg & ~stack_tx_open)) ||
+      (|(drain_prev_reg & ~stack_tx_drain));
   assign payload_gate = send_ok && window_ok && credit_ok_int && group_fits_reg && !port_change;
 
   genvar count0;
@@ -573,17 +585,19 @@ module lk_txarb (
   // Load T1 unless held
   always @(posedge clk) begin
     if (rst) begin
-      t1_valid_reg   <= 1'b0;
-      t1_payload_reg <= 1'b0;
-      t1_kind_reg    <= {KIND_BITS{1'b0}};
-      t1_stack_reg   <= {LANES{1'b0}};
-      t1_sep_reg     <= 1'b0;
+      t1_valid_reg      <= 1'b0;
+      t1_payload_reg    <= 1'b0;
+      t1_kind_reg       <= {KIND_BITS{1'b0}};
+      t1_stack_reg      <= {LANES{1'b0}};
+      t1_sep_reg        <= 1'b0;
+      t1_unit_stack_reg <= 2'b00;
     end else if (!hold) begin
-      t1_valid_reg   <= issue_any;
-      t1_payload_reg <= issue_payload;
-      t1_kind_reg    <= word_kind;
-      t1_stack_reg   <= word_stack;
-      t1_sep_reg     <= issue_payload && sep_pending_reg;
+      t1_valid_reg      <= issue_any;
+      t1_payload_reg    <= issue_payload;
+      t1_kind_reg       <= word_kind;
+      t1_stack_reg      <= word_stack;
+      t1_sep_reg        <= issue_payload && sep_pending_reg;
+      t1_unit_stack_reg <= {issue_payload && (|take1), issue_payload && (|take0)};
     end
   end
 
@@ -635,9 +649,11 @@ module lk_txarb (
   always @(posedge clk) begin
     if (rst) begin
       open_prev_reg        <= 2'b00;
+      drain_prev_reg       <= 2'b00;
       replay_busy_prev_reg <= 1'b0;
     end else begin
       open_prev_reg        <= stack_tx_open;
+      drain_prev_reg       <= stack_tx_drain;
       replay_busy_prev_reg <= replay_busy;
     end
   end
@@ -748,5 +764,10 @@ module lk_txarb (
   assign t1_stack = t1_stack_reg;
   assign t1_sep = t1_sep_reg;
   assign credit_ok = credit_ok_int;
+
+  // Report a stack's queue empty only once T1 holds no unit of it
+  // The retry unit flags a stack's unit as unacknowledged in the cycle after it leaves T1, so the
+  // two flags together never show a stack idle while one of its units is on the way.
+  assign stack_queue_empty = queue_empty & ~t1_unit_stack_reg;
 
 endmodule

@@ -5,6 +5,7 @@ module lk_txqueue (
     rst,
     fmt_68b,
     stack_open,
+    drain,
     flush,
     pause,
     s_valid,
@@ -14,7 +15,8 @@ module lk_txqueue (
     pop_count,
     head_data,
     head_count,
-    head_count_onehot
+    head_count_onehot,
+    empty
 );
 
   `include "lk_defs.vh"
@@ -34,6 +36,7 @@ module lk_txqueue (
   input wire rst;
   input wire fmt_68b;
   input wire stack_open;
+  input wire drain;
   input wire flush;
   input wire pause;
   input wire s_valid;
@@ -44,6 +47,7 @@ module lk_txqueue (
   output wire [`LK_DATA_W-1:0] head_data;
   output wire [LANE_COUNT_W-1:0] head_count;
   output wire [ONEHOT_W-1:0] head_count_onehot;
+  output wire empty;
 
   reg [COUNT_W-1:0] count_reg;
   reg [COUNT_W-1:0] count_next;
@@ -57,6 +61,7 @@ module lk_txqueue (
   reg [LANE_COUNT_W-1:0] beat_lanes;
 
   wire accept;
+  wire send_open;
   wire [LANE_COUNT_W-1:0] push_count;
   wire queue_empty;
   wire [LANE_COUNT_W-1:0] queued_head;
@@ -132,10 +137,12 @@ module lk_txqueue (
   endgenerate
 
   // Offer the port beat itself while the queue is empty
+  // A stack that closed its port for a power request still sends the lanes it queued.
+  assign send_open = stack_open || drain;
   assign queue_empty = (count_reg == {COUNT_W{1'b0}});
   assign queued_head = (count_reg >= `LK_LANES) ? BEAT_LANES : count_reg[LANE_COUNT_W-1:0];
   assign head_data = queue_empty ? s_data : queue_head;
-  assign head_count = (!stack_open || flush) ? {LANE_COUNT_W{1'b0}} :
+  assign head_count = (!send_open || flush) ? {LANE_COUNT_W{1'b0}} :
       queue_empty ? push_count : queued_head;
 
   // Give the arbiter the head count one-hot
@@ -205,7 +212,7 @@ module lk_txqueue (
       rd_ptr_reg <= rd_ptr_next;
       wr_ptr_reg <= wr_ptr_next;
       ready_reg  <= ready_next;
-      open_reg   <= stack_open;
+      open_reg   <= send_open;
     end
   end
 
@@ -213,5 +220,6 @@ module lk_txqueue (
   // The open flag is a flop in the state machine, so ready still comes from
   // registers only.
   assign s_ready = ready_reg && stack_open && !rst;
+  assign empty   = queue_empty;
 
 endmodule

@@ -53,6 +53,7 @@ module tb_lk_lsm;
   logic cfg_valid[SIDES];
   logic [1:0] cfg_stack_en;
   logic [1:0] unacked[SIDES];
+  logic [1:0] queue_empty[SIDES];
   logic [`LK_STATE_W-1:0] state_req[SIDES][STACKS];
   logic rx_ack[SIDES][STACKS];
   logic rx_lm_req[SIDES];
@@ -68,6 +69,7 @@ module tb_lk_lsm;
   logic raw_reset_seen[SIDES];
   logic tx_may_send[SIDES];
   logic [1:0] stack_tx_open[SIDES];
+  logic [1:0] stack_tx_drain[SIDES];
   logic [1:0] stack_rx_open[SIDES];
   logic [1:0] stack_rx_consume[SIDES];
   logic [1:0] stack_flush[SIDES];
@@ -97,6 +99,7 @@ module tb_lk_lsm;
         .cfg_valid(cfg_valid[s]),
         .cfg_stack_en(cfg_stack_en),
         .stack_unacked(unacked[s]),
+        .stack_queue_empty(queue_empty[s]),
         .flit0_state_req(state_req[s][0]),
         .flit1_state_req(state_req[s][1]),
         .flit0_rx_active_ack(rx_ack[s][0]),
@@ -113,6 +116,7 @@ module tb_lk_lsm;
         .raw_reset_seen(raw_reset_seen[s]),
         .tx_may_send(tx_may_send[s]),
         .stack_tx_open(stack_tx_open[s]),
+        .stack_tx_drain(stack_tx_drain[s]),
         .stack_rx_open(stack_rx_open[s]),
         .stack_rx_consume(stack_rx_consume[s]),
         .stack_flush(stack_flush[s]),
@@ -376,6 +380,7 @@ module tb_lk_lsm;
 
   // Inputs as the DUT saw them when it loaded its message register
   logic [1:0] unacked_d[SIDES];
+  logic [1:0] queue_empty_d[SIDES];
   logic rx_ack_d[SIDES][STACKS];
   logic [`LK_STATE_W-1:0] sts_d[SIDES][STACKS];
   logic lm_valid_d[SIDES];
@@ -442,6 +447,7 @@ module tb_lk_lsm;
     for (int s = 0; s < SIDES; s++) begin
       par_done_q[s] <= par_done[s];
       unacked_d[s]  <= unacked[s];
+      queue_empty_d[s] <= queue_empty[s];
       lm_valid_d[s] <= lm_tx_valid[s];
       lm_taken_d[s] <= lm_tx_valid[s] && lm_tx_ready[s];
       for (int n = 0; n < STACKS; n++) begin
@@ -457,6 +463,8 @@ module tb_lk_lsm;
             fail({where_is(s, n), " answered Active with its receiver closed"});
           if ((o == 0) && is_pm_req(lm_tx_state[s]) && unacked_d[s][n])
             fail({where_is(s, n), " asked ", st_name(lm_tx_state[s]), " with units unacked"});
+          if ((o == 0) && is_pm_req(lm_tx_state[s]) && !queue_empty_d[s][n])
+            fail({where_is(s, n), " asked ", st_name(lm_tx_state[s]), " with lanes queued"});
           if ((o != 2) && (lm_tx_state[s] == `LK_ST_ACTIVE) && unacked_d[s][n] &&
               ((sts_d[s][n] == `LK_ST_LINKRESET) || (sts_d[s][n] == `LK_ST_DISABLED)))
             fail({where_is(s, n), " sent an Active message in ", st_name(sts_d[s][n])});
@@ -675,6 +683,7 @@ module tb_lk_lsm;
       cap_fail[s] <= 1'b0;
       par_hold[s] <= 1'b0;
       unacked[s] <= 2'b00;
+      queue_empty[s] <= 2'b11;
       cfg_delay[s] = (s == SIDE_A) ? 6 : 30;
       for (int n = 0; n < STACKS; n++) begin
         post_req(s, n, `LK_REQ_NOP);
@@ -951,6 +960,34 @@ module tb_lk_lsm;
     step(20);
   endtask
 
+  task automatic case_pm_waits_for_queue();
+    $display("[%0d] case: L1 request held by lanes left in the queue", cycle);
+    clear_counts();
+    queue_empty[SIDE_A] <= 2'b10;
+    set_req(SIDE_A, 0, `LK_ST_L1);
+    set_req(SIDE_B, 0, `LK_ST_L1);
+    step(300);
+    check(sent(SIDE_A, 0, 0, `LK_ST_L1) == 0, "A0 asked L1 with lanes queued");
+    check(sent(SIDE_B, 0, 0, `LK_ST_L1) == 1, "B0 did not ask L1");
+    expect_sts(SIDE_A, 0, `LK_ST_ACTIVE, "L1 waits for the queue");
+    check(!stack_tx_open[SIDE_A][0], "A0 port open while its L1 request waits");
+    check(stack_tx_drain[SIDE_A][0], "A0 queue not draining while its L1 request waits");
+    check(!stack_tx_drain[SIDE_A][1], "A1 draining without a power request");
+    queue_empty[SIDE_A] <= 2'b11;
+    wait_sts(SIDE_A, 0, `LK_ST_L1, 200);
+    wait_sts(SIDE_B, 0, `LK_ST_L1, 200);
+    check(sent(SIDE_A, 0, 0, `LK_ST_L1) == 1, "A0 did not ask L1 once its queue was empty");
+    for (int s = 0; s < SIDES; s++) check(!stack_tx_drain[s][0], "stack 0 draining in L1");
+    auto_wake[SIDE_B][0] <= 1'b1;
+    set_req(SIDE_A, 0, `LK_ST_ACTIVE);
+    wait_sts(SIDE_A, 0, `LK_ST_ACTIVE, 300);
+    wait_sts(SIDE_B, 0, `LK_ST_ACTIVE, 300);
+    auto_wake[SIDE_B][0] <= 1'b0;
+    set_req(SIDE_B, 0, `LK_ST_ACTIVE);
+    step(50);
+    for (int s = 0; s < SIDES; s++) check(stack_tx_open[s][0], "stack 0 transmitter not open after wake");
+  endtask
+
   task automatic case_pm_nak();
     int naks;
     $display("[%0d] case: PM-NAK", cycle);
@@ -1214,7 +1251,8 @@ module tb_lk_lsm;
           end
           10: begin
             @(posedge clk);
-            unacked[s][n] <= !unacked[s][n];
+            if ($urandom_range(1)) unacked[s][n] <= !unacked[s][n];
+            else queue_empty[s][n] <= !queue_empty[s][n];
           end
           11: begin
             @(posedge clk);
@@ -1234,6 +1272,7 @@ module tb_lk_lsm;
       // Recover
       for (int s = 0; s < SIDES; s++) begin
         unacked[s] <= 2'b00;
+        queue_empty[s] <= 2'b11;
         par_hold[s] <= 1'b0;
         phy_retrain_req[s] <= 1'b0;
         for (int n = 0; n < STACKS; n++) auto_wake[s][n] <= 1'b1;
@@ -1291,6 +1330,7 @@ module tb_lk_lsm;
     case_linkreset_in_retrain();
     case_stale_answer();
     case_pm_waits_for_acks();
+    case_pm_waits_for_queue();
     case_disabled_over_linkreset();
     case_linkerror_phy();
     case_linkerror_other();

@@ -102,6 +102,7 @@ module tb_lk_txarb;
   logic [1:0] par_tx_n;
   logic tx_may_send;
   logic [1:0] stack_tx_open;
+  logic [1:0] stack_tx_drain;
   logic [1:0] stack_flush;
   logic raw_active;
   logic hold;
@@ -129,6 +130,7 @@ module tb_lk_txarb;
   wire t1_sep;
   wire credit_ok;
   wire fill_ok;
+  wire [1:0] stack_queue_empty;
 
   lk_txarb dut (
       .clk                 (clk),
@@ -152,6 +154,7 @@ module tb_lk_txarb;
       .par_tx_n            (par_tx_n),
       .tx_may_send         (tx_may_send),
       .stack_tx_open       (stack_tx_open),
+      .stack_tx_drain      (stack_tx_drain),
       .stack_flush         (stack_flush),
       .raw_active          (raw_active),
       .hold                (hold),
@@ -175,7 +178,8 @@ module tb_lk_txarb;
       .t1_kind             (t1_kind),
       .t1_stack            (t1_stack),
       .t1_sep              (t1_sep),
-      .credit_ok           (credit_ok)
+      .credit_ok           (credit_ok),
+      .stack_queue_empty   (stack_queue_empty)
   );
 
   // The counter's second grant, for FILL words on the reserve
@@ -242,6 +246,7 @@ module tb_lk_txarb;
   int retrain_left;
   int may_delay;
   int close_left[2];
+  bit [1:0] drain_close;
   int occupancy;
   int capacity;
   longint drained_units;
@@ -254,6 +259,9 @@ module tb_lk_txarb;
   bit tail_owed;
   bit charge_replay;
   bit [1:0] open_prev;
+  bit [1:0] drain_prev;
+  bit [1:0] send_open;
+  bit [1:0] send_prev;
   bit replay_busy_q;
   longint blocks_placed;
   int room_q;
@@ -562,6 +570,7 @@ module tb_lk_txarb;
     may_delay = 0;
     close_left[0] = 0;
     close_left[1] = 0;
+    drain_close = 2'b00;
     occupancy = 0;
     drained_units = 0;
     for (int index = 0; index < CREDIT_DELAY; index++) credit_history[index] = 0;
@@ -720,14 +729,17 @@ module tb_lk_txarb;
       may_issue = !hold && tx_may_send && !replay_busy && !replay_busy_q;
       // No payload goes in a cycle that flushes a queue or closes a stack, and a stack that
       // opens joins the placement one cycle later.
-      port_change = (|stack_flush) || (|(open_prev & ~stack_tx_open));
-      avail0 = allowed(0) && open_prev[0] && stack_tx_open[0] && !port_change &&
+      // A draining stack sends its queued lanes with the port closed.
+      send_open = stack_tx_open | stack_tx_drain;
+      port_change = (|stack_flush) || (|(open_prev & ~stack_tx_open)) ||
+          (|(drain_prev & ~stack_tx_drain));
+      avail0 = allowed(0) && send_prev[0] && send_open[0] && !port_change &&
           (queued(0) > 0 || accept0);
-      avail1 = allowed(1) && open_prev[1] && stack_tx_open[1] && !port_change &&
+      avail1 = allowed(1) && send_prev[1] && send_open[1] && !port_change &&
           (queued(1) > 0 || accept1);
-      blocked0 = allowed(0) && stack_tx_open[0] && !stack_flush[0] && (queued(0) > 0 || accept0) &&
+      blocked0 = allowed(0) && send_open[0] && !stack_flush[0] && (queued(0) > 0 || accept0) &&
           restricted(0) && view_payload && !view_stack;
-      blocked1 = allowed(1) && stack_tx_open[1] && !stack_flush[1] && (queued(1) > 0 || accept1) &&
+      blocked1 = allowed(1) && send_open[1] && !stack_flush[1] && (queued(1) > 0 || accept1) &&
           restricted(1) && view_payload && view_stack;
       eligible0 = avail0 && (is_68b() || !blocked0);
       eligible1 = avail1 && (is_68b() || !blocked1);
@@ -1015,14 +1027,17 @@ module tb_lk_txarb;
       flush = 0;
       if (close_left[stack] > 0) begin
         close_left[stack]--;
-        flush = chance(ph.flush_pm);
+        flush = !drain_close[stack] && chance(ph.flush_pm);
       end else if (!draining && chance(ph.close_pm)) begin
         close_left[stack] = 5 + int'(rnd() % 40);
+        drain_close[stack] = chance(500);
       end
       open = cfg_up && allowed(stack) && close_left[stack] == 0;
       if (!draining && open && chance(ph.flush_pm / 20)) flush = 1;
-      stack_tx_open[stack] <= open;
-      stack_flush[stack]   <= flush && !rst;
+      stack_tx_open[stack]  <= open;
+      stack_tx_drain[stack] <= cfg_up && allowed(stack) && close_left[stack] > 0 &&
+          drain_close[stack];
+      stack_flush[stack]    <= flush && !rst;
     end
 
     // Flit port traffic, renewing a pending beat when the format changes
@@ -1061,7 +1076,22 @@ module tb_lk_txarb;
     if (draining && !allowed(0)) s_flit0_valid <= 1'b0;
     if (draining && !allowed(1)) s_flit1_valid <= 1'b0;
 
+    // Check the queue-empty flags against the queues and the T1 word
+    for (int stack = 0; stack < 2; stack++) begin
+      bit t1_holds;
+      bit lanes_left;
+      t1_holds = 0;
+      for (int lane = 0; lane < 4; lane++)
+        if (t1_valid && t1_kind[2*lane+:2] == KIND_PAYLOAD && t1_stack[lane] == stack[0]) t1_holds = 1;
+      lanes_left = (stack == 0) ? (dut.u_queue0.count_reg != 0) : (dut.u_queue1.count_reg != 0);
+      if (!rst && !rst_q && stack_queue_empty[stack] !== (!lanes_left && !t1_holds))
+        fail($sformatf("stack %0d queue-empty flag %b, lanes queued %b, unit in T1 %b",
+                       stack, stack_queue_empty[stack], lanes_left, t1_holds));
+    end
+
     open_prev = rst ? 2'b00 : stack_tx_open;
+    drain_prev = rst ? 2'b00 : stack_tx_drain;
+    send_prev = open_prev | drain_prev;
     replay_busy_q = !rst && replay_busy;
     rst_q <= rst;
     hold_q <= hold;
@@ -1387,6 +1417,7 @@ module tb_lk_txarb;
     par_tx_n = 2'd0;
     tx_may_send = 1'b0;
     stack_tx_open = 2'b00;
+    stack_tx_drain = 2'b00;
     stack_flush = 2'b00;
     raw_active = 1'b0;
     hold = 1'b0;
