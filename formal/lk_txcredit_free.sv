@@ -8,6 +8,7 @@ module lk_txcredit (
     input  logic        cfg_valid,
     input  logic        cfg_retimer,
     input  logic [ 8:0] cfg_credits,
+    input  logic        raw_active,
     input  logic        fmt_68b,
     input  logic        word_to_t2,
     input  logic        t1_valid_next,

@@ -41,6 +41,7 @@ module lk_txcredit_prop (
       .cfg_valid           (cfg_valid),
       .cfg_retimer         (cfg_retimer),
       .cfg_credits         (cfg_credits),
+      .raw_active          (1'b1),
       .fmt_68b             (fmt_68b),
       .word_to_t2          (word_to_t2),
       .t1_valid_next       (t1_valid_next),

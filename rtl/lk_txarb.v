@@ -742,6 +742,7 @@ module lk_txarb (
       .cfg_valid           (cfg_valid),
       .cfg_retimer         (cfg_retimer),
       .cfg_credits         (cfg_credits),
+      .raw_active          (raw_active),
       .fmt_68b             (fmt_68b),
       .word_to_t2          (word_to_t2),
       .t1_valid_next       (t1_valid_next),

@@ -6,6 +6,7 @@ module lk_txcredit (
     cfg_valid,
     cfg_retimer,
     cfg_credits,
+    raw_active,
     fmt_68b,
     word_to_t2,
     t1_valid_next,
@@ -43,6 +44,7 @@ module lk_txcredit (
   input wire cfg_valid;
   input wire cfg_retimer;
   input wire [`LK_CREDIT_W-1:0] cfg_credits;
+  input wire raw_active;
   input wire fmt_68b;
   input wire word_to_t2;
   input wire t1_valid_next;
@@ -80,6 +82,7 @@ module lk_txcredit (
   reg fill_with_t1;
 
   wire config_load;
+  wire reload;
   wire [LOW_W-1:0] low_delta;
   wire [FULL_W-1:0] full_delta;
   wire full_ok;
@@ -93,12 +96,17 @@ module lk_txcredit (
   wire [UNIT_W-1:0] initial_units;
 
   assign config_load   = cfg_valid && !config_seen_reg;
+
+  // Restart from the advertised credits while the raw interface is not Active
+  // A retrain empties the retimer buffer and the partner restarts its count at zero, so the
+  // count, the last report and the registered reports all start again at ACTIVE entry.
+  assign reload        = config_load || !raw_active;
   assign initial_units = {cfg_credits, {CHUNK_SHIFT_W{1'b0}}};
 
   // Register the partner's credit reports
   // The reports come late from the receive side, and a cycle more only delays the return.
   always @(posedge clk) begin
-    if (rst || !cfg_valid) begin
+    if (rst || !cfg_valid || !raw_active) begin
       low_valid_reg  <= 1'b0;
       full_valid_reg <= 1'b0;
     end else begin
@@ -133,7 +141,7 @@ module lk_txcredit (
   end
 
   always @(posedge clk) begin
-    if (rst || !cfg_valid) begin
+    if (rst || !cfg_valid || !raw_active) begin
       returned_reg     <= {FULL_W{1'b0}};
       return_units_reg <= {UNIT_W{1'b0}};
       refund_units_reg <= {REFUND_W{1'b0}};
@@ -153,10 +161,10 @@ module lk_txcredit (
   assign sum_over = !sum[SUM_W-1] && (|sum[SUM_W-2:UNIT_W]);
 
   always @* begin
-    if (config_load) begin
-      units_next = initial_units;
-    end else if (!cfg_valid) begin
+    if (!cfg_valid) begin
       units_next = {UNIT_W{1'b0}};
+    end else if (reload) begin
+      units_next = initial_units;
     end else if (sum_over) begin
       units_next = UNIT_MAX;
     end else begin
@@ -210,7 +218,7 @@ module lk_txcredit (
     if (!cfg_retimer) begin
       credit_ok_next = 1'b1;
       fill_ok_next   = 1'b1;
-    end else if (!cfg_valid || config_load) begin
+    end else if (!cfg_valid || reload) begin
       credit_ok_next = 1'b0;
       fill_ok_next   = 1'b0;
     end else begin

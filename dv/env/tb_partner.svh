@@ -564,10 +564,15 @@ class tb_partner;
     end
   endfunction
 
+  // A 68B group always costs 17/16 of a credit
+  function bit rt_exact();
+    return exact_credits || res.fmt == `LK_FMT_68B;
+  endfunction
+
   function void retimer_take(int chunks);
     if (!retimer) return;
     rt_chunks_total += chunks;
-    if (exact_credits) begin
+    if (rt_exact()) begin
       rt_chunks += chunks;
       rt_fill = (rt_chunks + 15) / 16;
       if (rt_fill > rt_max_fill) rt_max_fill = rt_fill;
@@ -723,12 +728,12 @@ class tb_partner;
       fl = '0;
       fl[15:0] = hdr;
       if (pay[f]) fl[16+:512] = lanes[f*512+:512];
-      else if (retimer && credit_nop_first) fl[16+:16] = rt_returned[15:0];
+      else if (retimer) fl[16+:16] = rt_returned[15:0];
       fl[66*8+:8] = tb_crc16(fl, 0, 66) >> 8;
       fl[67*8+:8] = tb_crc16(fl, 0, 66);
       for (int i = 0; i < 68; i++) bytes.push_back(fl[i*8+:8]);
     end
-    if (retimer) note_credit_header(pay != 4'b1111 && credit_nop_first);
+    if (retimer) note_credit_header(pay != 4'b1111);
     gb_push_unit(bytes, 1'b1, ack, nak_pending);
   endfunction
 
@@ -779,7 +784,7 @@ class tb_partner;
     end
 
     // Report a changed count in a NOP before new payload
-    if (retimer && credit_nop_first && rt_returned != rt_reported) begin
+    if (retimer && (credit_nop_first || rt_reported < 0) && rt_returned != rt_reported) begin
       emit_nop();
       return 1;
     end
@@ -992,6 +997,15 @@ class tb_partner;
       par_tx_on = par_acked;
       par_rx_on = par_rx_acked;
       if (next_seq != 8'(ack_ptr + 1)) need_replay_all = 1;
+      // The retimer buffer is empty again, and its count restarts at zero behind a full-count NOP
+      if (retimer) begin
+        rt_fill = 0;
+        rt_chunks = 0;
+        rt_pending = 0;
+        rt_returned = 0;
+        rt_hdr_count = 0;
+        rt_reported = -1;
+      end
     end
     if (raw_sts != `LK_ST_ACTIVE && prev_raw == `LK_ST_ACTIVE) begin
       ob_valid = 0;
@@ -1011,24 +1025,25 @@ class tb_partner;
     if (rx_valid && raw_sts == `LK_ST_ACTIVE && cfg_valid) rx_beat(rx_data);
 
     // Retimer drain returns credits
-    if (retimer && retrain_drain && raw_sts == `LK_ST_RETRAIN && (exact_credits ? rt_chunks >= 16 : rt_fill > 0)) begin
+    if (retimer && retrain_drain && raw_sts == `LK_ST_RETRAIN && (rt_exact() ? rt_chunks >= 16 : rt_fill > 0)) begin
       tb_log::info(name, $sformatf("retimer drains %0d credits in the retrain", rt_fill));
-      rt_pending += exact_credits ? rt_chunks / 16 : rt_fill;
-      rt_chunks = exact_credits ? rt_chunks % 16 : 0;
-      rt_fill = exact_credits ? (rt_chunks + 15) / 16 : 0;
+      rt_pending += rt_exact() ? rt_chunks / 16 : rt_fill;
+      rt_chunks = rt_exact() ? rt_chunks % 16 : 0;
+      rt_fill = rt_exact() ? (rt_chunks + 15) / 16 : 0;
     end
-    if (retimer && (exact_credits ? rt_chunks >= 16 : rt_fill > 0)) begin
+    if (retimer && (rt_exact() ? rt_chunks >= 16 : rt_fill > 0)) begin
       rt_drain++;
       if (rt_drain >= drain_period) begin
         rt_drain = 0;
-        if (exact_credits) begin
+        if (rt_exact()) begin
           rt_chunks -= 16;
           rt_fill = (rt_chunks + 15) / 16;
         end else rt_fill--;
         rt_pending++;
       end
     end
-    if (retimer && rt_pending > 0 && (rt_pending >= credit_step || (exact_credits ? rt_chunks < 16 : rt_fill == 0))) begin
+    if (retimer && rt_pending > 0 && rt_reported >= 0 &&
+        (rt_pending >= credit_step || (rt_exact() ? rt_chunks < 16 : rt_fill == 0))) begin
       rt_returned += rt_pending;
       rt_pending = 0;
     end

@@ -857,6 +857,9 @@ module tb_lk_txarb;
         if (stage2.valid) refund += stage2.chunks;
         refund += occupancy % 16;
         occupancy -= occupancy % 16;
+        // The retrain empties the retimer buffer, and its count restarts at zero
+        occupancy = 0;
+        drained_units = 0;
         stage3 = EMPTY_STAGE;
         stage2 = EMPTY_STAGE;
         link_phase = 0;
@@ -909,7 +912,7 @@ module tb_lk_txarb;
       end
       returned = int'(drained_units / 16);
       for (int index = CREDIT_DELAY - 1; index > 0; index--) begin
-        credit_history[index] = credit_history[index-1];
+        credit_history[index] = raw_active ? credit_history[index-1] : 0;
       end
       credit_history[0] = returned;
 
@@ -947,7 +950,10 @@ module tb_lk_txarb;
       if (ph.gearbox) gb_need_fill <= link_must && link_gap;
       else gb_need_fill <= draining ? 1'b0 : fill_model;
       tx_ack_done <= (leaving.valid && leaving.kind == WORD_ACKNOP) || chance(20);
-      if (cfg_retimer) begin
+      if (cfg_retimer && !raw_active) begin
+        rx_credit_valid <= 1'b0;
+        rx_credit_full_valid <= 1'b0;
+      end else if (cfg_retimer) begin
         rx_credit_valid <= chance(ph.header_pm);
         rx_credit_low <= 3'(credit_history[CREDIT_DELAY-1]);
         rx_credit_full_valid <= force_full || chance(ph.full_pm);
