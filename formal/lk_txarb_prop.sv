@@ -25,6 +25,7 @@ module lk_txarb_prop (
     input logic hold,
     input logic [6:0] win_used,
     input logic replay_busy,
+    input logic replay_tail,
     input logic ack_req,
     input logic tx_ack_done,
     input logic gb_need_fill,
@@ -59,6 +60,7 @@ module lk_txarb_prop (
   logic [3:0] t1_stack;
   logic t1_sep;
   logic credit_ok;
+  logic fill_ok;
   logic [1:0] stack_queue_empty;
 
   lk_txarb u_dut (
@@ -89,6 +91,7 @@ module lk_txarb_prop (
       .hold                (hold),
       .win_used            (win_used),
       .replay_busy         (replay_busy),
+      .replay_tail         (replay_tail),
       .ack_req             (ack_req),
       .tx_ack_done         (tx_ack_done),
       .gb_need_fill        (gb_need_fill),
@@ -108,6 +111,7 @@ module lk_txarb_prop (
       .t1_stack            (t1_stack),
       .t1_sep              (t1_sep),
       .credit_ok           (credit_ok),
+      .fill_ok             (fill_ok),
       .stack_queue_empty   (stack_queue_empty)
   );
 

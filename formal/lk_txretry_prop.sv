@@ -15,6 +15,7 @@ module lk_txretry_prop (
     input logic tx_may_send,
     input logic raw_reset_seen,
     input logic credit_ok,
+    input logic fill_ok,
     input logic rx_ack_valid,
     input logic [7:0] rx_ack_num,
     input logic rx_ack_nak,
@@ -36,6 +37,7 @@ module lk_txretry_prop (
   logic [511:0] t2_crc_part;
   logic [6:0] win_used;
   logic replay_busy;
+  logic replay_tail;
   logic charge_valid;
   logic [4:0] charge_chunks;
   logic [1:0] stack_unacked;
@@ -60,6 +62,7 @@ module lk_txretry_prop (
       .tx_may_send      (tx_may_send),
       .raw_reset_seen   (raw_reset_seen),
       .credit_ok        (credit_ok),
+      .fill_ok          (fill_ok),
       .rx_ack_valid     (rx_ack_valid),
       .rx_ack_num       (rx_ack_num),
       .rx_ack_nak       (rx_ack_nak),
@@ -74,6 +77,7 @@ module lk_txretry_prop (
       .t2_crc_part      (t2_crc_part),
       .win_used         (win_used),
       .replay_busy      (replay_busy),
+      .replay_tail      (replay_tail),
       .charge_valid     (charge_valid),
       .charge_chunks    (charge_chunks),
       .stack_unacked    (stack_unacked),

@@ -167,6 +167,8 @@ module lk_adapter (
     wire [511:0]            t2_crc_part;
     wire [`LK_WIN_W-1:0]    win_used;
     wire                    replay_busy;
+    wire                    replay_tail;
+    wire                    fill_ok;
     wire                    charge_valid;
     wire [4:0]              charge_chunks;
     wire [1:0]              stack_unacked;
@@ -352,6 +354,7 @@ module lk_adapter (
         .hold                (hold),
         .win_used            (win_used),
         .replay_busy         (replay_busy),
+        .replay_tail         (replay_tail),
         .ack_req             (ack_req),
         .tx_ack_done         (tx_ack_done),
         .gb_need_fill        (gb_need_fill),
@@ -371,6 +374,7 @@ module lk_adapter (
         .t1_stack            (t1_stack),
         .t1_sep              (t1_sep),
         .credit_ok           (credit_ok),
+        .fill_ok             (fill_ok),
         .stack_queue_empty   (stack_queue_empty)
     );
 
@@ -390,6 +394,7 @@ module lk_adapter (
         .tx_may_send      (tx_may_send),
         .raw_reset_seen   (raw_reset_seen),
         .credit_ok        (credit_ok),
+        .fill_ok          (fill_ok),
         .rx_ack_valid     (rx_ack_valid),
         .rx_ack_num       (rx_ack_num),
         .rx_ack_nak       (rx_ack_nak),
@@ -404,6 +409,7 @@ module lk_adapter (
         .t2_crc_part      (t2_crc_part),
         .win_used         (win_used),
         .replay_busy      (replay_busy),
+        .replay_tail      (replay_tail),
         .charge_valid     (charge_valid),
         .charge_chunks    (charge_chunks),
         .stack_unacked    (stack_unacked),

@@ -28,6 +28,7 @@ module lk_txarb (
     hold,
     win_used,
     replay_busy,
+    replay_tail,
     ack_req,
     tx_ack_done,
     gb_need_fill,
@@ -47,6 +48,7 @@ module lk_txarb (
     t1_stack,
     t1_sep,
     credit_ok,
+    fill_ok,
     stack_queue_empty
 );
 
@@ -119,6 +121,7 @@ module lk_txarb (
   input wire hold;
   input wire [`LK_WIN_W-1:0] win_used;
   input wire replay_busy;
+  input wire replay_tail;
   input wire ack_req;
   input wire tx_ack_done;
   input wire gb_need_fill;
@@ -138,6 +141,7 @@ module lk_txarb (
   output wire [LANES-1:0] t1_stack;
   output wire t1_sep;
   output wire credit_ok;
+  output wire fill_ok;
   output wire [1:0] stack_queue_empty;
 
   reg t1_valid_reg;
@@ -726,15 +730,16 @@ module lk_txarb (
 
   // Count retimer credits
   // A word is assumed to enter T2 next cycle whenever T1 or a replay could supply one, so the
-  // registered credit_ok never admits two words on one credit. The replay sequencer sends only
-  // while credit_ok is high.
+  // registered credit_ok never admits two words on one credit. The replay sequencer sends on
+  // credit_ok, and on fill_ok only for the word behind a replayed unit.
   assign t1_valid_next = hold ? t1_valid_reg : issue_any;
 
   // Tell the counter whether the next word ends on a beat boundary
   // It counts only while nothing is on the way, and then the stream end does not move before the
   // next word, whether the arbiter or the replay sequencer sends it.
   assign word_aligned = raw_active && (phase_after == {PHASE_W{1'b0}});
-  assign word_to_t2 = !hold && (t1_valid_reg || (replay_busy && credit_ok_int));
+  assign word_to_t2 = !hold &&
+      (t1_valid_reg || (replay_busy && (credit_ok_int || (fill_ok_int && replay_tail))));
 
   lk_txcredit u_credit (
       .clk                 (clk),
@@ -765,6 +770,7 @@ module lk_txarb (
   assign t1_stack = t1_stack_reg;
   assign t1_sep = t1_sep_reg;
   assign credit_ok = credit_ok_int;
+  assign fill_ok = fill_ok_int;
 
   // Report a stack's queue empty only once T1 holds no unit of it
   // The retry unit flags a stack's unit as unacknowledged in the cycle after it leaves T1, so the

@@ -15,6 +15,7 @@ module lk_txretry (
     tx_may_send,
     raw_reset_seen,
     credit_ok,
+    fill_ok,
     rx_ack_valid,
     rx_ack_num,
     rx_ack_nak,
@@ -29,6 +30,7 @@ module lk_txretry (
     t2_crc_part,
     win_used,
     replay_busy,
+    replay_tail,
     charge_valid,
     charge_chunks,
     stack_unacked,
@@ -84,6 +86,7 @@ module lk_txretry (
   input wire tx_may_send;
   input wire raw_reset_seen;
   input wire credit_ok;
+  input wire fill_ok;
   input wire rx_ack_valid;
   input wire [SEQ_W-1:0] rx_ack_num;
   input wire rx_ack_nak;
@@ -98,6 +101,7 @@ module lk_txretry (
   output wire [PART_W-1:0] t2_crc_part;
   output wire [WIN_W-1:0] win_used;
   output wire replay_busy;
+  output wire replay_tail;
   output wire charge_valid;
   output wire [CHARGE_W-1:0] charge_chunks;
   output wire [1:0] stack_unacked;
@@ -123,6 +127,7 @@ module lk_txretry (
   reg rp_first_next;
   reg rp_sep_sent_reg;
   reg rp_sep_sent_next;
+  reg rp_tail_reg;
   reg explicit_reg;
   reg explicit_next;
   reg replay_busy_reg;
@@ -162,6 +167,8 @@ module lk_txretry (
   wire take_unit;
   wire store_only;
   wire seq_go;
+  wire seq_fill_go;
+  wire seq_nop_go;
   wire [SEQ_W-1:0] ptr_off;
   wire ptr_behind;
   wire ptr_at_end;
@@ -169,6 +176,7 @@ module lk_txretry (
   wire emit_lead;
   wire emit_trail;
   wire emit_sep;
+  wire emit_fill;
   wire emit_unit;
   wire do_skip;
   wire emit_nop;
@@ -245,14 +253,21 @@ module lk_txretry (
   assign ptr_tag = tag_reg[rp_ptr_reg[AW-1:0]];
 
   // Pick the sequencer's word for this cycle
+  // A replayed unit may end inside a beat, and without credit its tail would wait. The word after
+  // a unit may therefore use the credit reserve, and when it is not a NOP anyway a FILL NOP goes
+  // in its place. The next unit again needs credit_ok, which keeps the reserve.
   assign seq_go = retry_on && !hold && !take && credit_ok && tx_may_send;
-  assign emit_lead = seq_go && (phase_reg == PH_LEAD);
+  assign seq_fill_go = retry_on && !hold && !take && !credit_ok && fill_ok && tx_may_send &&
+      rp_tail_reg;
+  assign seq_nop_go = seq_go || seq_fill_go;
+  assign emit_lead = seq_nop_go && (phase_reg == PH_LEAD);
   assign do_skip = seq_go && (phase_reg == PH_UNIT) && ptr_behind;
-  assign emit_trail = seq_go && (phase_reg == PH_UNIT) && !ptr_behind && ptr_at_end;
-  assign emit_sep = seq_go && (phase_reg == PH_UNIT) && !ptr_behind && !ptr_at_end &&
+  assign emit_trail = seq_nop_go && (phase_reg == PH_UNIT) && !ptr_behind && ptr_at_end;
+  assign emit_sep = seq_nop_go && (phase_reg == PH_UNIT) && !ptr_behind && !ptr_at_end &&
       ptr_tag[TAG_SEP] && !rp_first_reg && !rp_sep_sent_reg;
+  assign emit_fill = seq_fill_go && (phase_reg == PH_UNIT) && !emit_trail && !emit_sep;
   assign emit_unit = seq_go && (phase_reg == PH_UNIT) && !ptr_behind && !ptr_at_end && !emit_sep;
-  assign emit_nop = emit_lead || emit_trail || emit_sep;
+  assign emit_nop = emit_lead || emit_trail || emit_sep || emit_fill;
   assign load_t2 = raw_active && ((take && !store_only) || emit_nop || emit_unit);
 
   // Check the partner's ack against the window
@@ -346,7 +361,7 @@ module lk_txretry (
     if (emit_trail) begin
       phase_next = PH_IDLE;
     end
-    if (emit_sep) begin
+    if (emit_sep || emit_fill) begin
       rp_sep_sent_next = 1'b1;
     end
     if (emit_unit || do_skip) begin
@@ -408,6 +423,15 @@ module lk_txretry (
         acked_reg <= rx_ack_num;
       end
       win_used_reg <= win_used_next;
+    end
+  end
+
+  // Note a replayed unit at the stream end
+  always @(posedge clk) begin
+    if (rst || !raw_active) begin
+      rp_tail_reg <= 1'b0;
+    end else if (!hold && load_t2) begin
+      rp_tail_reg <= emit_unit;
     end
   end
 
@@ -637,6 +661,7 @@ module lk_txretry (
   assign t2_crc_part = t2_crc_part_reg;
   assign win_used = win_used_reg;
   assign replay_busy = replay_busy_reg;
+  assign replay_tail = rp_tail_reg;
   assign charge_valid = charge_valid_reg;
   assign charge_chunks = charge_chunks_reg;
   assign retrain_req = retrain_req_reg;

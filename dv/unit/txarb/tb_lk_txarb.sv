@@ -108,6 +108,7 @@ module tb_lk_txarb;
   logic hold;
   logic [6:0] win_used;
   logic replay_busy;
+  logic replay_tail;
   logic ack_req;
   logic tx_ack_done;
   logic gb_need_fill;
@@ -160,6 +161,7 @@ module tb_lk_txarb;
       .hold                (hold),
       .win_used            (win_used),
       .replay_busy         (replay_busy),
+      .replay_tail         (replay_tail),
       .ack_req             (ack_req),
       .tx_ack_done         (tx_ack_done),
       .gb_need_fill        (gb_need_fill),
@@ -179,11 +181,9 @@ module tb_lk_txarb;
       .t1_stack            (t1_stack),
       .t1_sep              (t1_sep),
       .credit_ok           (credit_ok),
+      .fill_ok             (fill_ok),
       .stack_queue_empty   (stack_queue_empty)
   );
-
-  // The counter's second grant, for FILL words on the reserve
-  assign fill_ok = dut.fill_ok_int;
 
   always #1 clk = ~clk;
 
@@ -876,9 +876,11 @@ module tb_lk_txarb;
             entering.chunks = chunks;
             entering.unit = unit_enter;
           end
-        end else if (raw_active && replay_busy && credit_ok && chance(600)) begin
+        end else if (raw_active && replay_busy && (credit_ok || (fill_ok && replay_tail)) &&
+                     chance(600)) begin
+          // Behind a replayed unit the sequencer may send a NOP on the credit reserve
           entering.valid = 1;
-          entering.kind = chance(700) ? WORD_PAYLOAD : WORD_FILL;
+          entering.kind = (credit_ok && chance(700)) ? WORD_PAYLOAD : WORD_FILL;
           entering.chunks = chunks;
           entering.unit = 0;
           tail_owed = 0;
@@ -946,6 +948,8 @@ module tb_lk_txarb;
       charge_chunks <= 5'(chunks);
       refund_valid <= refund > 0;
       refund_chunks <= 9'(refund);
+      if (!raw_active) replay_tail <= 1'b0;
+      else if (!hold && entering.valid) replay_tail <= charge_replay && entering.kind == WORD_PAYLOAD;
       win_used <= 7'(window);
       if (ph.gearbox) gb_need_fill <= link_must && link_gap;
       else gb_need_fill <= draining ? 1'b0 : fill_model;
@@ -1429,6 +1433,7 @@ module tb_lk_txarb;
     hold = 1'b0;
     win_used = 7'd0;
     replay_busy = 1'b0;
+    replay_tail = 1'b0;
     ack_req = 1'b0;
     tx_ack_done = 1'b0;
     gb_need_fill = 1'b0;

@@ -41,6 +41,7 @@ module tb_lk_txretry;
     bit active;
     bit hold;
     bit credit;
+    bit fill;
   } cycle_t;
 
   // A word on its way to the remote receiver
@@ -103,6 +104,8 @@ module tb_lk_txretry;
   logic tx_may_send;
   logic raw_reset_seen;
   logic credit_ok;
+  logic fill_ok;
+  logic replay_tail;
   logic rx_ack_valid;
   logic [7:0] rx_ack_num;
   logic rx_ack_nak;
@@ -143,6 +146,7 @@ module tb_lk_txretry;
       .tx_may_send      (tx_may_send),
       .raw_reset_seen   (raw_reset_seen),
       .credit_ok        (credit_ok),
+      .fill_ok          (fill_ok),
       .rx_ack_valid     (rx_ack_valid),
       .rx_ack_num       (rx_ack_num),
       .rx_ack_nak       (rx_ack_nak),
@@ -157,6 +161,7 @@ module tb_lk_txretry;
       .t2_crc_part      (t2_crc_part),
       .win_used         (win_used),
       .replay_busy      (replay_busy),
+      .replay_tail      (replay_tail),
       .charge_valid     (charge_valid),
       .charge_chunks    (charge_chunks),
       .stack_unacked    (stack_unacked),
@@ -213,6 +218,8 @@ module tb_lk_txretry;
   bit m_first;
   bit m_sep_sent;
   bit m_explicit;
+  bit m_tail;
+  bit m_unit_sent;
   logic [8:0] m_timer;
   int m_count;
   cycle_t m_prev;
@@ -237,12 +244,14 @@ module tb_lk_txretry;
   int st_nak_mid;
   int st_resumes;
   int st_max_window;
+  int st_tail_fills;
 
   function automatic void model_reset();
     m_units.delete();
     m_next = 8'd0;
     m_una = 8'd0;
     m_phase = PH_IDLE;
+    m_tail = 1'b0;
     m_ptr = 8'd0;
     m_first = 1'b1;
     m_sep_sent = 1'b0;
@@ -323,10 +332,36 @@ module tb_lk_txretry;
           m_first = 1'b0;
           m_sep_sent = 1'b0;
           m_explicit = !m_explicit;
+          m_unit_sent = 1'b1;
         end
       end
       default: fail($sformatf("word loaded into T2 with no replay running (seq %0d)", t2_seq));
     endcase
+  endfunction
+
+  // Word behind a replayed unit on the credit reserve
+  // Only a NOP goes, and where a unit is due a FILL NOP takes its place.
+  function automatic void replay_fill_cycle(bit loaded);
+    logic [7:0] offset;
+    if (!loaded) begin
+      fail("no word behind a replayed unit on the credit reserve");
+      return;
+    end
+    if (m_phase == PH_LEAD) begin
+      expect_word("leading NOP", 1'b0, 8'd0, 1'b0, '0, 8'h00, 4'h0);
+      m_phase = PH_UNIT;
+      m_explicit = 1'b1;
+      return;
+    end
+    offset = m_ptr - m_una;
+    if (offset == 8'(unacked())) begin
+      expect_word("trailing NOP", 1'b0, 8'd0, 1'b0, '0, 8'h00, 4'h0);
+      m_phase = PH_IDLE;
+    end else begin
+      expect_word("FILL NOP behind a replayed unit", 1'b0, 8'd0, 1'b0, '0, 8'h00, 4'h0);
+      m_sep_sent = 1'b1;
+      st_tail_fills++;
+    end
   endfunction
 
   function automatic void start_replay(logic [7:0] from);
@@ -395,6 +430,9 @@ module tb_lk_txretry;
       end
     end else if (!r.hold && r.credit && r.may_send && (m_phase == PH_LEAD || m_phase == PH_UNIT)) begin
       replay_cycle(loaded);
+    end else if (!r.hold && r.fill && m_tail && r.may_send &&
+                 (m_phase == PH_LEAD || m_phase == PH_UNIT)) begin
+      replay_fill_cycle(loaded);
     end else if (loaded) begin
       fail($sformatf("word loaded into T2 with no replay word due (seq %0d)", t2_seq));
     end
@@ -590,7 +628,12 @@ module tb_lk_txretry;
 
       // Check the step of the previous cycle
       if (m_prev_valid) begin
+        m_unit_sent = 1'b0;
         model_step(m_prev, charge_valid);
+        if (!m_prev.active) m_tail = 1'b0;
+        else if (!m_prev.hold && charge_valid) m_tail = m_unit_sent;
+        if (replay_tail !== m_tail)
+          fail($sformatf("replay_tail %0b, model %0b", replay_tail, m_tail));
         // A word still in T2 when the link drops is flushed with the rest
         if (charge_valid && retry_on() && raw_active) begin
           word.bad  = chance(sc.corrupt_pm);
@@ -652,6 +695,7 @@ module tb_lk_txretry;
       now.active = raw_active;
       now.hold = hold;
       now.credit = credit_ok;
+      now.fill = fill_ok;
       m_prev = now;
       m_prev_valid = 1'b1;
 
@@ -721,7 +765,12 @@ module tb_lk_txretry;
 
       // Output stalls and credit
       hold <= chance(sc.hold_pm);
-      credit_ok <= !chance(1000 - sc.credit_pm);
+      begin
+        bit credit;
+        credit = !chance(1000 - sc.credit_pm);
+        credit_ok <= credit;
+        fill_ok <= credit || chance(500);
+      end
 
       // Link drops: everything in flight to the partner is lost
       if (down_left > 0) begin
@@ -753,6 +802,7 @@ module tb_lk_txretry;
     drive_idle();
     hold <= 1'b0;
     credit_ok <= 1'b1;
+    fill_ok <= 1'b1;
     raw_active <= 1'b0;
     tx_may_send <= 1'b0;
     raw_reset_seen <= 1'b1;
@@ -780,6 +830,7 @@ module tb_lk_txretry;
     st_twins = 0;
     st_retrains = 0;
     st_seps = 0;
+    st_tail_fills = 0;
     st_skips = 0;
     st_bogus = 0;
     st_nak_mid = 0;
@@ -824,6 +875,7 @@ module tb_lk_txretry;
     $display(
         "  %0d NAKs (%0d during a replay, %0d repeats ignored), %0d retrains, %0d separators, %0d skips, %0d acks outside the window",
         st_naks, st_nak_mid, st_twins, st_retrains, st_seps, st_skips, st_bogus);
+    $display("  %0d FILL NOPs behind a replayed unit on the credit reserve", st_tail_fills);
 
     // The scenario must have reached the cases it is there for
     if (s.need_window && st_max_window != Window) fail("window never filled");
