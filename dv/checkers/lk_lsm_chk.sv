@@ -11,6 +11,8 @@ module lk_lsm_chk (
     cfg_valid,
     cfg_stack_en,
     stack_tx_open,
+    stack_tx_drain,
+    stack_queue_empty,
     stack_rx_open,
     stack_rx_consume,
     stack_flush,
@@ -39,6 +41,8 @@ module lk_lsm_chk (
   input logic cfg_valid;
   input logic [1:0] cfg_stack_en;
   input logic [1:0] stack_tx_open;
+  input logic [1:0] stack_tx_drain;
+  input logic [1:0] stack_queue_empty;
   input logic [1:0] stack_rx_open;
   input logic [1:0] stack_rx_consume;
   input logic [1:0] stack_flush;
@@ -110,6 +114,28 @@ module lk_lsm_chk (
   // A stack's transmit side is open only while it is Active
   a_tx_open_active :
   assert property (@(posedge clk) disable iff (rst) (stack_tx_open & ~sts_active) == 2'b00);
+
+  // A queue drains only with its port closed, while its stack is Active
+  a_drain_closed :
+  assert property (@(posedge clk) disable iff (rst) (stack_tx_drain & (stack_tx_open | ~sts_active)) ==
+                   2'b00);
+
+  // A power request is loaded for the sideband only from an empty lane queue
+  logic [1:0] queue_empty_q;
+  logic lm_valid_q;
+  logic lm_ready_q;
+
+  always_ff @(posedge clk) begin
+    queue_empty_q <= stack_queue_empty;
+    lm_valid_q <= lm_tx_valid;
+    lm_ready_q <= lm_tx_ready;
+  end
+
+  a_pm_request_empty :
+  assert property (@(posedge clk) disable iff (rst)
+      lm_tx_valid && (!lm_valid_q || lm_ready_q) && (lm_tx_opc == `LK_OPC_LM_REQ) &&
+      ((lm_tx_state == `LK_ST_L1) || (lm_tx_state == `LK_ST_L2)) |->
+      queue_empty_q[lm_tx_stack]);
 
   a_active_needs_rx :
   assert property (@(posedge clk) disable iff (rst) (sts_active & ~stack_rx_open) == 2'b00);
@@ -213,6 +239,8 @@ bind lk_lsm lk_lsm_chk u_lk_lsm_chk (
     .cfg_valid(cfg_valid),
     .cfg_stack_en(cfg_stack_en),
     .stack_tx_open(stack_tx_open),
+    .stack_tx_drain(stack_tx_drain),
+    .stack_queue_empty(stack_queue_empty),
     .stack_rx_open(stack_rx_open),
     .stack_rx_consume(stack_rx_consume),
     .stack_flush(stack_flush),

@@ -1251,7 +1251,7 @@ module tb_lk_lsm;
           end
           10: begin
             @(posedge clk);
-            if ($urandom_range(1)) unacked[s][n] <= !unacked[s][n];
+            if ($urandom_range(1) == 1) unacked[s][n] <= !unacked[s][n];
             else queue_empty[s][n] <= !queue_empty[s][n];
           end
           11: begin
