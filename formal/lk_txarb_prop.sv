@@ -61,6 +61,7 @@ module lk_txarb_prop (
   logic t1_sep;
   logic credit_ok;
   logic fill_ok;
+  logic [1:0] t1_unit_stack;
   logic [1:0] stack_queue_empty;
 
   lk_txarb u_dut (
@@ -110,6 +111,7 @@ module lk_txarb_prop (
       .t1_kind             (t1_kind),
       .t1_stack            (t1_stack),
       .t1_sep              (t1_sep),
+      .t1_unit_stack       (t1_unit_stack),
       .credit_ok           (credit_ok),
       .fill_ok             (fill_ok),
       .stack_queue_empty   (stack_queue_empty)

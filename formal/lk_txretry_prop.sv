@@ -37,6 +37,7 @@ module lk_txretry_prop (
   logic [511:0] t2_crc_part;
   logic [6:0] win_used;
   logic replay_busy;
+  logic [1:0] t1_unit_stack;
   logic replay_tail;
   logic charge_valid;
   logic [4:0] charge_chunks;
@@ -55,6 +56,7 @@ module lk_txretry_prop (
       .t1_kind          (t1_kind),
       .t1_stack         (t1_stack),
       .t1_sep           (t1_sep),
+      .t1_unit_stack    (t1_unit_stack),
       .hold             (hold),
       .cfg_fmt          (cfg_fmt),
       .cfg_retry        (cfg_retry),
@@ -134,6 +136,11 @@ module lk_txretry_prop (
   endgenerate
 
   assign t1_unit = t1_valid && (|lane_payload);
+
+  // Stacks of the payload lanes, which the arbiter registers beside the kinds
+  assign t1_unit_stack = {
+    t1_valid && (|(lane_payload & t1_stack)), t1_valid && (|(lane_payload & ~t1_stack))
+  };
 
   always_ff @(posedge clk) begin
     hold_q      <= hold;
@@ -271,6 +278,7 @@ module lk_txretry_prop (
     if (started && !rst) begin
       assert (u_dut.next_seq_reg == next_q);
       assert (u_dut.una_reg == una_q);
+      assert (u_dut.ptr_off_reg == (u_dut.rp_ptr_reg - u_dut.una_reg));
       assert (u_dut.acked_reg == (una_q - 8'd1));
       assert (replay_busy == (u_dut.phase_reg != PH_IDLE));
       if (!retry_on) assert (u_dut.phase_reg == PH_IDLE);

@@ -154,6 +154,7 @@ module lk_adapter (
     wire [7:0]              t1_kind;
     wire [3:0]              t1_stack;
     wire                    t1_sep;
+    wire [1:0]              t1_unit_stack;
     wire                    credit_ok;
 
     // T2
@@ -373,6 +374,7 @@ module lk_adapter (
         .t1_kind             (t1_kind),
         .t1_stack            (t1_stack),
         .t1_sep              (t1_sep),
+        .t1_unit_stack       (t1_unit_stack),
         .credit_ok           (credit_ok),
         .fill_ok             (fill_ok),
         .stack_queue_empty   (stack_queue_empty)
@@ -387,6 +389,7 @@ module lk_adapter (
         .t1_kind          (t1_kind),
         .t1_stack         (t1_stack),
         .t1_sep           (t1_sep),
+        .t1_unit_stack    (t1_unit_stack),
         .hold             (hold),
         .cfg_fmt          (cfg_fmt),
         .cfg_retry        (cfg_retry),

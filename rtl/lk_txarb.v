@@ -47,6 +47,7 @@ module lk_txarb (
     t1_kind,
     t1_stack,
     t1_sep,
+    t1_unit_stack,
     credit_ok,
     fill_ok,
     stack_queue_empty
@@ -140,6 +141,7 @@ module lk_txarb (
   output wire [KIND_BITS-1:0] t1_kind;
   output wire [LANES-1:0] t1_stack;
   output wire t1_sep;
+  output wire [1:0] t1_unit_stack;
   output wire credit_ok;
   output wire fill_ok;
   output wire [1:0] stack_queue_empty;
@@ -769,6 +771,7 @@ module lk_txarb (
   assign t1_kind = t1_kind_reg;
   assign t1_stack = t1_stack_reg;
   assign t1_sep = t1_sep_reg;
+  assign t1_unit_stack = t1_unit_stack_reg;
   assign credit_ok = credit_ok_int;
   assign fill_ok = fill_ok_int;
 

@@ -8,6 +8,7 @@ module lk_txretry (
     t1_kind,
     t1_stack,
     t1_sep,
+    t1_unit_stack,
     hold,
     cfg_fmt,
     cfg_retry,
@@ -79,6 +80,7 @@ module lk_txretry (
   input wire [KIND_BITS-1:0] t1_kind;
   input wire [LANES-1:0] t1_stack;
   input wire t1_sep;
+  input wire [1:0] t1_unit_stack;
   input wire hold;
   input wire [`LK_FMT_W-1:0] cfg_fmt;
   input wire cfg_retry;
@@ -169,7 +171,8 @@ module lk_txretry (
   wire seq_go;
   wire seq_fill_go;
   wire seq_nop_go;
-  wire [SEQ_W-1:0] ptr_off;
+  reg [SEQ_W-1:0] ptr_off_reg;
+  reg [SEQ_W-1:0] ptr_off_next;
   wire ptr_behind;
   wire ptr_at_end;
   wire [TAG_W-1:0] ptr_tag;
@@ -218,24 +221,17 @@ module lk_txretry (
   wire [PART_W-1:0] sel_crc_part;
   wire [1:0] t1_stack_hit;
 
-  genvar lane;
   integer entry;
   integer stack;
 
   assign retry_on = cfg_retry && (cfg_fmt != `LK_FMT_RAW);
-  assign fmt_68b  = cfg_fmt == `LK_FMT_68B;
+  assign fmt_68b = cfg_fmt == `LK_FMT_68B;
 
   // Classify the T1 word
-  wire [LANES-1:0] t1_lane_payload;
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      assign t1_lane_payload[lane] = t1_kind[lane*`LK_KIND_W+:`LK_KIND_W] == `LK_KIND_PAYLOAD;
-    end
-  endgenerate
-
-  assign t1_is_unit = |t1_lane_payload;
-  assign t1_stack_hit[0] = |(t1_lane_payload & ~t1_stack);
-  assign t1_stack_hit[1] = |(t1_lane_payload & t1_stack);
+  // The arbiter registers which stacks the word carries, which keeps the lane kinds out of the
+  // window count.
+  assign t1_is_unit = |t1_unit_stack;
+  assign t1_stack_hit = t1_unit_stack;
 
   // Take the T1 word whenever hold is low
   // The arbiter drops its word then, so a word issued just before a replay
@@ -247,9 +243,10 @@ module lk_txretry (
   assign store_only = !raw_active;
 
   // Locate the replay pointer in the window
-  assign ptr_off = rp_ptr_reg - una_reg;
-  assign ptr_behind = ptr_off > {1'b0, win_used_reg};
-  assign ptr_at_end = ptr_off == {1'b0, win_used_reg};
+  // The offset is registered from the next pointers, which keeps the subtraction out of the
+  // NOP decision that gates every bit of T2.
+  assign ptr_behind = ptr_off_reg > {1'b0, win_used_reg};
+  assign ptr_at_end = ptr_off_reg == {1'b0, win_used_reg};
   assign ptr_tag = tag_reg[rp_ptr_reg[AW-1:0]];
 
   // Pick the sequencer's word for this cycle
@@ -432,6 +429,51 @@ module lk_txretry (
       rp_tail_reg <= 1'b0;
     end else if (!hold && load_t2) begin
       rp_tail_reg <= emit_unit;
+    end
+  end
+
+  // Keep the replay pointer's offset from the oldest unit
+  // Every offset the sequencer step and the ack check can give is formed from registers and the
+  // ack number, and the late decisions only pick one. A replay from the NAKed point or a resume
+  // starts at the oldest unit, so its offset is zero. The acked number is always one behind the
+  // oldest unit.
+  wire [SEQ_W-1:0] ptr_off_step = ptr_off_reg + 1'b1;
+  wire [SEQ_W-1:0] ptr_off_moved = rp_ptr_reg - nak_from;
+  wire [SEQ_W-1:0] ptr_off_moved_step = rp_ptr_reg - rx_ack_num;
+  wire [SEQ_W-1:0] una_off_moved = una_reg - nak_from;
+  reg  [SEQ_W-1:0] seq_off_kept;
+  reg  [SEQ_W-1:0] seq_off_moved;
+
+  always @* begin
+    if (do_skip) begin
+      seq_off_kept  = {SEQ_W{1'b0}};
+      seq_off_moved = una_off_moved;
+    end else if (emit_unit) begin
+      seq_off_kept  = ptr_off_step;
+      seq_off_moved = ptr_off_moved_step;
+    end else begin
+      seq_off_kept  = ptr_off_reg;
+      seq_off_moved = ptr_off_moved;
+    end
+  end
+
+  always @* begin
+    if (resume || (replay_start && nak_replay)) begin
+      ptr_off_next = {SEQ_W{1'b0}};
+    end else if (replay_start) begin
+      ptr_off_next = progress ? una_off_moved : {SEQ_W{1'b0}};
+    end else begin
+      ptr_off_next = progress ? seq_off_moved : seq_off_kept;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || raw_reset_seen) begin
+      ptr_off_reg <= {SEQ_W{1'b0}};
+    end else if (!retry_on) begin
+      ptr_off_reg <= rp_ptr_next;
+    end else begin
+      ptr_off_reg <= ptr_off_next;
     end
   end
 

@@ -41,6 +41,7 @@ module lk_txarb_chk (
     input logic [3:0] t1_stack,
     input logic t1_sep,
     input logic t1_payload,
+    input logic [1:0] t1_unit_stack,
     input logic issue_payload,
     input logic issue_acknop,
     input logic issue_fill,
@@ -365,6 +366,22 @@ module lk_txarb_chk (
     $error("lk_txarb: T1 changed while held");
   end
 
+  // The registered unit flags name exactly the stacks of the payload lanes
+  logic [1:0] t1_lane_stacks;
+
+  always_comb begin
+    t1_lane_stacks = 2'b00;
+    for (int lane = 0; lane < 4; lane++)
+      if (t1_valid && (t1_kind[2*lane+:2] == 2'd2)) t1_lane_stacks[t1_stack[lane]] = 1'b1;
+  end
+
+  a_t1_unit_stack :
+  assert property (@(posedge clk) disable iff (rst) t1_unit_stack == t1_lane_stacks)
+  else begin
+    failures++;
+    $error("lk_txarb: T1 unit flags %b for payload lanes of stacks %b", t1_unit_stack, t1_lane_stacks);
+  end
+
   // Issue rules
   a_issue_gate :
   assert property (@(posedge clk) disable iff (rst) (issue_payload || issue_acknop || issue_fill)
@@ -653,6 +670,7 @@ bind lk_txarb lk_txarb_chk u_lk_txarb_chk (
     .t1_stack          (t1_stack),
     .t1_sep            (t1_sep),
     .t1_payload        (t1_payload_reg),
+    .t1_unit_stack     (t1_unit_stack_reg),
     .issue_payload     (issue_payload),
     .issue_acknop      (issue_acknop),
     .issue_fill        (issue_fill),

@@ -129,6 +129,7 @@ module tb_lk_txarb;
   wire [7:0] t1_kind;
   wire [3:0] t1_stack;
   wire t1_sep;
+  wire [1:0] t1_unit_stack;
   wire credit_ok;
   wire fill_ok;
   wire [1:0] stack_queue_empty;
@@ -180,6 +181,7 @@ module tb_lk_txarb;
       .t1_kind             (t1_kind),
       .t1_stack            (t1_stack),
       .t1_sep              (t1_sep),
+      .t1_unit_stack       (t1_unit_stack),
       .credit_ok           (credit_ok),
       .fill_ok             (fill_ok),
       .stack_queue_empty   (stack_queue_empty)

@@ -97,6 +97,7 @@ module tb_lk_txretry;
   logic [7:0] t1_kind;
   logic [3:0] t1_stack;
   logic t1_sep;
+  logic [1:0] t1_unit_stack;
   logic hold;
   logic [2:0] cfg_fmt;
   logic cfg_retry;
@@ -139,6 +140,7 @@ module tb_lk_txretry;
       .t1_kind          (t1_kind),
       .t1_stack         (t1_stack),
       .t1_sep           (t1_sep),
+      .t1_unit_stack    (t1_unit_stack),
       .hold             (hold),
       .cfg_fmt          (cfg_fmt),
       .cfg_retry        (cfg_retry),
@@ -171,6 +173,13 @@ module tb_lk_txretry;
       .ce_replay_roll   (ce_replay_roll),
       .ue_ack_window    (ue_ack_window)
   );
+
+  // Stacks of the T1 word's payload lanes, as the arbiter registers them
+  always_comb begin
+    t1_unit_stack = 2'b00;
+    for (int lane = 0; lane < 4; lane++)
+      if (t1_valid && (t1_kind[2*lane+:2] == `LK_KIND_PAYLOAD)) t1_unit_stack[t1_stack[lane]] = 1'b1;
+  end
 
   always #1 clk = ~clk;
 
