@@ -25,6 +25,7 @@ module lk_txarb_prop (
     input logic hold,
     input logic [6:0] win_used,
     input logic replay_busy,
+    input logic replay_tail,
     input logic ack_req,
     input logic tx_ack_done,
     input logic gb_need_fill,
@@ -59,6 +60,9 @@ module lk_txarb_prop (
   logic [3:0] t1_stack;
   logic t1_sep;
   logic credit_ok;
+  logic fill_ok;
+  logic [1:0] t1_unit_stack;
+  logic [1:0] stack_queue_empty;
 
   lk_txarb u_dut (
       .clk                 (clk),
@@ -82,11 +86,13 @@ module lk_txarb_prop (
       .par_tx_n            (par_tx_n),
       .tx_may_send         (tx_may_send),
       .stack_tx_open       (stack_tx_open),
+      .stack_tx_drain      (2'b00),
       .stack_flush         (stack_flush),
       .raw_active          (raw_active),
       .hold                (hold),
       .win_used            (win_used),
       .replay_busy         (replay_busy),
+      .replay_tail         (replay_tail),
       .ack_req             (ack_req),
       .tx_ack_done         (tx_ack_done),
       .gb_need_fill        (gb_need_fill),
@@ -105,7 +111,10 @@ module lk_txarb_prop (
       .t1_kind             (t1_kind),
       .t1_stack            (t1_stack),
       .t1_sep              (t1_sep),
-      .credit_ok           (credit_ok)
+      .t1_unit_stack       (t1_unit_stack),
+      .credit_ok           (credit_ok),
+      .fill_ok             (fill_ok),
+      .stack_queue_empty   (stack_queue_empty)
   );
 
   // Start in reset

@@ -15,6 +15,7 @@ module lk_txretry_prop (
     input logic tx_may_send,
     input logic raw_reset_seen,
     input logic credit_ok,
+    input logic fill_ok,
     input logic rx_ack_valid,
     input logic [7:0] rx_ack_num,
     input logic rx_ack_nak,
@@ -36,6 +37,8 @@ module lk_txretry_prop (
   logic [511:0] t2_crc_part;
   logic [6:0] win_used;
   logic replay_busy;
+  logic [1:0] t1_unit_stack;
+  logic replay_tail;
   logic charge_valid;
   logic [4:0] charge_chunks;
   logic [1:0] stack_unacked;
@@ -53,6 +56,7 @@ module lk_txretry_prop (
       .t1_kind          (t1_kind),
       .t1_stack         (t1_stack),
       .t1_sep           (t1_sep),
+      .t1_unit_stack    (t1_unit_stack),
       .hold             (hold),
       .cfg_fmt          (cfg_fmt),
       .cfg_retry        (cfg_retry),
@@ -60,6 +64,7 @@ module lk_txretry_prop (
       .tx_may_send      (tx_may_send),
       .raw_reset_seen   (raw_reset_seen),
       .credit_ok        (credit_ok),
+      .fill_ok          (fill_ok),
       .rx_ack_valid     (rx_ack_valid),
       .rx_ack_num       (rx_ack_num),
       .rx_ack_nak       (rx_ack_nak),
@@ -74,6 +79,7 @@ module lk_txretry_prop (
       .t2_crc_part      (t2_crc_part),
       .win_used         (win_used),
       .replay_busy      (replay_busy),
+      .replay_tail      (replay_tail),
       .charge_valid     (charge_valid),
       .charge_chunks    (charge_chunks),
       .stack_unacked    (stack_unacked),
@@ -130,6 +136,11 @@ module lk_txretry_prop (
   endgenerate
 
   assign t1_unit = t1_valid && (|lane_payload);
+
+  // Stacks of the payload lanes, which the arbiter registers beside the kinds
+  assign t1_unit_stack = {
+    t1_valid && (|(lane_payload & t1_stack)), t1_valid && (|(lane_payload & ~t1_stack))
+  };
 
   always_ff @(posedge clk) begin
     hold_q      <= hold;
@@ -267,6 +278,7 @@ module lk_txretry_prop (
     if (started && !rst) begin
       assert (u_dut.next_seq_reg == next_q);
       assert (u_dut.una_reg == una_q);
+      assert (u_dut.ptr_off_reg == (u_dut.rp_ptr_reg - u_dut.una_reg));
       assert (u_dut.acked_reg == (una_q - 8'd1));
       assert (replay_busy == (u_dut.phase_reg != PH_IDLE));
       if (!retry_on) assert (u_dut.phase_reg == PH_IDLE);

@@ -186,6 +186,8 @@ module lk_adapter (
   wire                    raw_reset_seen;
   wire                    tx_may_send;
   wire [             1:0] stack_tx_active;
+  wire [             1:0] stack_tx_drain;
+  wire [             1:0] stack_queue_empty;
   wire [             1:0] stack_rx_open;
   wire [             1:0] stack_rx_consume;
   wire [             1:0] stack_flush;
@@ -212,6 +214,7 @@ module lk_adapter (
   wire [             7:0] t1_kind;
   wire [             3:0] t1_stack;
   wire                    t1_sep;
+  wire [             1:0] t1_unit_stack;
   wire                    credit_ok;
 
   // T2
@@ -225,6 +228,8 @@ module lk_adapter (
   wire [           511:0] t2_crc_part;
   wire [   `LK_WIN_W-1:0] win_used;
   wire                    replay_busy;
+  wire                    replay_tail;
+  wire                    fill_ok;
   wire                    charge_valid;
   wire [             4:0] charge_chunks;
   wire [             1:0] stack_unacked;
@@ -398,11 +403,13 @@ module lk_adapter (
       .par_tx_n            (par_tx_n),
       .tx_may_send         (tx_may_send),
       .stack_tx_open       (stack_tx_active),
+      .stack_tx_drain      (stack_tx_drain),
       .stack_flush         (stack_flush),
       .raw_active          (raw_active),
       .hold                (hold),
       .win_used            (win_used),
       .replay_busy         (replay_busy),
+      .replay_tail         (replay_tail),
       .ack_req             (ack_req),
       .tx_ack_done         (tx_ack_done),
       .gb_need_fill        (gb_need_fill),
@@ -421,7 +428,10 @@ module lk_adapter (
       .t1_kind             (t1_kind),
       .t1_stack            (t1_stack),
       .t1_sep              (t1_sep),
-      .credit_ok           (credit_ok)
+      .t1_unit_stack       (t1_unit_stack),
+      .credit_ok           (credit_ok),
+      .fill_ok             (fill_ok),
+      .stack_queue_empty   (stack_queue_empty)
   );
 
   // Transmit retry
@@ -433,6 +443,7 @@ module lk_adapter (
       .t1_kind          (t1_kind),
       .t1_stack         (t1_stack),
       .t1_sep           (t1_sep),
+      .t1_unit_stack    (t1_unit_stack),
       .hold             (hold),
       .cfg_fmt          (cfg_fmt),
       .cfg_retry        (cfg_retry),
@@ -440,6 +451,7 @@ module lk_adapter (
       .tx_may_send      (tx_may_send),
       .raw_reset_seen   (raw_reset_seen),
       .credit_ok        (credit_ok),
+      .fill_ok          (fill_ok),
       .rx_ack_valid     (rx_ack_valid),
       .rx_ack_num       (rx_ack_num),
       .rx_ack_nak       (rx_ack_nak),
@@ -454,6 +466,7 @@ module lk_adapter (
       .t2_crc_part      (t2_crc_part),
       .win_used         (win_used),
       .replay_busy      (replay_busy),
+      .replay_tail      (replay_tail),
       .charge_valid     (charge_valid),
       .charge_chunks    (charge_chunks),
       .stack_unacked    (stack_unacked),
@@ -676,6 +689,7 @@ module lk_adapter (
       .cfg_valid          (cfg_valid),
       .cfg_stack_en       (cfg_stack_en),
       .stack_unacked      (stack_unacked),
+      .stack_queue_empty  (stack_queue_empty),
       .flit0_state_req    (flit0_state_req),
       .flit1_state_req    (flit1_state_req),
       .flit0_rx_active_ack(flit0_rx_active_ack),
@@ -692,6 +706,7 @@ module lk_adapter (
       .raw_reset_seen     (raw_reset_seen),
       .tx_may_send        (tx_may_send),
       .stack_tx_open      (stack_tx_active),
+      .stack_tx_drain     (stack_tx_drain),
       .stack_rx_open      (stack_rx_open),
       .stack_rx_consume   (stack_rx_consume),
       .stack_flush        (stack_flush),

@@ -22,11 +22,13 @@ module lk_txarb (
     par_tx_n,
     tx_may_send,
     stack_tx_open,
+    stack_tx_drain,
     stack_flush,
     raw_active,
     hold,
     win_used,
     replay_busy,
+    replay_tail,
     ack_req,
     tx_ack_done,
     gb_need_fill,
@@ -45,7 +47,10 @@ module lk_txarb (
     t1_kind,
     t1_stack,
     t1_sep,
-    credit_ok
+    t1_unit_stack,
+    credit_ok,
+    fill_ok,
+    stack_queue_empty
 );
 
   `include "lk_defs.vh"
@@ -111,11 +116,13 @@ module lk_txarb (
   input wire [`LK_PAR_N_W-1:0] par_tx_n;
   input wire tx_may_send;
   input wire [1:0] stack_tx_open;
+  input wire [1:0] stack_tx_drain;
   input wire [1:0] stack_flush;
   input wire raw_active;
   input wire hold;
   input wire [`LK_WIN_W-1:0] win_used;
   input wire replay_busy;
+  input wire replay_tail;
   input wire ack_req;
   input wire tx_ack_done;
   input wire gb_need_fill;
@@ -134,7 +141,10 @@ module lk_txarb (
   output wire [KIND_BITS-1:0] t1_kind;
   output wire [LANES-1:0] t1_stack;
   output wire t1_sep;
+  output wire [1:0] t1_unit_stack;
   output wire credit_ok;
+  output wire fill_ok;
+  output wire [1:0] stack_queue_empty;
 
   reg t1_valid_reg;
   reg t1_payload_reg;
@@ -142,6 +152,7 @@ module lk_txarb (
   reg [KIND_BITS-1:0] t1_kind_reg;
   reg [LANES-1:0] t1_stack_reg;
   reg t1_sep_reg;
+  reg [1:0] t1_unit_stack_reg;
   reg prev_payload_reg;
   reg prev_stack_reg;
   reg grant_stack_reg;
@@ -160,6 +171,7 @@ module lk_txarb (
   reg parity_reg;
   reg parity_68b_reg;
   reg [1:0] open_prev_reg;
+  reg [1:0] drain_prev_reg;
   reg replay_busy_prev_reg;
   reg [COUNT_W-1:0] block_data_reg;
   reg [PHASE_W-1:0] block_size_reg;
@@ -197,6 +209,7 @@ module lk_txarb (
   wire [LANE_COUNT_W-1:0] head_count1;
   wire [COUNTS-1:0] head_onehot0;
   wire [COUNTS-1:0] head_onehot1;
+  wire [1:0] queue_empty;
   wire [COUNTS*COUNTS*PLACE_W-1:0] place_table;
   wire chain_payload;
   wire chain_stack;
@@ -297,6 +310,7 @@ module lk_txarb (
       .rst              (rst),
       .fmt_68b          (fmt_68b),
       .stack_open       (stack_tx_open[0]),
+      .drain            (stack_tx_drain[0]),
       .flush            (stack_flush[0]),
       .pause            (port_pause),
       .s_valid          (s_flit0_valid),
@@ -306,7 +320,8 @@ module lk_txarb (
       .pop_count        (pop_count0),
       .head_data        (head_data0),
       .head_count       (head_count0),
-      .head_count_onehot(head_onehot0)
+      .head_count_onehot(head_onehot0),
+      .empty            (queue_empty[0])
   );
 
   lk_txqueue u_queue1 (
@@ -314,6 +329,7 @@ module lk_txarb (
       .rst              (rst),
       .fmt_68b          (fmt_68b),
       .stack_open       (stack_tx_open[1]),
+      .drain            (stack_tx_drain[1]),
       .flush            (stack_flush[1]),
       .pause            (port_pause),
       .s_valid          (s_flit1_valid),
@@ -323,7 +339,8 @@ module lk_txarb (
       .pop_count        (pop_count1),
       .head_data        (head_data1),
       .head_count       (head_count1),
-      .head_count_onehot(head_onehot1)
+      .head_count_onehot(head_onehot1),
+      .empty            (queue_empty[1])
   );
 
   // Place lanes slot by slot
@@ -426,7 +443,8 @@ module lk_txarb (
   // The head counts of an empty queue follow the flit port's valid late in the cycle, so every
   // outcome is placed ahead of them and the counts only pick one.
   assign send_ok = tx_may_send && !replay_busy && !replay_busy_prev_reg;
-  assign port_change = (|stack_flush) || (|(open_prev_reg & ~stack_tx_open));
+  assign port_change = (|stack_flush) || (|(open_prev_reg & ~stack_tx_open)) ||
+      (|(drain_prev_reg & ~stack_tx_drain));
   assign payload_gate = send_ok && window_ok && credit_ok_int && group_fits_reg && !port_change;
 
   genvar count0;
@@ -573,17 +591,19 @@ module lk_txarb (
   // Load T1 unless held
   always @(posedge clk) begin
     if (rst) begin
-      t1_valid_reg   <= 1'b0;
-      t1_payload_reg <= 1'b0;
-      t1_kind_reg    <= {KIND_BITS{1'b0}};
-      t1_stack_reg   <= {LANES{1'b0}};
-      t1_sep_reg     <= 1'b0;
+      t1_valid_reg      <= 1'b0;
+      t1_payload_reg    <= 1'b0;
+      t1_kind_reg       <= {KIND_BITS{1'b0}};
+      t1_stack_reg      <= {LANES{1'b0}};
+      t1_sep_reg        <= 1'b0;
+      t1_unit_stack_reg <= 2'b00;
     end else if (!hold) begin
-      t1_valid_reg   <= issue_any;
-      t1_payload_reg <= issue_payload;
-      t1_kind_reg    <= word_kind;
-      t1_stack_reg   <= word_stack;
-      t1_sep_reg     <= issue_payload && sep_pending_reg;
+      t1_valid_reg      <= issue_any;
+      t1_payload_reg    <= issue_payload;
+      t1_kind_reg       <= word_kind;
+      t1_stack_reg      <= word_stack;
+      t1_sep_reg        <= issue_payload && sep_pending_reg;
+      t1_unit_stack_reg <= {issue_payload && (|take1), issue_payload && (|take0)};
     end
   end
 
@@ -635,9 +655,11 @@ module lk_txarb (
   always @(posedge clk) begin
     if (rst) begin
       open_prev_reg        <= 2'b00;
+      drain_prev_reg       <= 2'b00;
       replay_busy_prev_reg <= 1'b0;
     end else begin
       open_prev_reg        <= stack_tx_open;
+      drain_prev_reg       <= stack_tx_drain;
       replay_busy_prev_reg <= replay_busy;
     end
   end
@@ -710,15 +732,16 @@ module lk_txarb (
 
   // Count retimer credits
   // A word is assumed to enter T2 next cycle whenever T1 or a replay could supply one, so the
-  // registered credit_ok never admits two words on one credit. The replay sequencer sends only
-  // while credit_ok is high.
+  // registered credit_ok never admits two words on one credit. The replay sequencer sends on
+  // credit_ok, and on fill_ok only for the word behind a replayed unit.
   assign t1_valid_next = hold ? t1_valid_reg : issue_any;
 
   // Tell the counter whether the next word ends on a beat boundary
   // It counts only while nothing is on the way, and then the stream end does not move before the
   // next word, whether the arbiter or the replay sequencer sends it.
   assign word_aligned = raw_active && (phase_after == {PHASE_W{1'b0}});
-  assign word_to_t2 = !hold && (t1_valid_reg || (replay_busy && credit_ok_int));
+  assign word_to_t2 = !hold &&
+      (t1_valid_reg || (replay_busy && (credit_ok_int || (fill_ok_int && replay_tail))));
 
   lk_txcredit u_credit (
       .clk                 (clk),
@@ -726,6 +749,7 @@ module lk_txarb (
       .cfg_valid           (cfg_valid),
       .cfg_retimer         (cfg_retimer),
       .cfg_credits         (cfg_credits),
+      .raw_active          (raw_active),
       .fmt_68b             (fmt_68b),
       .word_to_t2          (word_to_t2),
       .t1_valid_next       (t1_valid_next),
@@ -747,6 +771,13 @@ module lk_txarb (
   assign t1_kind = t1_kind_reg;
   assign t1_stack = t1_stack_reg;
   assign t1_sep = t1_sep_reg;
+  assign t1_unit_stack = t1_unit_stack_reg;
   assign credit_ok = credit_ok_int;
+  assign fill_ok = fill_ok_int;
+
+  // Report a stack's queue empty only once T1 holds no unit of it
+  // The retry unit flags a stack's unit as unacknowledged in the cycle after it leaves T1, so the
+  // two flags together never show a stack idle while one of its units is on the way.
+  assign stack_queue_empty = queue_empty & ~t1_unit_stack_reg;
 
 endmodule

@@ -8,6 +8,7 @@ module lk_txretry (
     t1_kind,
     t1_stack,
     t1_sep,
+    t1_unit_stack,
     hold,
     cfg_fmt,
     cfg_retry,
@@ -15,6 +16,7 @@ module lk_txretry (
     tx_may_send,
     raw_reset_seen,
     credit_ok,
+    fill_ok,
     rx_ack_valid,
     rx_ack_num,
     rx_ack_nak,
@@ -29,6 +31,7 @@ module lk_txretry (
     t2_crc_part,
     win_used,
     replay_busy,
+    replay_tail,
     charge_valid,
     charge_chunks,
     stack_unacked,
@@ -77,6 +80,7 @@ module lk_txretry (
   input wire [KIND_BITS-1:0] t1_kind;
   input wire [LANES-1:0] t1_stack;
   input wire t1_sep;
+  input wire [1:0] t1_unit_stack;
   input wire hold;
   input wire [`LK_FMT_W-1:0] cfg_fmt;
   input wire cfg_retry;
@@ -84,6 +88,7 @@ module lk_txretry (
   input wire tx_may_send;
   input wire raw_reset_seen;
   input wire credit_ok;
+  input wire fill_ok;
   input wire rx_ack_valid;
   input wire [SEQ_W-1:0] rx_ack_num;
   input wire rx_ack_nak;
@@ -98,6 +103,7 @@ module lk_txretry (
   output wire [PART_W-1:0] t2_crc_part;
   output wire [WIN_W-1:0] win_used;
   output wire replay_busy;
+  output wire replay_tail;
   output wire charge_valid;
   output wire [CHARGE_W-1:0] charge_chunks;
   output wire [1:0] stack_unacked;
@@ -123,6 +129,7 @@ module lk_txretry (
   reg rp_first_next;
   reg rp_sep_sent_reg;
   reg rp_sep_sent_next;
+  reg rp_tail_reg;
   reg explicit_reg;
   reg explicit_next;
   reg replay_busy_reg;
@@ -162,13 +169,17 @@ module lk_txretry (
   wire take_unit;
   wire store_only;
   wire seq_go;
-  wire [SEQ_W-1:0] ptr_off;
+  wire seq_fill_go;
+  wire seq_nop_go;
+  reg [SEQ_W-1:0] ptr_off_reg;
+  reg [SEQ_W-1:0] ptr_off_next;
   wire ptr_behind;
   wire ptr_at_end;
   wire [TAG_W-1:0] ptr_tag;
   wire emit_lead;
   wire emit_trail;
   wire emit_sep;
+  wire emit_fill;
   wire emit_unit;
   wire do_skip;
   wire emit_nop;
@@ -210,24 +221,17 @@ module lk_txretry (
   wire [PART_W-1:0] sel_crc_part;
   wire [1:0] t1_stack_hit;
 
-  genvar lane;
   integer entry;
   integer stack;
 
   assign retry_on = cfg_retry && (cfg_fmt != `LK_FMT_RAW);
-  assign fmt_68b  = cfg_fmt == `LK_FMT_68B;
+  assign fmt_68b = cfg_fmt == `LK_FMT_68B;
 
   // Classify the T1 word
-  wire [LANES-1:0] t1_lane_payload;
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      assign t1_lane_payload[lane] = t1_kind[lane*`LK_KIND_W+:`LK_KIND_W] == `LK_KIND_PAYLOAD;
-    end
-  endgenerate
-
-  assign t1_is_unit = |t1_lane_payload;
-  assign t1_stack_hit[0] = |(t1_lane_payload & ~t1_stack);
-  assign t1_stack_hit[1] = |(t1_lane_payload & t1_stack);
+  // The arbiter registers which stacks the word carries, which keeps the lane kinds out of the
+  // window count.
+  assign t1_is_unit = |t1_unit_stack;
+  assign t1_stack_hit = t1_unit_stack;
 
   // Take the T1 word whenever hold is low
   // The arbiter drops its word then, so a word issued just before a replay
@@ -239,20 +243,28 @@ module lk_txretry (
   assign store_only = !raw_active;
 
   // Locate the replay pointer in the window
-  assign ptr_off = rp_ptr_reg - una_reg;
-  assign ptr_behind = ptr_off > {1'b0, win_used_reg};
-  assign ptr_at_end = ptr_off == {1'b0, win_used_reg};
+  // The offset is registered from the next pointers, which keeps the subtraction out of the
+  // NOP decision that gates every bit of T2.
+  assign ptr_behind = ptr_off_reg > {1'b0, win_used_reg};
+  assign ptr_at_end = ptr_off_reg == {1'b0, win_used_reg};
   assign ptr_tag = tag_reg[rp_ptr_reg[AW-1:0]];
 
   // Pick the sequencer's word for this cycle
+  // A replayed unit may end inside a beat, and without credit its tail would wait. The word after
+  // a unit may therefore use the credit reserve, and when it is not a NOP anyway a FILL NOP goes
+  // in its place. The next unit again needs credit_ok, which keeps the reserve.
   assign seq_go = retry_on && !hold && !take && credit_ok && tx_may_send;
-  assign emit_lead = seq_go && (phase_reg == PH_LEAD);
+  assign seq_fill_go = retry_on && !hold && !take && !credit_ok && fill_ok && tx_may_send &&
+      rp_tail_reg;
+  assign seq_nop_go = seq_go || seq_fill_go;
+  assign emit_lead = seq_nop_go && (phase_reg == PH_LEAD);
   assign do_skip = seq_go && (phase_reg == PH_UNIT) && ptr_behind;
-  assign emit_trail = seq_go && (phase_reg == PH_UNIT) && !ptr_behind && ptr_at_end;
-  assign emit_sep = seq_go && (phase_reg == PH_UNIT) && !ptr_behind && !ptr_at_end &&
+  assign emit_trail = seq_nop_go && (phase_reg == PH_UNIT) && !ptr_behind && ptr_at_end;
+  assign emit_sep = seq_nop_go && (phase_reg == PH_UNIT) && !ptr_behind && !ptr_at_end &&
       ptr_tag[TAG_SEP] && !rp_first_reg && !rp_sep_sent_reg;
+  assign emit_fill = seq_fill_go && (phase_reg == PH_UNIT) && !emit_trail && !emit_sep;
   assign emit_unit = seq_go && (phase_reg == PH_UNIT) && !ptr_behind && !ptr_at_end && !emit_sep;
-  assign emit_nop = emit_lead || emit_trail || emit_sep;
+  assign emit_nop = emit_lead || emit_trail || emit_sep || emit_fill;
   assign load_t2 = raw_active && ((take && !store_only) || emit_nop || emit_unit);
 
   // Check the partner's ack against the window
@@ -346,7 +358,7 @@ module lk_txretry (
     if (emit_trail) begin
       phase_next = PH_IDLE;
     end
-    if (emit_sep) begin
+    if (emit_sep || emit_fill) begin
       rp_sep_sent_next = 1'b1;
     end
     if (emit_unit || do_skip) begin
@@ -408,6 +420,60 @@ module lk_txretry (
         acked_reg <= rx_ack_num;
       end
       win_used_reg <= win_used_next;
+    end
+  end
+
+  // Note a replayed unit at the stream end
+  always @(posedge clk) begin
+    if (rst || !raw_active) begin
+      rp_tail_reg <= 1'b0;
+    end else if (!hold && load_t2) begin
+      rp_tail_reg <= emit_unit;
+    end
+  end
+
+  // Keep the replay pointer's offset from the oldest unit
+  // Every offset the sequencer step and the ack check can give is formed from registers and the
+  // ack number, and the late decisions only pick one. A replay from the NAKed point or a resume
+  // starts at the oldest unit, so its offset is zero. The acked number is always one behind the
+  // oldest unit.
+  wire [SEQ_W-1:0] ptr_off_step = ptr_off_reg + 1'b1;
+  wire [SEQ_W-1:0] ptr_off_moved = rp_ptr_reg - nak_from;
+  wire [SEQ_W-1:0] ptr_off_moved_step = rp_ptr_reg - rx_ack_num;
+  wire [SEQ_W-1:0] una_off_moved = una_reg - nak_from;
+  reg  [SEQ_W-1:0] seq_off_kept;
+  reg  [SEQ_W-1:0] seq_off_moved;
+
+  always @* begin
+    if (do_skip) begin
+      seq_off_kept  = {SEQ_W{1'b0}};
+      seq_off_moved = una_off_moved;
+    end else if (emit_unit) begin
+      seq_off_kept  = ptr_off_step;
+      seq_off_moved = ptr_off_moved_step;
+    end else begin
+      seq_off_kept  = ptr_off_reg;
+      seq_off_moved = ptr_off_moved;
+    end
+  end
+
+  always @* begin
+    if (resume || (replay_start && nak_replay)) begin
+      ptr_off_next = {SEQ_W{1'b0}};
+    end else if (replay_start) begin
+      ptr_off_next = progress ? una_off_moved : {SEQ_W{1'b0}};
+    end else begin
+      ptr_off_next = progress ? seq_off_moved : seq_off_kept;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || raw_reset_seen) begin
+      ptr_off_reg <= {SEQ_W{1'b0}};
+    end else if (!retry_on) begin
+      ptr_off_reg <= rp_ptr_next;
+    end else begin
+      ptr_off_reg <= ptr_off_next;
     end
   end
 
@@ -637,6 +703,7 @@ module lk_txretry (
   assign t2_crc_part = t2_crc_part_reg;
   assign win_used = win_used_reg;
   assign replay_busy = replay_busy_reg;
+  assign replay_tail = rp_tail_reg;
   assign charge_valid = charge_valid_reg;
   assign charge_chunks = charge_chunks_reg;
   assign retrain_req = retrain_req_reg;
