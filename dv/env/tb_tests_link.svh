@@ -991,9 +991,11 @@ class test_retimer_link extends test_traffic;
     tb_log::note("measure", $sformatf("%s: retimer received %0d.%02d credits of stream, returned %0d, peak fill %0d of %0d, largest step between headers %0d, %0d steps of 8 or more, %0d beats lost in flight",
                                       name, p.rt_chunks_total / 16, (p.rt_chunks_total % 16) * 100 / 16, p.rt_returned,
                                       p.rt_max_fill, p.credits, p.rt_max_step, p.rt_big_returns, env.chan[0].lost));
-    if (channel_latency < 8)
+    // A retrain restarts the credits, so the drain case shows its returns through the reload and
+    // the full-credit burst below, not as a large step between headers
+    if (channel_latency < 8 && !retrain_drain)
       expect_true(p.rt_big_returns > 0, "no return of 8 or more credits between two headers, so the case stimulus was not reached");
-    else
+    else if (channel_latency >= 8)
       expect_true(env.chan[0].lost > 0, "no beat lost in flight at a retrain, so the case stimulus was not reached");
     rate = real'(sent_units) / (traffic_end - traffic_start);
     limit = (fmt_68b ? 16.0 / 17.0 : 1.0) / p.drain_period;
