@@ -341,7 +341,9 @@ Replay
    unless the replay is already at that unit and its explicit number is still to come, in which
    case the repeated NAK is ignored. Acks during a replay free entries, and the replay skips
    them. The first unit sent after such a skip carries its explicit number, so the receiver
-   never derives a wrong implicit number.
+   never derives a wrong implicit number. With a retimer partner, a replayed unit that would
+   leave its tail waiting for credit is completed by a fill NOP paid from the credit reserve, so
+   a replay can carry extra NOP slots. Extra NOP slots never break the slot rules.
 
 Replay timer and count
    The replay timer is a 9-bit count that saturates at 0x1FF. It advances in every cycle in which
