@@ -126,7 +126,6 @@ module lk_txgearbox (
 
   wire [RES_W-1:0] unit_chunks = fmt_68b ? RES_68B_UNIT : RES_256B_UNIT;
   wire [BLOCK_W-1:0] block_chunks = par_n1 ? BLOCK_N1 : (par_n2 ? BLOCK_N2 : BLOCK_N4);
-  wire [GAP_W-1:0] block_gap = par_n1 ? GAP_N1 : (par_n2 ? GAP_N2 : GAP_N4);
 
   // Gearbox state
   reg [RES_DATA_W-1:0] res_reg;
@@ -174,8 +173,8 @@ module lk_txgearbox (
   wire [RES_W-1:0] res_chunks_after = res_chunks_reg + unit_chunks + block_added - RES_BEAT;
   wire [RES_W-1:0] res_chunks_drained = res_chunks_reg - RES_BEAT;
   wire [GAP_W-1:0] unit_gap = {{GAP_W - RES_W{1'b0}}, unit_chunks};
-  wire [GAP_W-1:0] par_left_after = block_now_reg ? (block_gap - unit_gap + par_left_reg) :
-      (par_left_reg - unit_gap);
+  reg [GAP_W-1:0] par_after_reg;
+  wire [GAP_W-1:0] par_left_after = par_after_reg;
 
   wire [RES_W-1:0] res_chunks_next = flush ? {RES_W{1'b0}} :
       (consume ? res_chunks_after : (drain ? res_chunks_drained : res_chunks_reg));
@@ -185,6 +184,20 @@ module lk_txgearbox (
       ((par_tx_n == `LK_PAR_N2) ? GAP_N2 : GAP_N4);
   wire [GAP_W-1:0] par_left_next = (flush || !par_on) ? start_gap :
       (consume ? par_left_after : par_left_reg);
+
+  // Count the data left after the next unit a cycle ahead
+  // The count feeds the block decode of the next step, so it comes from a
+  // flop that is loaded from the next values of its inputs. That keeps the
+  // three-operand add off the path into the block selects.
+  wire [GAP_W-1:0] unit_gap_next = (cfg_fmt == `LK_FMT_68B) ? {{GAP_W - RES_W{1'b0}}, RES_68B_UNIT} :
+      {{GAP_W - RES_W{1'b0}}, RES_256B_UNIT};
+  wire block_now_next;
+  wire [GAP_W-1:0] par_after_next = block_now_next ?
+      (start_gap - unit_gap_next + par_left_next) : (par_left_next - unit_gap_next);
+
+  always @(posedge clk) begin
+    par_after_reg <= par_after_next;
+  end
 
   // Mark a stream that has not placed a unit yet
   reg stream_start_reg;
@@ -208,6 +221,7 @@ module lk_txgearbox (
   wire geo_start = flush || (stream_start_reg && !consume);
   wire geo_load = geo_start || consume;
   wire after_block = par_on && (par_left_after < unit_gap);
+  assign block_now_next = geo_load ? (!geo_start && after_block) : block_now_reg;
   wire [RES_W-1:0] after_cut = after_block ? {1'b0, par_left_after[BLOCK_W-1:0]} : unit_chunks;
   wire [RES_W-1:0] after_shift = {2'b00, res_chunks_after[3:0]};
   wire [RES_W-1:0] after_far_shift = after_shift + {1'b0, block_chunks};
