@@ -19,7 +19,7 @@ R2. A known failure is a test listed in ``dv/tests/known_failures.txt``.
      - One-way traffic. The receiving side has no payload, so no header carries its ack. The sender fills its window, replays on timeout and retrains forever.
      - hang
      - The arbiter sends a NOP carrying the ack or NAK whenever no payload is ready and an ack is owed, at any phase.
-     - ``one_way`` (standard 256B) passes. ``one_way_68b`` delivers everything but is a known failure of the arbiter's bound checker.
+     - ``one_way`` (standard 256B) and ``one_way_68b`` pass, with no timer replay.
    * - DR-2
      - The arbiter takes a word in the cycle the 64th unacknowledged unit is written. The registered hold cannot stop it, so it overwrites a live replay entry or is lost.
      - data corruption
@@ -44,17 +44,17 @@ R2. A known failure is a test listed in ``dv/tests/known_failures.txt``.
      - A first half is released, then a retrain comes before the second half. The replay delivers the first half twice or loses the second half.
      - data corruption
      - The marker is set when a first half is released and cleared when its second half is delivered.
-     - ``retrain_lat_halves`` is a known failure, because it needs parity to split halves across beats. The receive retry unit testbench covers retrains with a released first half.
+     - ``retrain_lat_halves`` (parity N=2 splits halves across beats, four retrains cut between halves), and the retrain cases of the receive retry unit testbench.
    * - DR-7
      - Replays and fill NOPs are not charged against retimer credits, and beats flushed at a retrain are never refunded.
      - data loss
      - One credit counter charged at the T2 select for every slot, with refunds for flushed beats.
-     - ``retimer_credits`` passes. ``retimer_credits_68b`` is a known failure.
+     - ``retimer_credits`` and ``retimer_credits_68b``, with ``retimer_retrain_drain``, ``retimer_retrain_drain_68b`` and ``retimer_retrain_in_flight`` for the retrain. Credits now restart at ACTIVE entry, so beats lost in flight cost nothing.
    * - DR-8
      - Idle only at phase 0 forces hundreds of NOPs with parity on, past any credit count.
      - data loss
      - Empty raw cycles are allowed at any phase, and one unit's cost is kept in reserve.
-     - ``retimer_credits_68b`` (known failure). ``retimer_credits_parity`` runs without parity, which is not built, so it does not show this case yet.
+     - ``retimer_credits_parity`` (256B, N=1) and ``retimer_credits_parity_68b`` require parity blocks and credit exhaustion at a nonzero phase, with no unit left half sent and no overrun.
    * - DR-9
      - A retrain, then one stack goes to LINKRESET. The replay waited for every stack to be ACTIVE again and never starts.
      - hang
@@ -64,17 +64,22 @@ R2. A known failure is a test listed in ``dv/tests/known_failures.txt``.
      - Five stages before the raw port plus a straddling tail give 6 or 7 cycles of transmit latency.
      - target miss
      - T1 takes a beat straight from the flit port when the queue is empty. Parity insertion adds no stage.
-     - ``latency_std``, ``latency_raw`` and ``latency_lat`` pass at 4 cycles. ``latency_68b`` and ``latency_parity`` are known failures.
+     - ``latency_std``, ``latency_raw``, ``latency_lat`` and ``latency_68b`` pass, and ``latency_parity`` measures at most 5 cycles to the last byte in every format with N=1, 2 and 4.
    * - DR-11
      - 68B receive with parity N=4: a group waits two beats for its tail, and a separate unpacking stage gives 8 cycles.
      - target miss
      - Unpacking is wiring after the gearbox, so 68B uses the same five receive stages.
-     - ``latency_68b`` and ``parity_68b_n4`` are known failures. Parity is not built.
+     - ``latency_parity`` measures each 68B flit from the last beat of its group at most 5 cycles, and ``parity_68b_n4`` passes.
+   * - DR-12
+     - A 68B group is 17 chunks, so with the first byte 4 cycles after acceptance its last flit leaves at cycle 5. A parity block inside the group or just ahead of it pushes that flit to cycle 6, and at N=4 every such group misses.
+     - target miss
+     - The arbiter sends a payload group only where at least 272 data bytes remain before the next block, sends NOP groups closer to it, and lowers the flit port's ready there. Reviewed before its RTL (rows P below).
+     - ``latency_parity`` (every format, N=1, 2 and 4, every resting phase) and ``selftest_parity_68b_rule``, whose planted fault the monitor's rule check reports.
    * - R2-1
      - Parity N=1 at phase 64: the last ack rides in a NOP whose tail waits in the gearbox, the partner never checks it and retrains.
      - hang
      - An ack-carrying NOP must be completed like payload. An ack counts as sent only when the whole slot that carried it has left.
-     - The formatter unit testbench checks must-complete tails and the ack-done report at every phase. No top-level test reaches a nonzero phase with parity yet.
+     - ``parity_ack_nop_phase``: one-way traffic with N=1 rests at phases 64, 128 and 192, and the last ack always reaches the partner. The formatter unit testbench checks must-complete tails and the ack-done report at every phase.
    * - R2-2
      - One-way traffic: the last ack NOP is flushed at a retrain. The replayed unit is a duplicate, so the ack never repeats.
      - hang
@@ -84,14 +89,91 @@ R2. A known failure is a test listed in ``dv/tests/known_failures.txt``.
      - The 3-bit credit return wraps when 8 or more credits are freed between headers.
      - data loss
      - NOPs from a retimer carry the full 16-bit count, and a retimer sends one at least every four credits and after a retrain.
-     - The receiver takes the full count from NOP bodies. No test frees more than 7 credits between headers yet.
+     - ``retimer_credit_steps`` and ``retimer_credit_steps_68b`` return 8 credits between two headers, and ``retimer_retrain_drain`` and ``retimer_retrain_drain_68b`` drain the retimer during a retrain. ``retimer_credit_steps_68b`` is a known failure, because the 68B sender holds fewer credits than were returned.
    * - R2-4
      - Latency-optimized halves of two flits share a beat and look like one flit to the protocol layer.
      - data corruption
      - Lanes 2 and 3 always finish an open first half, and lanes 0 and 1 of that beat begin the next flit.
-     - ``fmt_lat_random`` and ``fmt_latspare_random`` pass with a scoreboard that joins halves by this rule. Split beats need parity, so ``retrain_lat_halves`` is a known failure.
+     - ``parity_lat_split`` (parity at phase 128 puts halves of two flits in one receive beat, 1022 such beats), ``fmt_lat_random`` and ``fmt_latspare_random``.
    * - R2-5
      - A stack goes through LINKRESET during a retrain and becomes ACTIVE before the replay, which then delivers its old flits to a reset protocol layer.
      - data corruption
      - The stack's queued flits are discarded, and it neither requests nor answers ACTIVE while any of its old units is unacknowledged.
      - The LinkReset-during-retrain case of the state machine unit testbench, and ``linkreset_after_retrain``.
+
+Parity placement and the 68B transmit rule
+------------------------------------------
+
+Placing parity blocks changed the transmit gearbox and added a rule to the arbiter, so the change
+was reviewed before its RTL by a reader who had only the requirements, the plan and the
+specification. The rows marked P are the faults it showed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - P-1
+     - 68B with N=4. An ack-carrying NOP group is picked in the cycle before a beat is taken. The registered ready did not see that pick, so the beat lands behind a forced fill group with the block and a drain, and its last flit leaves after 7 or 8 cycles.
+     - target miss
+     - The ready is low whenever fewer than 34 data chunks remain before the block, counted before this cycle's pick, and the arbiter adds NOP groups so the stream never rests there. Transmit latency is specified on an idle link.
+     - ``latency_parity`` (68B rows, flits taken on an idle link at every resting phase), and the arbiter's checker assertions on the ready around blocks.
+   * - P-2
+     - 68B without parity. A NOP group picked in the cycle before a beat is taken leaves a full residue, and the drain delays the next group's last flit to 6 cycles.
+     - target miss
+     - The latency limit is specified on an idle link, on which every earlier word has entered the output buffer. A stream is serial, so a beat taken behind other words waits for them.
+     - ``latency_68b`` measures on an idle link as specified.
+   * - P-3
+     - A block due exactly at the current position counted as 4096N chunks left, so a payload group went out behind the block and its last flit took 6 cycles (N=4, every 17th block).
+     - target miss
+     - A block due at the current position counts as no data left, so a NOP group carries it.
+     - The stream monitor's 68B rule check in every parity test, and ``selftest_parity_68b_rule``.
+   * - P-4
+     - With N=4 in 256B the block fills a whole beat, so the first byte of the next flit leaves after 5 cycles, against the stated 4.
+     - spec gap
+     - The specification gives 4 cycles, or 5 when a block fills the rest of the first beat.
+     - ``latency_parity`` checks the first byte at 4 cycles, or 5 behind a block.
+   * - P-5
+     - A PAR_ACK is lost on the sideband. The requester times out and does not insert, while the partner strips blocks that never come, so every unit fails its CRC.
+     - link outage
+     - The requester repeats PAR_REQ every 2048 ticks, the partner answers every request, and a request still unanswered after 8192 ticks requests LINKERROR.
+     - ``parity_no_answer`` and the lost-answer and timeout cases of the parity unit testbench.
+   * - P-6
+     - The raw interface goes from RETRAIN to LINKERROR after one side acked. Parity states cleared only on leaving ACTIVE, so that side still expects blocks after the next bring-up.
+     - link outage
+     - The states clear on entry to RETRAIN and in every state other than ACTIVE and RETRAIN.
+     - The cases of the parity unit testbench that leave ACTIVE for every state, and ``parity_retrain_origin``.
+   * - P-7
+     - A PAR_REQ arrives while the local PHY is still ACTIVE because the partner's PHY entered RETRAIN first, and it was refused.
+     - rule violation
+     - Such a request is held and answered on entry to RETRAIN.
+     - The held-request cases of the parity unit testbench.
+   * - P-8
+     - The transmit parity was described as the accumulation of beats that left plus data placed in the same step, which leaves out a residue placed in the step before.
+     - false errors
+     - The transmit accumulator takes every data byte when it is placed in the gearbox, residue included, and only the bytes behind the block start the next accumulation.
+     - Every parity test checks each block's bytes, and the formatter unit testbench checks blocks behind a residue at every phase.
+   * - P-9
+     - A credit was 256 stream bytes, but parity bytes cost nothing, so a retimer could receive a block more than its credits cover.
+     - spec gap
+     - A credit stands for 256 data bytes, and a retimer partner holds 64N bytes beyond its credits when parity is on.
+     - The scripted retimer holds 64N bytes beyond its credits in ``retimer_credits_parity`` and ``retimer_credits_parity_68b``.
+   * - P-10
+     - With only the credit reserve left, the stream must rest where the 68B rule forbids payload.
+     - spec gap
+     - Credit pacing can hold the stream there, and the ready stays low.
+     - ``retimer_credits_parity_68b``.
+   * - P-11
+     - PARITY code 3 acts as N=4, but PAR_REQ carried the code as written.
+     - spec gap
+     - Code 3 is sent as 2.
+     - The code 3 case of the parity unit testbench.
+   * - P-12
+     - A replayed 68B group holds a block after flit 0, and a PHY gap between its beats makes flit 0 reach the port 8 cycles after its own last beat.
+     - spec gap
+     - A 68B flit is delivered with its group, so receive latency is measured from the group's last beat. With back-to-back beats every flit also stays within 7 cycles of its own last beat.
+     - ``latency_parity`` and ``parity_68b_n4`` measure 68B receive latency from the group's last beat.
