@@ -33,7 +33,7 @@ run_unit() {
   if test -n "${SEED:-}"; then set -- "$SEED"; fi
   rm -rf "$dir" && mkdir -p "$dir"
   echo "unit: building $name"
-  verilator --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
+  verilator --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique -j 0 \
     -Wno-fatal -Irtl --top-module "$top" -f "$files" $src -LDFLAGS -lz -Mdir "$dir/obj" -o Vtb \
     > "$dir/build.log" 2>&1 || echo "unit: $name did not build, see $dir/build.log"
   for seed in "$@"; do
