@@ -368,8 +368,7 @@ module lk_adapter (
     ue_closed_stack,
     ue_slot_rule,
     ue_resolve,
-    // State handshake and parity request timeouts share a bit
-    ue_hs_timeout | par_timeout,
+    ue_hs_timeout,
     ue_cap_timeout,
     ue_ack_window
   };
@@ -683,8 +682,8 @@ module lk_adapter (
       .raw_phy_ue         (raw_phy_ue),
       .retrain_req        (retry_retrain_req),
       .ue_ack_window      (ue_ack_window),
-      // An unanswered parity request ends in LinkError like a failed exchange
-      .cap_fail           (cap_fail | par_timeout),
+      .cap_fail           (cap_fail),
+      .par_timeout        (par_timeout),
       .par_done           (par_done),
       .cfg_valid          (cfg_valid),
       .cfg_stack_en       (cfg_stack_en),

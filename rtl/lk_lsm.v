@@ -12,6 +12,7 @@ module lk_lsm (
     retrain_req,
     ue_ack_window,
     cap_fail,
+    par_timeout,
     par_done,
     cfg_valid,
     cfg_stack_en,
@@ -67,6 +68,7 @@ module lk_lsm (
   input wire retrain_req;
   input wire ue_ack_window;
   input wire cap_fail;
+  input wire par_timeout;
   input wire par_done;
   input wire cfg_valid;
   input wire [1:0] cfg_stack_en;
@@ -179,7 +181,7 @@ module lk_lsm (
 
   // LinkError entry and exit
   wire le_exit_now = le_active_reg && raw_is_linkerror && (sts_linkerror == 2'b11) && error_up;
-  wire le_early = cap_fail | ue_ack_window | phy_ue_reg | (|timeout);
+  wire le_early = cap_fail | par_timeout | ue_ack_window | phy_ue_reg | (|timeout);
   wire le_cause = le_early | (raw_is_linkerror && !le_exit_reg && !le_exit_now);
   // A raw-interface reset ends LinkError, even when the PHY went to RESET
   // without reporting LINKERROR first
@@ -389,6 +391,7 @@ module lk_lsm (
   assign lm_tx_opc = lm_opc_reg;
   assign lm_tx_stack = lm_stack_reg;
   assign lm_tx_state = lm_state_reg;
-  assign ue_hs_timeout = |timeout;
+  // An unanswered parity request logs and ends like a handshake timeout
+  assign ue_hs_timeout = (|timeout) | par_timeout;
 
 endmodule

@@ -95,6 +95,7 @@ module tb_lk_lsm;
         .retrain_req(retrain_req[s]),
         .ue_ack_window(ue_ack_window[s]),
         .cap_fail(cap_fail[s]),
+        .par_timeout(1'b0),
         .par_done(par_done[s]),
         .cfg_valid(cfg_valid[s]),
         .cfg_stack_en(cfg_stack_en),
