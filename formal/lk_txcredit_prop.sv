@@ -20,7 +20,6 @@ module lk_txcredit_prop (
 );
 
   localparam CHUNK_SHIFT = 4;
-  localparam RESERVE = 17;
 
   logic credit_ok;
   logic fill_ok;
@@ -183,12 +182,35 @@ module lk_txcredit_prop (
 
   always_ff @(posedge clk) quiet_q <= !rst && quiet;
 
+  // Note a cycle whose count is settled
+  // With no word on the way and no report in flight, the counter holds exactly the chunks that
+  // the partner has not taken, so the next grants follow from the debt alone. This shows that no
+  // credit is lost and that only one FILL word is kept back.
+  logic settled;
+  logic settled_q;
+  logic settled_aligned_q;
+  logic [4:0] settled_cost_q;
+  logic [15:0] settled_avail_q;
+
+  assign settled = live && cfg_retimer && !t1_q && !t1_valid_next && !charge_q && !word_to_t2 &&
+      (in_flight_q == 16'd0);
+
+  always_ff @(posedge clk) begin
+    settled_q         <= !rst && settled;
+    settled_aligned_q <= word_aligned;
+    settled_cost_q    <= cost;
+    settled_avail_q   <= initial_units - debt_q;
+  end
+
   // Check the count
   logic loaded;
+  logic [15:0] reserve;
   logic [15:0] need_one;
 
+  // Keep one FILL word of the format in reserve
   assign loaded   = cfg_valid && cfg_valid_q && cfg_retimer;
-  assign need_one = RESERVE + {11'd0, cost};
+  assign reserve  = {11'd0, cost};
+  assign need_one = reserve + {11'd0, cost};
 
   always_ff @(posedge clk) begin
     if (started && !rst) begin
@@ -201,6 +223,11 @@ module lk_txcredit_prop (
         if (quiet_q && (initial_units >= need_one)) assert (credit_ok);
       end
       if (cfg_valid && cfg_valid_q && !cfg_retimer) assert (credit_ok);
+      if (settled_q) begin
+        assert (fill_ok == (settled_avail_q >= {11'd0, settled_cost_q}));
+        assert (credit_ok == (settled_avail_q >= (settled_aligned_q ? {11'd0, settled_cost_q} :
+                                                  {10'd0, settled_cost_q, 1'b0})));
+      end
     end
   end
 
@@ -249,7 +276,7 @@ module lk_txcredit_prop (
         assert (unreported_units <= debt_q);
         assert ((pending + debt_q) <= initial_units);
         if (fill_ok) assert (avail >= {11'd0, cost});
-        if (credit_ok) assert (avail >= ((aligned_grant_q ? 16'd0 : RESERVE) + {11'd0, cost}));
+        if (credit_ok) assert (avail >= ((aligned_grant_q ? 16'd0 : reserve) + {11'd0, cost}));
       end
     end
   end
@@ -259,7 +286,7 @@ module lk_txcredit_prop (
     if (started && !rst && loaded) begin
       cover (!credit_ok && (debt_q != 16'd0) && (cfg_credits == 9'd8));
       cover (issue_fill && fmt_68b);
-      cover (emit_replay && (avail < (RESERVE + 16'd17 + 16'd17)));
+      cover (emit_replay && (avail < (reserve + {11'd0, cost} + {11'd0, cost})));
       cover (report_low && !report_full && (unreported_q == 16'd7));
       cover (refund_valid && charge_valid);
       cover (quiet_q && credit_ok && (freed_q == 16'd3));

@@ -35,8 +35,7 @@ module lk_txcredit (
   localparam AHEAD_W = 2;
   localparam [SUM_W-1:0] FLIT_COST = `LK_CHUNKS;
   localparam [SUM_W-1:0] GROUP_COST = `LK_68B_GROUP_CHUNKS;
-  localparam [SUM_W-1:0] RESERVE = `LK_68B_GROUP_CHUNKS;
-  localparam STEPS = 4;
+  localparam STEPS = 5;
   localparam [UNIT_W-1:0] UNIT_MAX = {UNIT_W{1'b1}};
 
   input wire clk;
@@ -91,8 +90,7 @@ module lk_txcredit (
   wire [SUM_W-1:0] sum;
   wire sum_over;
   wire [AHEAD_W-1:0] words_ahead;
-  wire [STEPS:1] base_credit;
-  wire [STEPS:1] base_fill;
+  wire [STEPS:1] base_pays;
   wire [UNIT_W-1:0] initial_units;
 
   assign config_load   = cfg_valid && !config_seen_reg;
@@ -175,13 +173,13 @@ module lk_txcredit (
   // Compare the count with every number of words on the way
   // Step k holds when the count pays k words, the live charge included, so the late words_ahead
   // only picks a compare result. Every charge is one word of the negotiated format, so the live
-  // charge is taken at the word cost here. credit_ok also keeps the reserve, fill_ok does not.
+  // charge is taken at the word cost here. The reserve pays for one FILL word of the negotiated
+  // format, so credit_ok reads one step beyond fill_ok.
   genvar step;
   generate
     for (step = 1; step <= STEPS; step = step + 1) begin : g_step
       localparam [SUM_W-1:0] WORDS = step;
-      assign base_credit[step] = base >= (RESERVE + cost * WORDS);
-      assign base_fill[step]   = base >= (cost * WORDS);
+      assign base_pays[step] = base >= (cost * WORDS);
     end
   endgenerate
 
@@ -194,22 +192,22 @@ module lk_txcredit (
   always @* begin
     case (words_ahead)
       2'd0: begin
-        credit_without_t1 = word_aligned ? base_fill[1] : base_credit[1];
-        credit_with_t1    = base_credit[2];
-        fill_without_t1   = base_fill[1];
-        fill_with_t1      = base_fill[2];
+        credit_without_t1 = word_aligned ? base_pays[1] : base_pays[2];
+        credit_with_t1    = base_pays[3];
+        fill_without_t1   = base_pays[1];
+        fill_with_t1      = base_pays[2];
       end
       2'd1: begin
-        credit_without_t1 = base_credit[2];
-        credit_with_t1    = base_credit[3];
-        fill_without_t1   = base_fill[2];
-        fill_with_t1      = base_fill[3];
+        credit_without_t1 = base_pays[3];
+        credit_with_t1    = base_pays[4];
+        fill_without_t1   = base_pays[2];
+        fill_with_t1      = base_pays[3];
       end
       default: begin
-        credit_without_t1 = base_credit[3];
-        credit_with_t1    = base_credit[4];
-        fill_without_t1   = base_fill[3];
-        fill_with_t1      = base_fill[4];
+        credit_without_t1 = base_pays[4];
+        credit_with_t1    = base_pays[5];
+        fill_without_t1   = base_pays[3];
+        fill_with_t1      = base_pays[4];
       end
     endcase
   end
