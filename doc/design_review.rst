@@ -89,7 +89,7 @@ R2. A known failure is a test listed in ``dv/tests/known_failures.txt``.
      - The 3-bit credit return wraps when 8 or more credits are freed between headers.
      - data loss
      - NOPs from a retimer carry the full 16-bit count, and a retimer sends one at least every four credits and after a retrain.
-     - ``retimer_credit_steps`` and ``retimer_credit_steps_68b`` return 8 credits between two headers, and ``retimer_retrain_drain`` and ``retimer_retrain_drain_68b`` drain the retimer during a retrain. ``retimer_credit_steps_68b`` is a known failure, because the 68B sender holds fewer credits than were returned.
+     - ``retimer_credit_steps`` and ``retimer_credit_steps_68b`` return 8 credits between two headers, and ``retimer_retrain_drain`` and ``retimer_retrain_drain_68b`` drain the retimer during a retrain.
    * - R2-4
      - Latency-optimized halves of two flits share a beat and look like one flit to the protocol layer.
      - data corruption

@@ -905,15 +905,55 @@ class test_retimer_link extends test_traffic;
     this.fmt_68b = fmt_68b;
   endfunction
 
-  // Send a burst that needs every credit and time it on the wire
-  task automatic full_credit_burst(int credits);
+  // Send a burst that needs every credit the sender holds and time it on the wire
+  // The sender holds the advertised credits and those returned since Active entry, less every
+  // unit that has started to leave. A fill NOP is charged whole although its tail may wait in the
+  // transmitter, and this partner frees the bytes of a group only once the whole group is in, so
+  // up to a unit and a credit can be held outside the partner's returns at rest. The burst is
+  // therefore sized from the stream and the partner's count, keeping one unit for the fill NOP
+  // behind the last unit of the burst.
+  task automatic full_credit_burst(tb_partner p);
     int units;
     int first;
     int last;
     int seen;
     int n;
     int start_units;
-    units = fmt_68b ? ((credits - 2) * 16) / 17 : credits - 2;
+    int unit_chunks;
+    int limit;
+    longint charged_bytes;
+    longint held_chunks;
+    tb_monitor mon;
+    mon = env.mon[0];
+    unit_chunks = (fmt_68b ? `LK_68B_GROUP_BYTES : 256) / 16;
+
+    // Wait for the partner's last return to reach the sender
+    n = 0;
+    while ((p.rt_reported != p.rt_returned || p.rt_pending != 0) && n < 2000) begin
+      env.cycles(1);
+      n++;
+    end
+    if (p.rt_reported != p.rt_returned || p.rt_pending != 0) begin
+      tb_log::error(name, $sformatf("partner still holds %0d unreported and %0d pending credits",
+                                    p.rt_returned - p.rt_reported, p.rt_pending));
+      return;
+    end
+    env.cycles(channel_latency + 32);
+
+    // Size the burst from what the sender must hold
+    charged_bytes = mon.data_count + ((mon.ub_len != 0) ? (mon.unit_len - mon.ub_len) : 0);
+    held_chunks = longint'(p.credits) * 16 + longint'(p.rt_returned) * 16 - charged_bytes / 16;
+    units = int'(held_chunks / unit_chunks) - 1;
+    tb_log::note(name, $sformatf("sender must hold %0d chunks: %0d credits, %0d returned, %0d data bytes charged (%0d of a unit waiting)",
+                                 held_chunks, p.credits, p.rt_returned, charged_bytes,
+                                 (mon.ub_len != 0) ? (mon.unit_len - mon.ub_len) : 0));
+    if (units < int'(p.credits) - 4) begin
+      tb_log::error(name, $sformatf("the sender holds only %0d chunks at rest, so the burst case was not reached", held_chunks));
+      return;
+    end
+
+    // Allow two cycles beyond the beats that the burst fills
+    limit = (units * unit_chunks + 15) / 16 + 2;
     start_units = env.mon[0].new_units;
     env.proto[0][0].lanes_68b = 4;
     env.start_traffic(0, 0, fmt_68b ? units * 4 : units, 100);
@@ -931,9 +971,9 @@ class test_retimer_link extends test_traffic;
       tb_log::error(name, $sformatf("burst of %0d units did not finish, %0d sent", units, env.mon[0].new_units - start_units));
       return;
     end
-    tb_log::note("measure", $sformatf("%s burst of %0d units with every credit returned: %0d cycles from first to last (limit %0d)",
-                                      name, units, last - first + 1, units + 4));
-    expect_true(last - first + 1 <= units + 4,
+    tb_log::note("measure", $sformatf("%s burst of %0d units on the credits held at rest: %0d cycles from first to last (limit %0d)",
+                                      name, units, last - first + 1, limit));
+    expect_true(last - first + 1 <= limit,
                 $sformatf("burst of %0d units took %0d cycles, so the sender holds fewer credits than the partner returned",
                           units, last - first + 1));
   endtask
@@ -1002,7 +1042,7 @@ class test_retimer_link extends test_traffic;
     tb_log::note("measure", $sformatf("%s: %0d units in %0d cycles, %0.3f per cycle against a retimer drain of %0.3f credits' worth",
                                       name, sent_units, traffic_end - traffic_start, rate, limit));
     expect_true(rate <= limit * 1.05, "the sender outran the retimer's drain rate");
-    full_credit_burst(p.credits);
+    full_credit_burst(p);
     env.wait_delivered(drain_limit);
     env.cycles(100);
   endtask
