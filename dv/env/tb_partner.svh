@@ -48,8 +48,10 @@ class tb_partner;
   int                fault;        // testbench self-test only: 1 no replay NOP, 2 window 70, 3 drop a delivery,
                                    // 4 bad CRC, 5 explicit on every flit, 6 NOP body not zero,
                                    // 8 status kept Active in a retrain, 10 parity bit 0 inverted,
-                                   // 11 68B groups placed against a block
+                                   // 11 68B groups placed against a block,
+                                   // 12 stack 1 slow to reach RETRAIN while the exit is requested
   int                fault_count;
+  int                slow_retrain_left;
   bit                fin_dp_bit = 1;
   bit                apply_on_fin;
   tb_link_cfg        pending_res;
@@ -424,7 +426,17 @@ class tb_partner;
         continue;
       end
       if (raw_sts == `LK_ST_RETRAIN) begin
-        if (st_sts[s] == `LK_ST_ACTIVE && fault != 8) begin
+        // Fault 12 parks stack 1 in RESET for a while on its way to RETRAIN
+        if (fault == 12 && s == 1 && slow_retrain_left > 0) begin
+          slow_retrain_left--;
+          if (slow_retrain_left == 0) st_sts[s] = `LK_ST_RETRAIN;
+        end else if (st_sts[s] == `LK_ST_ACTIVE && fault == 12 && s == 1) begin
+          st_sts[s] = `LK_ST_RESET;
+          slow_retrain_left = 16;
+          tx_open[s] = 0;
+          req_sent[s] = 0;
+          rsp_sent[s] = 0;
+        end else if (st_sts[s] == `LK_ST_ACTIVE && fault != 8) begin
           st_sts[s] = `LK_ST_RETRAIN;
           tx_open[s] = 0;
           req_sent[s] = 0;

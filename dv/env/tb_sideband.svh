@@ -21,6 +21,7 @@ class tb_sbchan;
   int                corrupt_bit = 0;
   bit [5:0]          corrupt_opc;
   bit                corrupt_opc_en;
+  bit [1:0]          lm_hold;              // keep link management messages of a stack back
 
   // State
   tb_sb_rec          line[$];
@@ -44,16 +45,31 @@ class tb_sbchan;
     if (cooldown > 0) cooldown--;
     ready_now = (cooldown == 0) && ($urandom_range(99) < ready_pct);
     src.m_sb_ready = ready_now;
-    if (line.size() != 0 && line[0].due <= tb_log::cyc) begin
-      tb_sb_rec rec;
-      rec = line.pop_front();
+    dst.s_sb_valid = 1'b0;
+    dst.s_sb_data = '0;
+
+    // Deliver the oldest message that is due and not held. Messages of a held stack keep their
+    // order and let the others pass.
+    foreach (line[i]) begin
+      if (line[i].due > tb_log::cyc) break;
+      if (held(line[i].msg)) continue;
       dst.s_sb_valid = 1'b1;
-      dst.s_sb_data = rec.msg;
-    end else begin
-      dst.s_sb_valid = 1'b0;
-      dst.s_sb_data = '0;
+      dst.s_sb_data = line[i].msg;
+      line.delete(i);
+      break;
     end
   endtask
+
+  function bit held(sbmsg_t msg);
+    return (msg[`LK_SB_OPC] inside {`LK_OPC_LM_REQ, `LK_OPC_LM_RSP, `LK_OPC_LM_PMNAK}) && lm_hold[msg[`LK_SB_STACK]];
+  endfunction
+
+  function int held_count();
+    int n;
+    n = 0;
+    foreach (line[i]) if (held(line[i].msg)) n++;
+    return n;
+  endfunction
 
   task automatic sample();
     tb_sb_rec rec;

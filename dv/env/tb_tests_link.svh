@@ -12,6 +12,9 @@ endclass
 // long after the stack status changes
 localparam int RX_DRAIN_CYCLES = 7;
 
+// Lag of a slow stack into RETRAIN that the slow-stack case needs
+localparam int SLOW_GAP_MIN = 4;
+
 // Stack and raw state scenarios on two adapters, with a per-cycle observer
 class test_link extends test_traffic;
   string    scenario;
@@ -35,6 +38,11 @@ class test_link extends test_traffic;
   int       retrains_seen[2];
   int       reach_cycle[2][2];
   int       first_exit[2];
+  bit [1:0] observe_partner;       // self-test: check the scripted partner as well
+  bit       slow_window;           // the retrains now started are meant to hold stack 1 back
+  bit [1:0] slow_retrain[2];       // per side: retrain in progress was started in the window
+  int       slow_retrains[2];
+  int       slow_gap_max[2];
 
   function new(tb_env env, string name);
     super.new(env, name);
@@ -69,7 +77,7 @@ class test_link extends test_traffic;
         log_lm(d, env.sbc[d].obs_msg);
     end
     for (int s = 0; s < 2; s++) begin
-      if (env.use_partner[s]) continue;
+      if (env.use_partner[s] && !observe_partner[s]) continue;
       raw_req_seen[s][env.vif[s].raw_state_req] = 1'b1;
       for (int k = 0; k < 2; k++) begin
         if (env.vif[s].flit_pm_nak[k] === 1'b1) begin
@@ -144,10 +152,7 @@ class test_link extends test_traffic;
   // still show for two cycles.
   function void observe_retrain(int s);
     if (env.vif[s].raw_state_sts != `LK_ST_RETRAIN) begin
-      if (in_retrain[s])
-        tb_log::note(name, $sformatf("%s retrain %0d: stacks Active at entry %b reached RETRAIN after %0d/%0d cycles, exit first requested at cycle %0d",
-                                     side_name(s), retrains_seen[s], active_at_entry[s], reach_cycle[s][0],
-                                     reach_cycle[s][1], first_exit[s]));
+      if (in_retrain[s]) end_retrain(s);
       in_retrain[s] = 1'b0;
       return;
     end
@@ -160,6 +165,7 @@ class test_link extends test_traffic;
       reach_cycle[s][0] = -1;
       reach_cycle[s][1] = -1;
       first_exit[s] = -1;
+      slow_retrain[s] = slow_window;
     end
     retrain_cycles[s]++;
     for (int k = 0; k < 2; k++)
@@ -178,6 +184,22 @@ class test_link extends test_traffic;
                                           side_name(s), retrain_cycles[s], k, state_name(env.vif[s].flit_state_sts[k])));
         end
     end
+  endfunction
+
+  // Report one retrain and measure how far stack 1 lagged stack 0
+  function void end_retrain(int s);
+    int gap;
+    tb_log::note(name, $sformatf("%s retrain %0d: stacks Active at entry %b reached RETRAIN after %0d/%0d cycles, exit first requested at cycle %0d",
+                                 side_name(s), retrains_seen[s], active_at_entry[s], reach_cycle[s][0], reach_cycle[s][1],
+                                 first_exit[s]));
+    if (first_exit[s] < 0)
+      tb_log::error(name, $sformatf("%s left RETRAIN without an exit request seen", side_name(s)));
+    if (!slow_retrain[s] || active_at_entry[s] != 2'b11) return;
+    slow_retrains[s]++;
+    gap = (reach_cycle[s][1] < 0) ? retrain_cycles[s] - reach_cycle[s][0] : reach_cycle[s][1] - reach_cycle[s][0];
+    if (gap > slow_gap_max[s]) slow_gap_max[s] = gap;
+    tb_log::note(name, $sformatf("%s retrain %0d: stack 1 reached RETRAIN %0d cycles after stack 0", side_name(s),
+                                 retrains_seen[s], gap));
   endfunction
 
   task automatic observer();
@@ -302,6 +324,7 @@ class test_link extends test_traffic;
       "linkerror_kept_request":    linkerror_kept_request();
       "retrain_slow_stack":        retrain_slow_stack();
       "apb_reset_access":          apb_reset_access();
+      "selftest_retrain_exit":     selftest_retrain_exit();
       default: tb_log::error(name, "no such link scenario");
     endcase
   endtask
@@ -766,27 +789,37 @@ class test_link extends test_traffic;
     env.cycles(200);
   endtask
 
-  // Retrains while stack 1 waits for a slow L1 answer, then while it waits for its receiver
+  // Retrains in which stack 1 is held back by its link management messages while both stacks carry
+  // traffic. Stack 1 must lag stack 0 into RETRAIN by SLOW_GAP_MIN cycles on each side, or the
+  // case is not reached and the test fails.
   task automatic retrain_slow_stack();
     int from;
     int edge_seen;
     int n;
-    bringup_and_stream(6000, 2000);
+    bringup_and_stream(8000, 3000);
     env.cycles(400);
 
-    tb_log::note(name, "retrain while stack 1 waits for the answer to its L1 request over a slow sideband");
-    env.sbc[0].delay = 400;
-    env.sbc[1].delay = 400;
+    // Hold stack 1's L1 answers in the sideband across a retrain
+    tb_log::note(name, "retrain while both sides wait for the answer to stack 1's L1 request, held in the sideband");
+    for (int d = 0; d < 2; d++) env.sbc[d].lm_hold = 2'b10;
     from = lm_log.size();
     request(0, 1, `LK_ST_L1);
     request(1, 1, `LK_ST_L1);
     wait_lm(0, 1, `LK_OPC_LM_REQ, `LK_ST_L1, from, 5000, edge_seen);
+    wait_lm(1, 1, `LK_OPC_LM_REQ, `LK_ST_L1, from, 5000, edge_seen);
     env.cycles(20);
+    for (int s = 0; s < 2; s++)
+      expect_true(env.vif[s].flit_state_sts[1] == `LK_ST_ACTIVE,
+                  $sformatf("%s stack 1 is %s before the retrain, the case needs it Active with its answer held",
+                            side_name(s), state_name(env.vif[s].flit_state_sts[1])));
+    slow_window = 1'b1;
     env.phy.force_retrain = 1'b1;
     env.cycles(20);
     wait_phy(PHY_ACTIVE, 20000);
-    env.sbc[0].delay = 16;
-    env.sbc[1].delay = 16;
+    slow_window = 1'b0;
+    tb_log::note(name, $sformatf("releasing %0d and %0d held stack 1 messages", env.sbc[0].held_count(),
+                                 env.sbc[1].held_count()));
+    for (int d = 0; d < 2; d++) env.sbc[d].lm_hold = 2'b00;
     env.cycles(1500);
     tb_log::note(name, $sformatf("after the retrain stack 1 is %s on A and %s on B", state_name(env.vif[0].flit_state_sts[1]),
                                  state_name(env.vif[1].flit_state_sts[1])));
@@ -795,6 +828,28 @@ class test_link extends test_traffic;
     wait_both(1, `LK_ST_ACTIVE, 20000);
     wait_both(0, `LK_ST_ACTIVE, 20000);
 
+    // Hold stack 1's repeated ACTIVE handshake, then retrain again with stack 0 back up
+    tb_log::note(name, "retrain, then a second retrain while stack 1's repeated ACTIVE handshake is held in the sideband");
+    for (int d = 0; d < 2; d++) env.sbc[d].lm_hold = 2'b10;
+    slow_window = 1'b1;
+    env.phy.force_retrain = 1'b1;
+    env.cycles(20);
+    wait_phy(PHY_ACTIVE, 20000);
+    slow_window = 1'b0;
+    wait_both(0, `LK_ST_ACTIVE, 20000);
+    env.cycles(50);
+    for (int s = 0; s < 2; s++)
+      expect_true(env.vif[s].flit_state_sts[1] == `LK_ST_RETRAIN,
+                  $sformatf("%s stack 1 is %s with its handshake held, expected RETRAIN", side_name(s),
+                            state_name(env.vif[s].flit_state_sts[1])));
+    env.phy.force_retrain = 1'b1;
+    env.cycles(20);
+    wait_phy(PHY_ACTIVE, 20000);
+    for (int d = 0; d < 2; d++) env.sbc[d].lm_hold = 2'b00;
+    wait_both(1, `LK_ST_ACTIVE, 20000);
+    wait_both(0, `LK_ST_ACTIVE, 20000);
+
+    // Retrain while B's stack 1 receiver is slow to open after a LinkReset
     tb_log::note(name, "retrain while B's stack 1 receiver is slow to open after a LinkReset");
     stack_down(1);
     request(0, 1, `LK_ST_LINKRESET);
@@ -819,12 +874,54 @@ class test_link extends test_traffic;
     for (int s = 0; s < 2; s++) env.start_traffic(s, 1, 400, 100);
     env.wait_delivered(drain_limit);
     env.cycles(200);
-    for (int s = 0; s < 2; s++)
+
+    for (int s = 0; s < 2; s++) begin
       tb_log::note(name, $sformatf("%s: %0d retrains seen, exit requested in %0d cycles after the first two of each",
                                    side_name(s), retrains_seen[s], exit_requests[s]));
-    expect_true(retrains_seen[0] == 2 && retrains_seen[1] == 2,
-                $sformatf("%0d and %0d retrains seen, expected 2", retrains_seen[0], retrains_seen[1]));
+      tb_log::note("measure", $sformatf("%s %s: stack 1 lagged stack 0 into RETRAIN by at most %0d cycles over %0d held retrains (needed %0d)",
+                                        name, side_name(s), slow_gap_max[s], slow_retrains[s], SLOW_GAP_MIN));
+      expect_true(slow_retrains[s] >= 2, $sformatf("%s: %0d retrains with both stacks Active at entry and stack 1 held, expected 2",
+                                                   side_name(s), slow_retrains[s]));
+      expect_true(slow_gap_max[s] >= SLOW_GAP_MIN,
+                  $sformatf("%s: stack 1 reached RETRAIN at most %0d cycles after stack 0, so no stack was slow and the case was not reached",
+                            side_name(s), slow_gap_max[s]));
+    end
+    expect_true(retrains_seen[0] == 4 && retrains_seen[1] == 4,
+                $sformatf("%0d and %0d retrains seen, expected 4", retrains_seen[0], retrains_seen[1]));
     expect_true(exit_requests[0] > 0 && exit_requests[1] > 0, "no retrain exit request observed");
+  endtask
+
+  // Testbench self-test: a partner that requests the exit while its stack 1 is slow must be
+  // reported, and its lag measured
+  task automatic selftest_retrain_exit();
+    env.set_partner(1, 1'b1);
+    env.partner[1].fault = 12;
+    observe_partner[1] = 1'b1;
+    bring_up_dynamic();
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) env.start_traffic(s, k, 200, 50);
+    env.cycles(300);
+    tb_log::expect_who = name;
+    slow_window = 1'b1;
+    env.phy.force_retrain = 1'b1;
+    env.cycles(20);
+    wait_phy(PHY_ACTIVE, 2000);
+    env.cycles(5);
+    tb_log::expect_who = "";
+    slow_window = 1'b0;
+    tb_log::note(name, $sformatf("early exit requests reported %0d times, partner stack 1 lagged by %0d cycles",
+                                 tb_log::expected_hits, slow_gap_max[1]));
+    expect_true(early_exits > 0, "the exit check did not report the partner's early exit request");
+    expect_true(slow_gap_max[1] >= SLOW_GAP_MIN, $sformatf("the partner's slow stack measured a lag of %0d cycles",
+                                                           slow_gap_max[1]));
+    expect_true(slow_gap_max[0] < SLOW_GAP_MIN, $sformatf("A's stacks measured a lag of %0d cycles", slow_gap_max[0]));
+
+    // The faulty partner's stack 1 never finishes its handshake, so the traffic is dropped
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) begin
+        env.sb[s][k].drop_outstanding("self-test end");
+        env.proto[s][k].withdraw();
+      end
   endtask
 
   // APB accesses around resets of one adapter, the other side running
@@ -1043,7 +1140,7 @@ function automatic tb_test make_link_test(tb_env env, string name);
   case (name)
     "l1_streaming_share", "l1_both_stacks", "l2_entry_exit", "pm_nak_unacked", "pm_nak_crossing", "linkreset_one_stack",
     "disabled_one_stack", "linkreset_disabled_same_time", "linkerror_over_disabled", "retrain_slow_stack",
-    "linkerror_kept_request",
+    "linkerror_kept_request", "selftest_retrain_exit",
     "apb_reset_access": begin
       test_link t;
       t = new(env, name);
