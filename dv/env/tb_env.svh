@@ -53,6 +53,7 @@ class tb_env;
   tb_partner         partner[2];
   tb_side_cfg        scfg[2];
   bit [1:0]          use_partner;
+  bit [1:0]          watch_partner_port;   // self-test: hold the scripted partner's flit port to the rules
 
   int                tick_half = 2;
   int                tick_count;
@@ -211,6 +212,7 @@ class tb_env;
 
     for (int d = 0; d < 2; d++) begin
       chan[d].sample();
+      note_port(d);
       if (chan[d].obs_valid) mon[d].on_beat(chan[d].obs_beat);
       else if (phy.is_active() && vif[d].m_raw_valid !== 1'b1) mon[d].on_idle();
       if (phy.is_active() && mon[d].measure && chan[d].ready_now) mon[d].m_ready_cycles++;
@@ -225,6 +227,18 @@ class tb_env;
     take_prediction();
     check_reset_outputs();
   endtask
+
+  // Sender's flit port ready and stack states for the monitor of its direction
+  function void note_port(int d);
+    bit [1:0] ready;
+    bit [1:0] stack_active;
+    for (int k = 0; k < 2; k++) begin
+      ready[k] = (vif[d].s_flit_ready[k] === 1'b1);
+      stack_active[k] = !vif[d].rst && (vif[d].flit_state_sts[k] == `LK_ST_ACTIVE);
+    end
+    mon[d].port_watch = !use_partner[d] || watch_partner_port[d];
+    mon[d].note_port(ready, stack_active, chan[d].obs_valid);
+  endfunction
 
   // Outputs stay quiet in reset and in the first cycle after it
   function void check_reset_outputs();
@@ -440,6 +454,16 @@ class tb_env;
                                         mon[d].name, mon[d].beats, mon[d].new_units, mon[d].replayed_units,
                                         mon[d].nop_slots, mon[d].naks, mon[d].max_outstanding, mon[d].parity_blocks,
                                         chan[d].corrupted, chan[d].lost));
+    end
+    for (int d = 0; d < 2; d++) begin
+      tb_monitor m;
+      m = mon[d];
+      if (m.ready_rule || m.ready_checked > 0)
+        tb_log::note("summary", $sformatf("%s: flit port ready near 68B parity blocks checked %0d times (%0d low cycles found), skipped %0d for a stack not Active, %0d for a payload group at the block, %0d for short history",
+                                          m.name, m.ready_checked, m.ready_low_cycles, m.ready_skip_active,
+                                          m.ready_skip_group, m.ready_skip_history));
+      if (m.ready_rule && m.ready_checked == 0)
+        tb_log::error(m.name, "the flit port ready was never checked near a 68B parity block");
     end
     for (int s = 0; s < 2; s++)
       for (int k = 0; k < 2; k++) begin

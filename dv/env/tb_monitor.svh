@@ -1,5 +1,11 @@
 // Raw stream reference model, one direction
 
+// Cycles of flit port history kept for the 68B ready rule, and the beats taken on the wire that
+// the window spans. The group that carries a block is chosen by the transmitter before its first
+// byte reaches the wire, and its ready is registered, so the ready falls inside that window.
+localparam int READY_HISTORY = 64;
+localparam int READY_WINDOW_BEATS = 8;
+
 class tb_monitor;
   string        name;
   int           src_side;
@@ -95,6 +101,20 @@ class tb_monitor;
   int           m_new_lanes;
   int           m_ready_cycles;
 
+  // Sender's flit port ready around parity blocks in 68B
+  bit           ready_rule;        // fail when no block could be checked
+  bit           port_watch;        // the sender is an adapter, not the scripted partner
+  bit [1:0]     port_ready[READY_HISTORY];
+  bit [1:0]     port_active[READY_HISTORY];
+  bit           port_beat[READY_HISTORY];
+  int           block_edge;        // beat that held the first byte of a block not yet judged
+  bit           block_open;
+  int           ready_checked;     // stack and block pairs checked
+  int           ready_low_cycles;  // cycles with ready low found in the checked windows
+  int           ready_skip_active;
+  int           ready_skip_group;
+  int           ready_skip_history;
+
   function new(string name, int src_side);
     this.name = name;
     this.src_side = src_side;
@@ -123,6 +143,7 @@ class tb_monitor;
     par_pending = 1'b0;
     par_acc = '0;
     after_block = 1'b0;
+    block_open = 1'b0;
     parity_on = par_on;
     parity_n = par_n;
     par_block_len = 64 * par_n;
@@ -426,6 +447,11 @@ class tb_monitor;
       rev.ack_in(hdr[3].num, hdr[3].nak, tb_log::cyc);
     end
     if (parity_on && unit_left < `LK_68B_GROUP_BYTES) near_block_groups++;
+    if (block_open) begin
+      block_open = 1'b0;
+      if (npay == 0) check_ready_near_block();
+      else ready_skip_group++;
+    end
     if (npay == 0) begin
       // After Active entry, numbers flushed before reaching the wire are already assigned
       if (hdr[0].num != 8'(newest + 1) && !(entry_phase && 8'(hdr[0].num - newest - 1) < 64))
@@ -587,6 +613,10 @@ class tb_monitor;
         if (par_got == 0) begin
           par_offset = offset - 1;
           if (ub_len != 0) blocks_in_units++;
+          if (cfg.fmt == `LK_FMT_68B && !block_open) begin
+            block_open = 1'b1;
+            block_edge = tb_log::cyc;
+          end
         end
         after_block = 1'b1;
         par_rx[par_got*8+:8] = b;
@@ -622,6 +652,64 @@ class tb_monitor;
         else unit_256();
         ub_len = 0;
       end
+    end
+  endfunction
+
+  // Flit port state of the sending side in this cycle
+  function void note_port(bit [1:0] ready, bit [1:0] stack_active, bit beat_taken);
+    int i;
+    i = tb_log::cyc % READY_HISTORY;
+    port_ready[i] = ready;
+    port_active[i] = stack_active;
+    port_beat[i] = beat_taken;
+  endfunction
+
+  // The NOP group that carries a block is sent while fewer than 544 data bytes remain, so the
+  // sender's flit port ready is low in at least one cycle before that group reaches the wire.
+  // The window ends at the beat with the block's first byte and reaches back over
+  // READY_WINDOW_BEATS beats taken, since empty cycles do not move the stream.
+  function void check_ready_near_block();
+    int       first;
+    int       beats_seen;
+    bit [1:0] all_active;
+    bit [1:0] any_low;
+    int       lows;
+    if (!port_watch) return;
+    beats_seen = 0;
+    first = block_edge;
+    while (beats_seen < READY_WINDOW_BEATS && block_edge - first < READY_HISTORY - 1 && first > 1) begin
+      if (port_beat[first % READY_HISTORY]) beats_seen++;
+      if (beats_seen < READY_WINDOW_BEATS) first--;
+    end
+    if (beats_seen < READY_WINDOW_BEATS || tb_log::cyc - first >= READY_HISTORY) begin
+      ready_skip_history++;
+      return;
+    end
+    all_active = 2'b11;
+    any_low = 2'b00;
+    lows = 0;
+    for (int c = first; c <= block_edge; c++) begin
+      all_active &= port_active[c % READY_HISTORY];
+      any_low |= ~port_ready[c % READY_HISTORY];
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (!all_active[k]) begin
+        ready_skip_active++;
+        continue;
+      end
+      ready_checked++;
+      for (int c = first; c <= block_edge; c++) if (!port_ready[c % READY_HISTORY][k]) lows++;
+      if (!any_low[k])
+        tb_log::error(name, $sformatf("stack %0d flit port ready high in every cycle from %0d to %0d, the beat of parity block %0d carried by a NOP group",
+                                      k, first, block_edge, parity_blocks));
+    end
+    ready_low_cycles += lows;
+    if (trace) begin
+      string text;
+      text = "";
+      for (int c = first; c <= block_edge; c++)
+        text = {text, $sformatf(" %0d:%b%b", c, port_ready[c % READY_HISTORY], port_beat[c % READY_HISTORY])};
+      tb_log::note(name, $sformatf("ready and beats before parity block %0d:%s", parity_blocks, text));
     end
   endfunction
 

@@ -1162,6 +1162,13 @@ class test_parity_selftest extends test_parity;
     env.partner[0].fault = fault;
     set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
     if (fault == 11) set_caps(env, 12'h130);
+
+    // The partner keeps its flit port ready up near blocks, which the ready rule must report
+    if (fault == 0) begin
+      set_caps(env, 12'h130);
+      env.watch_partner_port[0] = 1'b1;
+      env.mon[0].ready_rule = 1'b1;
+    end
     tb_log::expect_who = "mon A>B";
     start_reset();
     bring_up();
@@ -1173,6 +1180,8 @@ class test_parity_selftest extends test_parity;
                                  tb_log::expected_hits, env.mon[0].parity_blocks));
     expect_true(env.mon[0].parity_blocks > 0, "no parity block from A");
     expect_true(tb_log::expected_hits > 0, $sformatf("planted fault %0d not reported by mon A>B", fault));
+    if (fault == 0)
+      expect_true(env.mon[0].ready_checked > 0, "the flit port ready was never checked near a block");
     tb_log::expect_who = "";
   endtask
 endclass
@@ -1251,6 +1260,7 @@ function automatic tb_test make_parity_test(tb_env env, string name);
     end
     "parity_68b_n4": begin
       t = new(env, name);
+      for (int d = 0; d < 2; d++) env.mon[d].ready_rule = 1'b1;
       set_caps(env, 12'h130);
       set_parity(env, 1'b1, `LK_PAR_N4, 1'b1, `LK_PAR_N4);
       t.count = 6000;
@@ -1259,6 +1269,7 @@ function automatic tb_test make_parity_test(tb_env env, string name);
     end
     "parity_68b_random": begin
       t = new(env, name);
+      for (int d = 0; d < 2; d++) env.mon[d].ready_rule = 1'b1;
       set_caps(env, 12'h3B0);
       set_parity(env, 1'b1, `LK_PAR_N2, 1'b1, `LK_PAR_N2);
       env.chan[0].ready_mode = READY_RANDOM;
@@ -1285,6 +1296,7 @@ function automatic tb_test make_parity_test(tb_env env, string name);
     "latency_parity": begin
       test_parity_latency q;
       q = new(env, name);
+      for (int d = 0; d < 2; d++) env.mon[d].ready_rule = 1'b1;
       return q;
     end
     "retimer_credits_parity", "retimer_credits_parity_68b": begin
@@ -1309,9 +1321,9 @@ function automatic tb_test make_parity_test(tb_env env, string name);
       q = new(env, name, name == "parity_one_side");
       return q;
     end
-    "selftest_parity_byte", "selftest_parity_68b_rule": begin
+    "selftest_parity_byte", "selftest_parity_68b_rule", "selftest_parity_68b_ready": begin
       test_parity_selftest q;
-      q = new(env, name, (name == "selftest_parity_byte") ? 10 : 11);
+      q = new(env, name, (name == "selftest_parity_byte") ? 10 : (name == "selftest_parity_68b_rule") ? 11 : 0);
       return q;
     end
     "parity_raw": begin
