@@ -47,6 +47,7 @@ class tb_channel;
   int                ready_pct = 80;
   int                err_ppm;
   tb_hit             hits[$];
+  beat_t             inject_beat[int];     // beat driven at an edge in place of the line
 
   // State
   tb_beat_rec        line[$];
@@ -108,7 +109,11 @@ class tb_channel;
     end
     if (ready_now) ready_cycles++;
     src.m_raw_ready = ready_now;
-    if (line.size() != 0 && line[0].due <= tb_log::cyc) begin
+    if (inject_beat.exists(tb_log::cyc)) begin
+      dst.s_raw_valid = 1'b1;
+      dst.s_raw_data = inject_beat[tb_log::cyc];
+      inject_beat.delete(tb_log::cyc);
+    end else if (line.size() != 0 && line[0].due <= tb_log::cyc) begin
       tb_beat_rec rec;
       rec = line.pop_front();
       dst.s_raw_valid = 1'b1;

@@ -22,6 +22,7 @@ class tb_sbchan;
   bit [5:0]          corrupt_opc;
   bit                corrupt_opc_en;
   bit [1:0]          lm_hold;              // keep link management messages of a stack back
+  sbmsg_t            inject_msg[int];      // message driven at an edge in place of the line
 
   // State
   tb_sb_rec          line[$];
@@ -47,6 +48,12 @@ class tb_sbchan;
     src.m_sb_ready = ready_now;
     dst.s_sb_valid = 1'b0;
     dst.s_sb_data = '0;
+    if (inject_msg.exists(tb_log::cyc)) begin
+      dst.s_sb_valid = 1'b1;
+      dst.s_sb_data = inject_msg[tb_log::cyc];
+      inject_msg.delete(tb_log::cyc);
+      return;
+    end
 
     // Deliver the oldest message that is due and not held. Messages of a held stack keep their
     // order and let the others pass.

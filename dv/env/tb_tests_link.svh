@@ -43,6 +43,10 @@ class test_link extends test_traffic;
   bit [1:0] slow_retrain[2];       // per side: retrain in progress was started in the window
   int       slow_retrains[2];
   int       slow_gap_max[2];
+  int       reset_side_watched = -1;   // side whose flit ports are watched through its reset
+  int       reset_offers[2][2];        // [side][stack] edges in reset with a beat offered
+  int       first_offers[2][2];        // the same in the first cycle after reset
+  int       reset_takes[2][2];
 
   function new(tb_env env, string name);
     super.new(env, name);
@@ -114,6 +118,26 @@ class test_link extends test_traffic;
         end
       observe_retrain(s);
       observe_raw_request(s);
+      if (s == reset_side_watched) observe_reset_port(s);
+    end
+  endfunction
+
+  // No flit port beat is taken in reset or in the first cycle after it
+  function void observe_reset_port(int s);
+    bit in_reset;
+    bit first;
+    in_reset = (env.vif[s].rst === 1'b1);
+    first = (tb_log::cyc == env.first_after_reset[s]);
+    if (!in_reset && !first) return;
+    for (int k = 0; k < 2; k++) begin
+      if (env.vif[s].s_flit_valid[k] !== 1'b1) continue;
+      if (in_reset) reset_offers[s][k]++;
+      else first_offers[s][k]++;
+      if (env.vif[s].s_flit_ready[k] === 1'b1) begin
+        reset_takes[s][k]++;
+        tb_log::error(name, $sformatf("%s flit port %0d took a beat %s", side_name(s), k,
+                                      in_reset ? "in reset" : "in the first cycle after reset"));
+      end
     end
   endfunction
 
@@ -325,6 +349,7 @@ class test_link extends test_traffic;
       "retrain_slow_stack":        retrain_slow_stack();
       "apb_reset_access":          apb_reset_access();
       "selftest_retrain_exit":     selftest_retrain_exit();
+      "reset_ports":               reset_ports();
       default: tb_log::error(name, "no such link scenario");
     endcase
   endtask
@@ -924,6 +949,116 @@ class test_link extends test_traffic;
       end
   endtask
 
+  // Reset of each adapter alone in mid-traffic on both stacks, three times in a row. The APB and
+  // flit ports are used in the first cycle after every reset, and the sideband port in and
+  // right after it.
+  task automatic reset_ports();
+    bringup_and_stream(3000, 3000);
+    for (int r = 0; r < 2; r++) begin
+      int s;
+      s = r;
+      env.cycles(500);
+      for (int a = 0; a < 2; a++)
+        for (int k = 0; k < 2; k++) begin
+          env.sb[a][k].lenient = 1'b1;
+          expect_true(env.vif[a].flit_state_sts[k] == `LK_ST_ACTIVE,
+                      $sformatf("%s stack %0d is %s before the reset, the case needs traffic", side_name(a), k,
+                                state_name(env.vif[a].flit_state_sts[k])));
+        end
+      expect_true(env.proto[s][0].sent < env.proto[s][0].to_send && env.proto[s][1].sent < env.proto[s][1].to_send,
+                  $sformatf("%s has no traffic left to offer through the reset", side_name(s)));
+      for (int k = 0; k < 2; k++) env.proto[s][k].load_pct = 100;
+      env.phy.link_go = 1'b0;
+      reset_side_watched = s;
+      for (int step = 1; step <= 3; step++) begin
+        reset_with_messages(s, step % 3);
+        env.cycles(30);
+      end
+      reset_side_watched = -1;
+      for (int k = 0; k < 2; k++) begin
+        tb_log::note(name, $sformatf("%s flit port %0d: beat offered at %0d edges in reset and %0d first cycles after, %0d taken",
+                                     side_name(s), k, reset_offers[s][k], first_offers[s][k], reset_takes[s][k]));
+        expect_true(reset_offers[s][k] >= 30 && first_offers[s][k] == 3,
+                    $sformatf("%s flit port %0d was not offered a beat through every reset, so the case was not reached",
+                              side_name(s), k));
+      end
+
+      // Bring the link back and continue the traffic
+      env.program_side(s);
+      for (int k = 0; k < 2; k++) env.proto[s][k].load_pct = 80;
+      env.phy.link_go = 1'b1;
+      env.wait_link_up(30000);
+      expect_mode(`LK_FMT_STD, `LK_MUX_DYNAMIC);
+      for (int a = 0; a < 2; a++)
+        for (int k = 0; k < 2; k++) env.sb[a][k].loss_edge_limit = tb_log::cyc;
+      for (int a = 0; a < 2; a++)
+        for (int k = 0; k < 2; k++) env.start_traffic(a, k, 300, 80);
+    end
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+    for (int a = 0; a < 2; a++)
+      for (int k = 0; k < 2; k++)
+        tb_log::note(name, $sformatf("%s: %0d delivered, %0d lost across the resets", env.sb[a][k].name,
+                                     env.sb[a][k].delivered, env.sb[a][k].lost_allowed));
+  endtask
+
+  // Reset one side for 12 cycles and read CE_LOG in the first cycle after. In step 0, bad
+  // sideband messages, PAR_REQs, an ADV_CAP and random raw beats arrive while rst is high and
+  // must leave no trace. The ADV_CAP, kept, would fail the next exchange, so step 0 comes last
+  // before the link is brought back. In step 1 a PAR_REQ arrives in the first cycle after reset and must be answered with
+  // PAR_NAK, because the raw interface is not in RETRAIN. In step 2 a message with bad parity
+  // arrives in that cycle and must be logged.
+  task automatic reset_with_messages(int s, int step);
+    int start;
+    int first;
+    int naks_before;
+    tb_apb_op op;
+    bit [31:0] value;
+    bit [31:0] expected;
+    sbmsg_t par_req;
+    start = tb_log::cyc;
+    first = start + 13;
+    naks_before = env.sbmon.par_nak_seen[s];
+    par_req = sb_encode(`LK_OPC_PAR_REQ, 1'b0, 56'h1);
+    tb_log::note(name, $sformatf("resetting %s alone for edges %0d to %0d, %s", side_name(s), start + 1, first - 1,
+                                 (step == 0) ? "with sideband messages and raw beats during the reset" :
+                                 (step == 1) ? "with a PAR_REQ in the first cycle after" :
+                                               "with a bad sideband message in the first cycle after"));
+    env.reset_side(s, 12);
+    case (step)
+      0: begin
+        env.sbc[1 - s].inject_msg[start + 1] = par_req;
+        env.sbc[1 - s].inject_msg[start + 3] = sb_encode(`LK_OPC_LM_REQ, 1'b0, 56'h1) ^ 64'h1;
+        env.sbc[1 - s].inject_msg[start + 6] = sb_encode(6'h3F, 1'b0, 56'h0);
+        env.sbc[1 - s].inject_msg[first - 2] = par_req;
+        env.sbc[1 - s].inject_msg[first - 1] = sb_encode(`LK_OPC_ADV_CAP, 1'b0, (s == SIDE_A) ? 56'h000101 : 56'h400101);
+        for (int e = start + 1; e < first; e++) env.chan[1 - s].inject_beat[e] = random_beat();
+      end
+      1: env.sbc[1 - s].inject_msg[first] = par_req;
+      default: env.sbc[1 - s].inject_msg[first] = sb_encode(`LK_OPC_LM_REQ, 1'b1, 56'h1) ^ 64'h4;
+    endcase
+    op = env.apb[s].post(1'b0, REG_CE_LOG, 0, 0);
+    env.apb[s].wait_op(op);
+    expect_true(env.first_after_reset[s] == first,
+                $sformatf("reset ended before edge %0d, the test planned %0d", env.first_after_reset[s], first));
+    expect_true(op.issue_edge == first,
+                $sformatf("CE_LOG read started at edge %0d, the first edge after reset is %0d", op.issue_edge, first));
+    expect_true(op.rdata == 32'h0 && !op.slverr,
+                $sformatf("CE_LOG read in the first cycle after reset gave %h slverr %0d, the reset value is 0",
+                          op.rdata, op.slverr));
+    env.cycles(40);
+    env.apb[s].read(REG_CE_LOG, value);
+    expected = (step == 2) ? (32'h1 << `LK_CE_SB) : 32'h0;
+    tb_log::note(name, $sformatf("%s: CE_LOG %h in the first cycle after reset, %h 40 cycles later (expected %h), %0d PAR_NAK sent",
+                                 side_name(s), op.rdata, value, expected, env.sbmon.par_nak_seen[s] - naks_before));
+    expect_true(value == expected, $sformatf("%s CE_LOG reads %h after the reset, expected %h", side_name(s), value,
+                                             expected));
+    expect_true(env.sbmon.par_nak_seen[s] - naks_before == ((step == 1) ? 1 : 0),
+                $sformatf("%s sent %0d PAR_NAK after the reset, expected %0d", side_name(s),
+                          env.sbmon.par_nak_seen[s] - naks_before, (step == 1) ? 1 : 0));
+    if (value != 0) env.apb[s].write(REG_CE_LOG, value);
+  endtask
+
   // APB accesses around resets of one adapter, the other side running
   task automatic apb_reset_access();
     tb_apb_op op;
@@ -1140,7 +1275,7 @@ function automatic tb_test make_link_test(tb_env env, string name);
   case (name)
     "l1_streaming_share", "l1_both_stacks", "l2_entry_exit", "pm_nak_unacked", "pm_nak_crossing", "linkreset_one_stack",
     "disabled_one_stack", "linkreset_disabled_same_time", "linkerror_over_disabled", "retrain_slow_stack",
-    "linkerror_kept_request", "selftest_retrain_exit",
+    "linkerror_kept_request", "selftest_retrain_exit", "reset_ports",
     "apb_reset_access": begin
       test_link t;
       t = new(env, name);
