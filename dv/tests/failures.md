@@ -1,108 +1,104 @@
 # Top-level test failures
 
-Each case gives the stimulus, what the specification and the testbench model expect, and what the
-adapter did. Runs use `+test=NAME +seed=N` from the test lists, with the Verilator build of
-`dv/tb.f`. Add `+trace_stream` to print every unit that the stream monitor decodes.
+These are the failures of the tests listed in `dv/tests/known_failures.txt`. Each case gives the
+stimulus, what the specification and the testbench model expect, and what the adapter did. You can
+repeat a case with `make test TESTS=NAME`, and add `+trace_stream` to the simulator's arguments to
+print every unit that the stream monitor decodes.
 
-## Stall cadence of a held advertisement is 2,048 ticks
+## Replayed 68B group left incomplete, and the stream rests near a block
 
-Tests: `case_capx_stall_cadence 1`, `case_capx_hold_release_late 1`,
-`case_capx_hold_self_timeout 1`, `case_capx_lost_stall_four 1` (cases from the capability model).
+Test: `parity_68b_random 1`.
 
-Stimulus: CTRL.cap_hold set on one side, CAP_EN 0x3FE on both, the timebase toggling every two
-cycles (one tick per toggle).
+Stimulus: 68B format with retry, dynamic two-stack mode and both stacks loaded at 100%, parity
+with N=2 in both directions. The PHY takes A's beats in 80% of cycles at random and B's in 15 of 16
+cycles. Random bit errors at 2000 ppm and two corruptions next to a block in each direction start
+NAK replays.
 
-Expected: ADV_STALL every 4096 ticks while the advertisement is held.
+Expected: a payload unit is completed before the transmitter leaves a raw cycle empty. In 68B
+format with parity on, the stream never rests while fewer than 544 data bytes remain before a
+block (Parity, transmit latency with parity).
 
-Seen: ADV_STALL every 2048 ticks (4096 cycles). `case_capx_stall_cadence` sees stalls 2050, 4098,
-6146 ... ticks after B's start where the case expects 4096, 8192 and 12288 (+2).
-`case_capx_hold_release_late` sees a stall before the release at 4090 ticks,
-`case_capx_hold_self_timeout` counts 9 stalls in 20,000 ticks, and in `case_capx_lost_stall_four`
-two lost stalls leave a gap of only 6144 ticks, so the expected capability timeout never happens.
-The exchange timeout itself counts correctly: `cap_stall_timeout 1` measured 8194 ticks.
+Seen: the first two errors happen during replays. At cycle 950 B drops `m_raw_valid` for three cycles
+with 240 bytes of replayed group 243 on the wire, the rest of the group following later. At cycles
+962 and 963 A leaves two raw cycles empty 512 data bytes before a parity block while it replays
+units 160 to 169. The run stops with 13 errors of these two kinds (B at 950, 1493 and 1512, A at
+962 and 1055).
 
-## Advertisement kept from a failed session
+## Replayed 68B group left incomplete after a retrain
 
-Test: `case_capx_stale_advertisement 1`.
+Test: `parity_68b_retrain 1`.
 
-Stimulus: A is DP with CAP_EN 0x3FE and Active, B's raw status is held at RESET, so B receives A's
-ADV_CAP while it is not Active. A times out after 8192 ticks and requests LinkError. The PHY model
-takes both raw interfaces to RESET, CAP_EN is rewritten (A 0x1FE, B 0x17E), and B's raw interface
-enters Active 40 cycles before A's.
+Stimulus: 68B format with retry, one stack loaded at 100%, parity with N=1 in both directions
+negotiated in a first retrain, random bit errors at 2000 ppm and three corruptions next to a
+block in each direction. Three more retrains are placed a few beats before or just after a
+block.
 
-Expected: the new session finishes on both sides with latency-optimized with spare bytes, retry on,
-single stack 0.
+Expected: as above, no raw cycle is left empty while a payload group is partly sent.
 
-Seen: B, the UP, sends its ADV_CAP (0x17E) 7 cycles after its raw interface enters Active, before A
-has sent anything in the new session, so it answers the advertisement kept from the first session.
-A then advertises 0x4001FE and finalizes with 0x400128. B requests LinkError 20 cycles later and
-the link stays in LinkError.
+Seen: after the first of the three retrains, NAKs at cycles 968 to 972 start replays in both directions. At
+cycle 1028 B, and at cycle 1030 A, leaves a raw cycle empty with 240 bytes of a replayed group on
+the wire. An earlier version of the test, with other retrain positions, also saw a replayed unit
+without its separator NOP.
 
-## Uncorrectable PHY error outside Active
+## 68B sender holds fewer credits than the retimer returned
 
-Test: `regs 1`.
+Test: `retimer_credit_steps_68b 1`.
 
-Stimulus: with the link not trained (raw status RESET), pulse `raw_phy_ue` on A.
+Stimulus: B is the scripted partner acting as a retimer with 16 credits, in 68B format with
+retry. It drains one credit every two cycles and returns credits 8 at a time between two headers,
+over a channel of 4 cycles each way. After the loaded phase, once every credit is back, A's stack 0
+offers a burst of 13 groups (13 x 17/16 credits, two credits below the advertised 16).
 
-Expected: the specification says that the error is logged and that the adapter requests LinkError.
-It names no raw state in which the request is left out.
+Expected: the burst fits the returned credits, so it leaves in at most 17 cycles (13 groups plus
+the pipeline).
 
-Seen: UE_LOG bit 6 is set and the interrupt rises, but `raw_linkerror_req` stays low. With the link
-Active the same pulse does take the link to LinkError (`phy_errors_active 1` passes). Either the
-specification should limit the request to some raw states or the adapter should request it in
-RESET too.
+Seen: the burst takes 37 cycles from its first to its last group. During the loaded phase the
+sender sent 0.314 groups per cycle where the retimer drains 0.471 groups' worth of credits. The
+same test in standard 256B format (`retimer_credit_steps 1`) passes.
 
-## Finalize word of the capability exchange
+## No stack is slow to reach RETRAIN
 
-Test: `partner_roles 1` with `+fin_no_dp` (round 1, scripted partner as DP, adapter as UP).
+Test: `retrain_slow_stack 1`.
 
-Stimulus: the partner finalizes with FIN_CAP payload 0x000122, the result of the resolution
-(STD, retry, stack 0) with no strap bits.
+Stimulus: dynamic two-stack mode in standard 256B format, both stacks loaded in both directions.
+The sideband model holds every link management message of stack 1 in both directions. In a first
+retrain, stack 1 has an L1 request outstanding on both sides with the answers held. In a second,
+the held messages keep stack 1 from finishing its repeated ACTIVE handshake, and a third retrain
+follows with stack 0 back in ACTIVE. A fourth retrain comes while B's stack 1 receiver is slow
+to open after a LinkReset.
 
-Expected: the specification says only that the DP sends FIN_CAP "with the result" and that the UP
-checks it against its own resolution. It does not give the bits above the result fields.
+Expected: the test needs stack 1 to reach RETRAIN at least 4 cycles after stack 0 in a retrain
+that both entered from ACTIVE, so that the check that the exit waits for every stack has a slow
+stack to wait for.
 
-Seen: the adapter as UP treats 0x000122 as a mismatch and goes to LinkError. The adapter as DP
-sends 0x400122, that is, with the DP strap (bit 22) set. By default the partner now sets bit 22 as
-well, so `partner_roles 1` passes. The specification should state the finalize encoding.
+Seen: in both retrains entered with both stacks ACTIVE, both stacks show RETRAIN from the third
+cycle of raw RETRAIN at the ports, in the same cycle, on both sides. The exit request follows
+three cycles later, so the exit check itself passes, and every flit is delivered. This is not an adapter fault. The
+specification (Link states, Transitions) moves every ACTIVE stack to RETRAIN on the same
+registered raw status and gives no condition that delays one stack, so the case of the
+requirement ("one stack slow to reach Retrain") cannot be built at the ports. Exploratory runs
+that are not part of the test saw the same with L2 and LINKRESET answers held, and with the L1
+answer released a few cycles before the retrain.
+`selftest_retrain_exit` shows that the exit check and the lag measurement fire on a scripted
+partner whose stack 1 reaches RETRAIN 16 cycles late.
 
-## Later list: 68B format stopped by a bound assertion
+## Resolved
 
-Tests: `fmt_68b_random 1`, `latency_68b 1`, `one_way_68b 1`, `perf_68b 1`,
-`bringup_caps_mux 1` (its 68B row), `case_retry_nak_repeat_68b 1`.
+These were reported against earlier versions of the RTL or the specification and no longer fail.
+The tests that found them stay in the list and passed in the last run.
 
-Seen: `lk_txarb_chk` assertion `a_tail_fill` ("open tail left without a FILL while nothing else was
-issued") fails and stops the run. `retimer_credits_68b 1` stops on `a_credit_range` ("retimer credit
-count went negative or past its limit").
-
-## Later list: parity never negotiated
-
-Tests: `parity_std 1`, `parity_68b_n4 1`, `parity_68b_retrain 1`, `latency_parity 1`,
-`retrain_lat_halves 1`.
-
-Stimulus: PARITY.enable set on both sides, then a retrain.
-
-Expected: each side sends PAR_REQ during the retrain and the other answers PAR_ACK, after which both
-directions insert parity.
-
-Seen: no PAR_REQ or PAR_ACK is sent (the file list has no parity unit yet), and the retrain exits
-without parity.
-
-## Seen on earlier RTL and no longer seen
-
-These were reported against earlier versions of the RTL and do not occur with the current one. The
-tests that found them stay in the list.
-
-- A flit that reached the receiver about two cycles before the raw interface left Active was
-  acknowledged but never delivered, and its replay was dropped as a duplicate
-  (`retrain_phy_request`, `retrain_register`, `retrain_outstanding`, every seed tried).
-- `s_flitN_ready` stayed high for one cycle after the stack status left ACTIVE, and for 16,319
-  cycles in `sb_corrupt_lm` while the status read RESET with only the transmit side open.
-- One error episode put the NAK in two consecutive headers and NAK_CNT read 2 (`lost_nak`).
-- `raw_linkerror_req` stayed high for over 200 cycles of raw RESET after a capability timeout.
-- Over a 5,000-cycle window `std_goodput_single 1` measured 88.93% goodput A>B. About five
-  corruptions fall in such a window, so the test now measures over 30,000 cycles. With the current
-  RTL seeds 1 to 3 measure between 94.12% and 95.60%.
+- The held advertisement's stall cadence (`case_capx_stall_cadence`,
+  `case_capx_hold_release_late`, `case_capx_hold_self_timeout`, `case_capx_lost_stall_four`), the
+  advertisement kept from a failed session (`case_capx_stale_advertisement`), the LinkError
+  request on an uncorrectable PHY error outside ACTIVE (`regs`) and the finalize word
+  (`partner_roles`). The specification now states each of these.
+- A bound assertion that stopped every 68B test (`fmt_68b_random`, `latency_68b`, `one_way_68b`,
+  `perf_68b`, `bringup_caps_mux`, `case_retry_nak_repeat_68b`, `retimer_credits_68b`), and parity
+  that was never negotiated (`parity_std`, `retrain_lat_halves`).
+- A flit acknowledged but never delivered around a retrain (`retrain_phy_request`,
+  `retrain_register`, `retrain_outstanding`), a flit port ready left high after the stack left
+  ACTIVE (`sb_corrupt_lm`), a NAK sent twice in one episode (`lost_nak`), and goodput measured
+  over too short a window (`std_goodput_single`).
 
 ## Notes on the model cases
 
