@@ -3,7 +3,9 @@
 These are the failures of the tests listed in `dv/tests/known_failures.txt`. Each case gives the
 stimulus, what the specification and the testbench model expect, and what the adapter did. You can
 repeat a case with `make test TESTS=NAME`, and add `+trace_stream` to the simulator's arguments to
-print every unit that the stream monitor decodes.
+print every unit that the stream monitor decodes. Cycle numbers are from runs with the default
+simulator. Under Verilator the random sequence differs, and the same kinds of errors appear at
+other cycles.
 
 ## Replayed 68B group left incomplete, and the stream rests near a block
 
