@@ -171,9 +171,9 @@ class test_link extends test_traffic;
     end
   endfunction
 
-  // The exit request waits until every stack that was Active has reached RETRAIN. The raw
-  // status and the request are both registered, so a request from before the retrain may
-  // still show for two cycles.
+  // The exit request waits until every stack that was Active has reached RETRAIN. It is checked
+  // from the first cycle of raw RETRAIN, because in ACTIVE no transition is wanted and the
+  // request is NOP or RETRAIN.
   function void observe_retrain(int s);
     if (env.vif[s].raw_state_sts != `LK_ST_RETRAIN) begin
       if (in_retrain[s]) end_retrain(s);
@@ -197,7 +197,7 @@ class test_link extends test_traffic;
         reached_retrain[s][k] = 1'b1;
         reach_cycle[s][k] = retrain_cycles[s];
       end
-    if (env.vif[s].raw_state_req == `LK_ST_ACTIVE && retrain_cycles[s] > 2) begin
+    if (env.vif[s].raw_state_req == `LK_ST_ACTIVE && retrain_cycles[s] > 0) begin
       if (first_exit[s] < 0) first_exit[s] = retrain_cycles[s];
       exit_requests[s]++;
       for (int k = 0; k < 2; k++)
@@ -901,7 +901,7 @@ class test_link extends test_traffic;
     env.cycles(200);
 
     for (int s = 0; s < 2; s++) begin
-      tb_log::note(name, $sformatf("%s: %0d retrains seen, exit requested in %0d cycles after the first two of each",
+      tb_log::note(name, $sformatf("%s: %0d retrains seen, exit requested in %0d cycles of raw RETRAIN",
                                    side_name(s), retrains_seen[s], exit_requests[s]));
       tb_log::note("measure", $sformatf("%s %s: stack 1 lagged stack 0 into RETRAIN by at most %0d cycles over %0d held retrains (needed %0d)",
                                         name, side_name(s), slow_gap_max[s], slow_retrains[s], SLOW_GAP_MIN));
