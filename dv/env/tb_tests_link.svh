@@ -12,6 +12,9 @@ endclass
 // long after the stack status changes
 localparam int RX_DRAIN_CYCLES = 7;
 
+// Lag of a slow stack into RETRAIN that the slow-stack case needs
+localparam int SLOW_GAP_MIN = 4;
+
 // Stack and raw state scenarios on two adapters, with a per-cycle observer
 class test_link extends test_traffic;
   string    scenario;
@@ -35,6 +38,15 @@ class test_link extends test_traffic;
   int       retrains_seen[2];
   int       reach_cycle[2][2];
   int       first_exit[2];
+  bit [1:0] observe_partner;       // self-test: check the scripted partner as well
+  bit       slow_window;           // the retrains now started are meant to hold stack 1 back
+  bit [1:0] slow_retrain[2];       // per side: retrain in progress was started in the window
+  int       slow_retrains[2];
+  int       slow_gap_max[2];
+  int       reset_side_watched = -1;   // side whose flit ports are watched through its reset
+  int       reset_offers[2][2];        // [side][stack] edges in reset with a beat offered
+  int       first_offers[2][2];        // the same in the first cycle after reset
+  int       reset_takes[2][2];
 
   function new(tb_env env, string name);
     super.new(env, name);
@@ -69,7 +81,7 @@ class test_link extends test_traffic;
         log_lm(d, env.sbc[d].obs_msg);
     end
     for (int s = 0; s < 2; s++) begin
-      if (env.use_partner[s]) continue;
+      if (env.use_partner[s] && !observe_partner[s]) continue;
       raw_req_seen[s][env.vif[s].raw_state_req] = 1'b1;
       for (int k = 0; k < 2; k++) begin
         if (env.vif[s].flit_pm_nak[k] === 1'b1) begin
@@ -106,6 +118,26 @@ class test_link extends test_traffic;
         end
       observe_retrain(s);
       observe_raw_request(s);
+      if (s == reset_side_watched) observe_reset_port(s);
+    end
+  endfunction
+
+  // No flit port beat is taken in reset or in the first cycle after it
+  function void observe_reset_port(int s);
+    bit in_reset;
+    bit first;
+    in_reset = (env.vif[s].rst === 1'b1);
+    first = (tb_log::cyc == env.first_after_reset[s]);
+    if (!in_reset && !first) return;
+    for (int k = 0; k < 2; k++) begin
+      if (env.vif[s].s_flit_valid[k] !== 1'b1) continue;
+      if (in_reset) reset_offers[s][k]++;
+      else first_offers[s][k]++;
+      if (env.vif[s].s_flit_ready[k] === 1'b1) begin
+        reset_takes[s][k]++;
+        tb_log::error(name, $sformatf("%s flit port %0d took a beat %s", side_name(s), k,
+                                      in_reset ? "in reset" : "in the first cycle after reset"));
+      end
     end
   endfunction
 
@@ -139,15 +171,12 @@ class test_link extends test_traffic;
     end
   endfunction
 
-  // The exit request waits until every stack that was Active has reached RETRAIN. The raw
-  // status and the request are both registered, so a request from before the retrain may
-  // still show for two cycles.
+  // The exit request waits until every stack that was Active has reached RETRAIN. It is checked
+  // from the first cycle of raw RETRAIN, because in ACTIVE no transition is wanted and the
+  // request is NOP or RETRAIN.
   function void observe_retrain(int s);
     if (env.vif[s].raw_state_sts != `LK_ST_RETRAIN) begin
-      if (in_retrain[s])
-        tb_log::note(name, $sformatf("%s retrain %0d: stacks Active at entry %b reached RETRAIN after %0d/%0d cycles, exit first requested at cycle %0d",
-                                     side_name(s), retrains_seen[s], active_at_entry[s], reach_cycle[s][0],
-                                     reach_cycle[s][1], first_exit[s]));
+      if (in_retrain[s]) end_retrain(s);
       in_retrain[s] = 1'b0;
       return;
     end
@@ -160,6 +189,7 @@ class test_link extends test_traffic;
       reach_cycle[s][0] = -1;
       reach_cycle[s][1] = -1;
       first_exit[s] = -1;
+      slow_retrain[s] = slow_window;
     end
     retrain_cycles[s]++;
     for (int k = 0; k < 2; k++)
@@ -167,7 +197,7 @@ class test_link extends test_traffic;
         reached_retrain[s][k] = 1'b1;
         reach_cycle[s][k] = retrain_cycles[s];
       end
-    if (env.vif[s].raw_state_req == `LK_ST_ACTIVE && retrain_cycles[s] > 2) begin
+    if (env.vif[s].raw_state_req == `LK_ST_ACTIVE && retrain_cycles[s] > 0) begin
       if (first_exit[s] < 0) first_exit[s] = retrain_cycles[s];
       exit_requests[s]++;
       for (int k = 0; k < 2; k++)
@@ -178,6 +208,22 @@ class test_link extends test_traffic;
                                           side_name(s), retrain_cycles[s], k, state_name(env.vif[s].flit_state_sts[k])));
         end
     end
+  endfunction
+
+  // Report one retrain and measure how far stack 1 lagged stack 0
+  function void end_retrain(int s);
+    int gap;
+    tb_log::note(name, $sformatf("%s retrain %0d: stacks Active at entry %b reached RETRAIN after %0d/%0d cycles, exit first requested at cycle %0d",
+                                 side_name(s), retrains_seen[s], active_at_entry[s], reach_cycle[s][0], reach_cycle[s][1],
+                                 first_exit[s]));
+    if (first_exit[s] < 0)
+      tb_log::error(name, $sformatf("%s left RETRAIN without an exit request seen", side_name(s)));
+    if (!slow_retrain[s] || active_at_entry[s] != 2'b11) return;
+    slow_retrains[s]++;
+    gap = (reach_cycle[s][1] < 0) ? retrain_cycles[s] - reach_cycle[s][0] : reach_cycle[s][1] - reach_cycle[s][0];
+    if (gap > slow_gap_max[s]) slow_gap_max[s] = gap;
+    tb_log::note(name, $sformatf("%s retrain %0d: stack 1 reached RETRAIN %0d cycles after stack 0", side_name(s),
+                                 retrains_seen[s], gap));
   endfunction
 
   task automatic observer();
@@ -302,6 +348,8 @@ class test_link extends test_traffic;
       "linkerror_kept_request":    linkerror_kept_request();
       "retrain_slow_stack":        retrain_slow_stack();
       "apb_reset_access":          apb_reset_access();
+      "selftest_retrain_exit":     selftest_retrain_exit();
+      "reset_ports":               reset_ports();
       default: tb_log::error(name, "no such link scenario");
     endcase
   endtask
@@ -766,27 +814,37 @@ class test_link extends test_traffic;
     env.cycles(200);
   endtask
 
-  // Retrains while stack 1 waits for a slow L1 answer, then while it waits for its receiver
+  // Retrains in which stack 1 is held back by its link management messages while both stacks carry
+  // traffic. Stack 1 must lag stack 0 into RETRAIN by SLOW_GAP_MIN cycles on each side, or the
+  // case is not reached and the test fails.
   task automatic retrain_slow_stack();
     int from;
     int edge_seen;
     int n;
-    bringup_and_stream(6000, 2000);
+    bringup_and_stream(8000, 3000);
     env.cycles(400);
 
-    tb_log::note(name, "retrain while stack 1 waits for the answer to its L1 request over a slow sideband");
-    env.sbc[0].delay = 400;
-    env.sbc[1].delay = 400;
+    // Hold stack 1's L1 answers in the sideband across a retrain
+    tb_log::note(name, "retrain while both sides wait for the answer to stack 1's L1 request, held in the sideband");
+    for (int d = 0; d < 2; d++) env.sbc[d].lm_hold = 2'b10;
     from = lm_log.size();
     request(0, 1, `LK_ST_L1);
     request(1, 1, `LK_ST_L1);
     wait_lm(0, 1, `LK_OPC_LM_REQ, `LK_ST_L1, from, 5000, edge_seen);
+    wait_lm(1, 1, `LK_OPC_LM_REQ, `LK_ST_L1, from, 5000, edge_seen);
     env.cycles(20);
+    for (int s = 0; s < 2; s++)
+      expect_true(env.vif[s].flit_state_sts[1] == `LK_ST_ACTIVE,
+                  $sformatf("%s stack 1 is %s before the retrain, the case needs it Active with its answer held",
+                            side_name(s), state_name(env.vif[s].flit_state_sts[1])));
+    slow_window = 1'b1;
     env.phy.force_retrain = 1'b1;
     env.cycles(20);
     wait_phy(PHY_ACTIVE, 20000);
-    env.sbc[0].delay = 16;
-    env.sbc[1].delay = 16;
+    slow_window = 1'b0;
+    tb_log::note(name, $sformatf("releasing %0d and %0d held stack 1 messages", env.sbc[0].held_count(),
+                                 env.sbc[1].held_count()));
+    for (int d = 0; d < 2; d++) env.sbc[d].lm_hold = 2'b00;
     env.cycles(1500);
     tb_log::note(name, $sformatf("after the retrain stack 1 is %s on A and %s on B", state_name(env.vif[0].flit_state_sts[1]),
                                  state_name(env.vif[1].flit_state_sts[1])));
@@ -795,6 +853,28 @@ class test_link extends test_traffic;
     wait_both(1, `LK_ST_ACTIVE, 20000);
     wait_both(0, `LK_ST_ACTIVE, 20000);
 
+    // Hold stack 1's repeated ACTIVE handshake, then retrain again with stack 0 back up
+    tb_log::note(name, "retrain, then a second retrain while stack 1's repeated ACTIVE handshake is held in the sideband");
+    for (int d = 0; d < 2; d++) env.sbc[d].lm_hold = 2'b10;
+    slow_window = 1'b1;
+    env.phy.force_retrain = 1'b1;
+    env.cycles(20);
+    wait_phy(PHY_ACTIVE, 20000);
+    slow_window = 1'b0;
+    wait_both(0, `LK_ST_ACTIVE, 20000);
+    env.cycles(50);
+    for (int s = 0; s < 2; s++)
+      expect_true(env.vif[s].flit_state_sts[1] == `LK_ST_RETRAIN,
+                  $sformatf("%s stack 1 is %s with its handshake held, expected RETRAIN", side_name(s),
+                            state_name(env.vif[s].flit_state_sts[1])));
+    env.phy.force_retrain = 1'b1;
+    env.cycles(20);
+    wait_phy(PHY_ACTIVE, 20000);
+    for (int d = 0; d < 2; d++) env.sbc[d].lm_hold = 2'b00;
+    wait_both(1, `LK_ST_ACTIVE, 20000);
+    wait_both(0, `LK_ST_ACTIVE, 20000);
+
+    // Retrain while B's stack 1 receiver is slow to open after a LinkReset
     tb_log::note(name, "retrain while B's stack 1 receiver is slow to open after a LinkReset");
     stack_down(1);
     request(0, 1, `LK_ST_LINKRESET);
@@ -819,12 +899,164 @@ class test_link extends test_traffic;
     for (int s = 0; s < 2; s++) env.start_traffic(s, 1, 400, 100);
     env.wait_delivered(drain_limit);
     env.cycles(200);
-    for (int s = 0; s < 2; s++)
-      tb_log::note(name, $sformatf("%s: %0d retrains seen, exit requested in %0d cycles after the first two of each",
+
+    for (int s = 0; s < 2; s++) begin
+      tb_log::note(name, $sformatf("%s: %0d retrains seen, exit requested in %0d cycles of raw RETRAIN",
                                    side_name(s), retrains_seen[s], exit_requests[s]));
-    expect_true(retrains_seen[0] == 2 && retrains_seen[1] == 2,
-                $sformatf("%0d and %0d retrains seen, expected 2", retrains_seen[0], retrains_seen[1]));
+      tb_log::note("measure", $sformatf("%s %s: stack 1 lagged stack 0 into RETRAIN by at most %0d cycles over %0d held retrains (needed %0d)",
+                                        name, side_name(s), slow_gap_max[s], slow_retrains[s], SLOW_GAP_MIN));
+      expect_true(slow_retrains[s] >= 2, $sformatf("%s: %0d retrains with both stacks Active at entry and stack 1 held, expected 2",
+                                                   side_name(s), slow_retrains[s]));
+      expect_true(slow_gap_max[s] >= SLOW_GAP_MIN,
+                  $sformatf("%s: stack 1 reached RETRAIN at most %0d cycles after stack 0, so no stack was slow and the case was not reached",
+                            side_name(s), slow_gap_max[s]));
+    end
+    expect_true(retrains_seen[0] == 4 && retrains_seen[1] == 4,
+                $sformatf("%0d and %0d retrains seen, expected 4", retrains_seen[0], retrains_seen[1]));
     expect_true(exit_requests[0] > 0 && exit_requests[1] > 0, "no retrain exit request observed");
+  endtask
+
+  // Testbench self-test: a partner that requests the exit while its stack 1 is slow must be
+  // reported, and its lag measured
+  task automatic selftest_retrain_exit();
+    env.set_partner(1, 1'b1);
+    env.partner[1].fault = 12;
+    observe_partner[1] = 1'b1;
+    bring_up_dynamic();
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) env.start_traffic(s, k, 200, 50);
+    env.cycles(300);
+    tb_log::expect_who = name;
+    slow_window = 1'b1;
+    env.phy.force_retrain = 1'b1;
+    env.cycles(20);
+    wait_phy(PHY_ACTIVE, 2000);
+    env.cycles(5);
+    tb_log::expect_who = "";
+    slow_window = 1'b0;
+    tb_log::note(name, $sformatf("early exit requests reported %0d times, partner stack 1 lagged by %0d cycles",
+                                 tb_log::expected_hits, slow_gap_max[1]));
+    expect_true(early_exits > 0, "the exit check did not report the partner's early exit request");
+    expect_true(slow_gap_max[1] >= SLOW_GAP_MIN, $sformatf("the partner's slow stack measured a lag of %0d cycles",
+                                                           slow_gap_max[1]));
+    expect_true(slow_gap_max[0] < SLOW_GAP_MIN, $sformatf("A's stacks measured a lag of %0d cycles", slow_gap_max[0]));
+
+    // The faulty partner's stack 1 never finishes its handshake, so the traffic is dropped
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) begin
+        env.sb[s][k].drop_outstanding("self-test end");
+        env.proto[s][k].withdraw();
+      end
+  endtask
+
+  // Reset of each adapter alone in mid-traffic on both stacks, three times in a row. The APB and
+  // flit ports are used in the first cycle after every reset, and the sideband port in and
+  // right after it.
+  task automatic reset_ports();
+    bringup_and_stream(3000, 3000);
+    for (int r = 0; r < 2; r++) begin
+      int s;
+      s = r;
+      env.cycles(500);
+      for (int a = 0; a < 2; a++)
+        for (int k = 0; k < 2; k++) begin
+          env.sb[a][k].lenient = 1'b1;
+          expect_true(env.vif[a].flit_state_sts[k] == `LK_ST_ACTIVE,
+                      $sformatf("%s stack %0d is %s before the reset, the case needs traffic", side_name(a), k,
+                                state_name(env.vif[a].flit_state_sts[k])));
+        end
+      expect_true(env.proto[s][0].sent < env.proto[s][0].to_send && env.proto[s][1].sent < env.proto[s][1].to_send,
+                  $sformatf("%s has no traffic left to offer through the reset", side_name(s)));
+      for (int k = 0; k < 2; k++) env.proto[s][k].load_pct = 100;
+      env.phy.link_go = 1'b0;
+      reset_side_watched = s;
+      for (int step = 1; step <= 3; step++) begin
+        reset_with_messages(s, step % 3);
+        env.cycles(30);
+      end
+      reset_side_watched = -1;
+      for (int k = 0; k < 2; k++) begin
+        tb_log::note(name, $sformatf("%s flit port %0d: beat offered at %0d edges in reset and %0d first cycles after, %0d taken",
+                                     side_name(s), k, reset_offers[s][k], first_offers[s][k], reset_takes[s][k]));
+        expect_true(reset_offers[s][k] >= 30 && first_offers[s][k] == 3,
+                    $sformatf("%s flit port %0d was not offered a beat through every reset, so the case was not reached",
+                              side_name(s), k));
+      end
+
+      // Bring the link back and continue the traffic
+      env.program_side(s);
+      for (int k = 0; k < 2; k++) env.proto[s][k].load_pct = 80;
+      env.phy.link_go = 1'b1;
+      env.wait_link_up(30000);
+      expect_mode(`LK_FMT_STD, `LK_MUX_DYNAMIC);
+      for (int a = 0; a < 2; a++)
+        for (int k = 0; k < 2; k++) env.sb[a][k].loss_edge_limit = tb_log::cyc;
+      for (int a = 0; a < 2; a++)
+        for (int k = 0; k < 2; k++) env.start_traffic(a, k, 300, 80);
+    end
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+    for (int a = 0; a < 2; a++)
+      for (int k = 0; k < 2; k++)
+        tb_log::note(name, $sformatf("%s: %0d delivered, %0d lost across the resets", env.sb[a][k].name,
+                                     env.sb[a][k].delivered, env.sb[a][k].lost_allowed));
+  endtask
+
+  // Reset one side for 12 cycles and read CE_LOG in the first cycle after. In step 0, bad
+  // sideband messages, PAR_REQs, an ADV_CAP and random raw beats arrive while rst is high and
+  // must leave no trace. The ADV_CAP, kept, would fail the next exchange, so step 0 comes last
+  // before the link is brought back. In step 1 a PAR_REQ arrives in the first cycle after reset and must be answered with
+  // PAR_NAK, because the raw interface is not in RETRAIN. In step 2 a message with bad parity
+  // arrives in that cycle and must be logged.
+  task automatic reset_with_messages(int s, int step);
+    int start;
+    int first;
+    int naks_before;
+    tb_apb_op op;
+    bit [31:0] value;
+    bit [31:0] expected;
+    sbmsg_t par_req;
+    start = tb_log::cyc;
+    first = start + 13;
+    naks_before = env.sbmon.par_nak_seen[s];
+    par_req = sb_encode(`LK_OPC_PAR_REQ, 1'b0, 56'h1);
+    tb_log::note(name, $sformatf("resetting %s alone for edges %0d to %0d, %s", side_name(s), start + 1, first - 1,
+                                 (step == 0) ? "with sideband messages and raw beats during the reset" :
+                                 (step == 1) ? "with a PAR_REQ in the first cycle after" :
+                                               "with a bad sideband message in the first cycle after"));
+    env.reset_side(s, 12);
+    case (step)
+      0: begin
+        env.sbc[1 - s].inject_msg[start + 1] = par_req;
+        env.sbc[1 - s].inject_msg[start + 3] = sb_encode(`LK_OPC_LM_REQ, 1'b0, 56'h1) ^ 64'h1;
+        env.sbc[1 - s].inject_msg[start + 6] = sb_encode(6'h3F, 1'b0, 56'h0);
+        env.sbc[1 - s].inject_msg[first - 2] = par_req;
+        env.sbc[1 - s].inject_msg[first - 1] = sb_encode(`LK_OPC_ADV_CAP, 1'b0, (s == SIDE_A) ? 56'h000101 : 56'h400101);
+        for (int e = start + 1; e < first; e++) env.chan[1 - s].inject_beat[e] = random_beat();
+      end
+      1: env.sbc[1 - s].inject_msg[first] = par_req;
+      default: env.sbc[1 - s].inject_msg[first] = sb_encode(`LK_OPC_LM_REQ, 1'b1, 56'h1) ^ 64'h4;
+    endcase
+    op = env.apb[s].post(1'b0, REG_CE_LOG, 0, 0);
+    env.apb[s].wait_op(op);
+    expect_true(env.first_after_reset[s] == first,
+                $sformatf("reset ended before edge %0d, the test planned %0d", env.first_after_reset[s], first));
+    expect_true(op.issue_edge == first,
+                $sformatf("CE_LOG read started at edge %0d, the first edge after reset is %0d", op.issue_edge, first));
+    expect_true(op.rdata == 32'h0 && !op.slverr,
+                $sformatf("CE_LOG read in the first cycle after reset gave %h slverr %0d, the reset value is 0",
+                          op.rdata, op.slverr));
+    env.cycles(40);
+    env.apb[s].read(REG_CE_LOG, value);
+    expected = (step == 2) ? (32'h1 << `LK_CE_SB) : 32'h0;
+    tb_log::note(name, $sformatf("%s: CE_LOG %h in the first cycle after reset, %h 40 cycles later (expected %h), %0d PAR_NAK sent",
+                                 side_name(s), op.rdata, value, expected, env.sbmon.par_nak_seen[s] - naks_before));
+    expect_true(value == expected, $sformatf("%s CE_LOG reads %h after the reset, expected %h", side_name(s), value,
+                                             expected));
+    expect_true(env.sbmon.par_nak_seen[s] - naks_before == ((step == 1) ? 1 : 0),
+                $sformatf("%s sent %0d PAR_NAK after the reset, expected %0d", side_name(s),
+                          env.sbmon.par_nak_seen[s] - naks_before, (step == 1) ? 1 : 0));
+    if (value != 0) env.apb[s].write(REG_CE_LOG, value);
   endtask
 
   // APB accesses around resets of one adapter, the other side running
@@ -1083,7 +1315,7 @@ function automatic tb_test make_link_test(tb_env env, string name);
   case (name)
     "l1_streaming_share", "l1_both_stacks", "l2_entry_exit", "pm_nak_unacked", "pm_nak_crossing", "linkreset_one_stack",
     "disabled_one_stack", "linkreset_disabled_same_time", "linkerror_over_disabled", "retrain_slow_stack",
-    "linkerror_kept_request",
+    "linkerror_kept_request", "selftest_retrain_exit", "reset_ports",
     "apb_reset_access": begin
       test_link t;
       t = new(env, name);
