@@ -85,6 +85,11 @@ The tests that found them stay in the list and passed in the last run.
   `retrain_register`, `retrain_outstanding`), a flit port ready left high after the stack left
   ACTIVE (`sb_corrupt_lm`), a NAK sent twice in one episode (`lost_nak`), and goodput measured
   over too short a window (`std_goodput_single`).
+- A burst of 13 groups that took 37 cycles against a retimer partner in 68B format
+  (`retimer_credit_steps_68b`). The test assumed that two credits cover everything held back at
+  rest, which the credit rules of the specification do not give in 68B format, and now sizes the
+  burst from the charged bytes and the partner's returns. The same change found a credit reserve
+  one chunk too large in the 256-byte formats, which was fixed.
 
 ## Notes on the model cases
 
