@@ -272,6 +272,65 @@ class test_review_lat_slot_block extends test_parity;
   endtask
 endclass
 
+// 68B receive with parity from the scripted partner, whose transmitter places groups, blocks and
+// replays by the specification. Random errors, corrupted bytes next to blocks and retrains near
+// blocks, with N changed from 1 to 2 by one of the retrains.
+class test_review_68b_parity_rx extends test_parity;
+  function new(tb_env env, string name);
+    super.new(env, name);
+    count = 12000;
+  endfunction
+
+  // Wait until the B to A stream is a few beats before a block, or just past one
+  task automatic wait_near_rx_block(bit ahead);
+    int     n;
+    longint size;
+    size = env.mon[1].block_data;
+    n = 0;
+    while (!(env.mon[1].data_count >= size &&
+             (ahead ? env.mon[1].data_count % size > size - 3000 : env.mon[1].data_count % size < 600)) &&
+           n < 60000) begin
+      env.cycles(1);
+      n++;
+    end
+    expect_true(n < 60000, "the B to A stream never came near a block");
+    env.cycles($urandom_range(6));
+  endtask
+
+  virtual task body();
+    env.max_cycles = 400000;
+    env.set_partner(1, 1'b1);
+    start_reset();
+    bring_up();
+    expect_negotiated(`LK_FMT_68B, -1);
+    negotiate();
+    env.start_traffic(1, 0, count, 100);
+    corrupting = 1'b1;
+    env.chan[1].err_ppm = 1000;
+    for (int i = 0; i < 3; i++) env.chan[1].add_hit(HIT_STREAM, 4);
+    for (int r = 0; r < 4; r++) begin
+      wait_near_rx_block(r % 2);
+      if (r == 2) begin
+        program_parity(0, 1'b1, `LK_PAR_N2);
+        program_parity(1, 1'b1, `LK_PAR_N2);
+      end
+      tb_log::note(name, $sformatf("retrain with the B to A stream %0d data bytes before its next block, %0d bytes of a group sent",
+                                   env.mon[1].left_before_block(), env.mon[1].ub_len));
+      negotiate();
+    end
+    env.wait_delivered(drain_limit);
+    stop_errors();
+    env.cycles(300);
+    tb_log::note(name, $sformatf("partner: %0d replays, %0d CRC errors seen, %0d parity errors seen",
+                                 env.partner[1].replays, env.partner[1].crc_errors, env.partner[1].parity_errors));
+    tb_log::note(name, $sformatf("%s: %0d parity blocks checked, %0d inside 68B groups", env.mon[1].name,
+                                 env.mon[1].parity_blocks, env.mon[1].blocks_in_units));
+    expect_true(env.mon[1].parity_blocks >= 3, "fewer than three blocks in the B to A stream");
+    expect_true(env.mon[1].blocks_in_units > 0, "no block fell inside a B to A group");
+    expect_true(env.chan[1].corrupted > 0, "no B to A beat was corrupted");
+  endtask
+endclass
+
 function automatic tb_test make_review_test(tb_env env, string name);
   case (name)
     "review_68b_nak_flit1": begin
@@ -290,6 +349,13 @@ function automatic tb_test make_review_test(tb_env env, string name);
       t = new(env, name, name == "review_lat_slot_plain");
       set_caps(env, 12'h364);
       if (name == "review_lat_slot_block") set_parity(env, 1'b1, `LK_PAR_N2, 1'b1, `LK_PAR_N2);
+      return t;
+    end
+    "review_68b_parity_rx": begin
+      test_review_68b_parity_rx t;
+      t = new(env, name);
+      set_caps(env, 12'h130);
+      set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
       return t;
     end
     default: return null;
