@@ -280,7 +280,7 @@ function automatic tb_test make_test(tb_env env, string name);
       tb_test q;
       q = make_parity_test(env, name);
       if (q == null) q = make_link_test(env, name);
-      if (q == null) q = make_review_test(env, name);
+      if (q == null) q = make_rx_test(env, name);
       return q;
     end
   endcase

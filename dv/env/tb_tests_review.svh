@@ -1,4 +1,4 @@
-// Receive path review tests
+// Receive path tests
 
 // Stream byte of a beat pair: the beat just taken and the one before it
 function automatic bit [7:0] pair_byte(beat_t prev, beat_t cur, longint cur_start, longint at);
@@ -25,7 +25,7 @@ endfunction
 // 68B: a NAK in flit 1 of a group whose flit 3 fails its CRC. The ack of a group is taken from
 // flit 3, or from flit 1 when flit 3 fails, so the NAK still starts the replay and the replay
 // timer never expires.
-class test_review_68b_nak_flit1 extends test_traffic;
+class test_rx_68b_nak_flit1 extends test_traffic;
   int    broken;      // B to A groups whose flit 3 was broken under a NAK in flit 1
   bit    watching;
 
@@ -107,7 +107,7 @@ endclass
 
 // Standard 256B: a flit of reserved type 2 with a good CRC-32 is treated as a CRC failure, so it
 // starts an episode and is logged in CE bit 0
-class test_review_reserved_type extends test_traffic;
+class test_rx_reserved_type extends test_traffic;
   bit armed;
   bit changed;
 
@@ -172,7 +172,7 @@ endclass
 // adjacent slots, so two payload slots of one stack there break the static rule. The flit behind
 // the block is replaced by a stack 1 duplicate, which the receiver drops but must still judge.
 // Without parity the same replacement checks the rule between flits in consecutive beats.
-class test_review_lat_slot_block extends test_parity;
+class test_rx_lat_slot_block extends test_parity;
   int    phase128;   // blocks at phase 128 with their beat passed
   int    tried;
   bit    changed;
@@ -275,7 +275,7 @@ endclass
 // 68B receive with parity from the scripted partner, whose transmitter places groups, blocks and
 // replays by the specification. Random errors, corrupted bytes next to blocks and retrains near
 // blocks, with N changed from 1 to 2 by one of the retrains.
-class test_review_68b_parity_rx extends test_parity;
+class test_rx_68b_parity_partner extends test_parity;
   function new(tb_env env, string name);
     super.new(env, name);
     count = 12000;
@@ -331,28 +331,28 @@ class test_review_68b_parity_rx extends test_parity;
   endtask
 endclass
 
-function automatic tb_test make_review_test(tb_env env, string name);
+function automatic tb_test make_rx_test(tb_env env, string name);
   case (name)
-    "review_68b_nak_flit1": begin
-      test_review_68b_nak_flit1 t;
+    "rx_68b_nak_flit1": begin
+      test_rx_68b_nak_flit1 t;
       t = new(env, name);
       set_caps(env, 12'h130);
       return t;
     end
-    "review_reserved_type": begin
-      test_review_reserved_type t;
+    "rx_reserved_type": begin
+      test_rx_reserved_type t;
       t = new(env, name);
       return t;
     end
-    "review_lat_slot_block", "review_lat_slot_plain": begin
-      test_review_lat_slot_block t;
-      t = new(env, name, name == "review_lat_slot_plain");
+    "rx_lat_slot_block", "rx_lat_slot_plain": begin
+      test_rx_lat_slot_block t;
+      t = new(env, name, name == "rx_lat_slot_plain");
       set_caps(env, 12'h364);
-      if (name == "review_lat_slot_block") set_parity(env, 1'b1, `LK_PAR_N2, 1'b1, `LK_PAR_N2);
+      if (name == "rx_lat_slot_block") set_parity(env, 1'b1, `LK_PAR_N2, 1'b1, `LK_PAR_N2);
       return t;
     end
-    "review_68b_parity_rx": begin
-      test_review_68b_parity_rx t;
+    "rx_68b_parity_partner": begin
+      test_rx_68b_parity_partner t;
       t = new(env, name);
       set_caps(env, 12'h130);
       set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
