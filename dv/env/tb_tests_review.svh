@@ -331,6 +331,96 @@ class test_rx_68b_parity_partner extends test_parity;
   endtask
 endclass
 
+// Standard 256B, parity N=1. The raw interface leaves ACTIVE, and the beat that was next in the
+// channel, which holds a parity block with correct parity bytes, is delivered in the cycle after
+// the status change. Whether that beat is taken or ignored, no parity mismatch may be logged.
+class test_rx_parity_beat_after_active extends test_parity;
+  bit         armed;
+  int         step;
+  bit         reached;
+  tb_beat_rec saved;
+  tb_beat_rec marked[$];
+
+  function new(tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Note the channel records of beats with a block, then cut the link ahead of one of them
+  task automatic watch_exit();
+    int taken;
+    int blocks;
+    taken = env.chan[0].taken;
+    blocks = env.mon[0].parity_blocks;
+    forever begin
+      @(negedge env.vif[0].clk);
+      #2;
+      if (env.chan[0].taken != taken) begin
+        taken = env.chan[0].taken;
+        if (env.mon[0].parity_blocks != blocks) marked.push_back(env.chan[0].line[$]);
+      end
+      blocks = env.mon[0].parity_blocks;
+      case (step)
+        0: begin
+          if (armed && env.chan[0].line.size() != 0 && env.chan[0].line[0].due == tb_log::cyc + 1) begin
+            foreach (marked[i]) begin
+              if (marked[i] == env.chan[0].line[0]) begin
+                saved = env.chan[0].line[0];
+                env.phy.force_retrain = 1'b1;
+                step = 1;
+                tb_log::note(name, "retrain requested one cycle before a beat with a block reaches B");
+              end
+            end
+          end
+        end
+        1: begin
+          if (env.phy.state != PHY_ACTIVE && env.chan[0].line.size() == 0) begin
+            saved.due = tb_log::cyc + 1;
+            env.chan[0].line.push_back(saved);
+            reached = 1'b1;
+            tb_log::note(name, "the beat with the block reaches B in the cycle after the status left ACTIVE");
+          end else tb_log::error(name, "the channel was not flushed when the raw interface left ACTIVE");
+          step = 2;
+        end
+        default: ;
+      endcase
+    end
+  endtask
+
+  virtual task body();
+    bit [31:0] data;
+    int n;
+    start_reset();
+    bring_up();
+    negotiate();
+    fork
+      watch_exit();
+    join_none
+    env.start_traffic(0, 0, 100000, 100);
+
+    // Arm once the first block has passed, so the next one is about 260 beats away
+    n = 0;
+    while (env.mon[0].parity_blocks == 0 && n < 40000) begin
+      env.cycles(1);
+      n++;
+    end
+    env.apb[1].read(REG_CE_LOG, data);
+    expect_true(data[`LK_CE_PARITY] == 1'b0, $sformatf("B CE_LOG reads %h after the first block", data));
+    armed = 1'b1;
+    n = 0;
+    while (step < 2 && n < 40000) begin
+      env.cycles(1);
+      n++;
+    end
+    env.proto[0][0].withdraw();
+    env.cycles(20);
+    env.wait_link_up(40000);
+    env.wait_delivered(drain_limit);
+    env.cycles(300);
+    expect_true(reached, "no beat with a block was delivered after the status change, so the case was not reached");
+    log_bit_expect(1, REG_CE_LOG, `LK_CE_PARITY, 1'b0, "parity mismatch log at B for a block whose parity is right");
+  endtask
+endclass
+
 function automatic tb_test make_rx_test(tb_env env, string name);
   case (name)
     "rx_68b_nak_flit1": begin
@@ -355,6 +445,12 @@ function automatic tb_test make_rx_test(tb_env env, string name);
       test_rx_68b_parity_partner t;
       t = new(env, name);
       set_caps(env, 12'h130);
+      set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
+      return t;
+    end
+    "rx_parity_beat_after_active": begin
+      test_rx_parity_beat_after_active t;
+      t = new(env, name);
       set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
       return t;
     end
