@@ -20,6 +20,7 @@ module lk_txarb_prop (
     input logic [1:0] par_tx_n,
     input logic tx_may_send,
     input logic [1:0] stack_tx_open,
+    input logic [1:0] stack_tx_drain,
     input logic [1:0] stack_flush,
     input logic raw_active,
     input logic hold,
@@ -86,7 +87,7 @@ module lk_txarb_prop (
       .par_tx_n            (par_tx_n),
       .tx_may_send         (tx_may_send),
       .stack_tx_open       (stack_tx_open),
-      .stack_tx_drain      (2'b00),
+      .stack_tx_drain      (stack_tx_drain),
       .stack_flush         (stack_flush),
       .raw_active          (raw_active),
       .hold                (hold),
@@ -174,6 +175,7 @@ module lk_txarb_prop (
     if (s_flit0_valid && fmt_68b) assume (packed_lanes(s_flit0_lane_valid));
     if (s_flit1_valid && fmt_68b) assume (packed_lanes(s_flit1_lane_valid));
     if (tx_may_send) assume (raw_active);
+    assume ((stack_tx_drain & stack_tx_open) == 2'b00);
   end
 
   // Name the modes as the specification does
@@ -302,6 +304,7 @@ module lk_txarb_prop (
   logic [3:0] t1_stack_q;
   logic t1_valid_q;
   logic t1_sep_q;
+  logic [1:0] drain_q;
 
   always_ff @(posedge clk) begin
     win_used_q  <= win_used;
@@ -311,6 +314,7 @@ module lk_txarb_prop (
     t1_kind_q   <= t1_kind;
     t1_stack_q  <= t1_stack;
     t1_sep_q    <= t1_sep;
+    drain_q     <= stack_tx_drain;
   end
 
   // Check the slot rules and the window
@@ -363,6 +367,7 @@ module lk_txarb_prop (
              grant_seen_q && (t1_stack[0] != grant_stack_q));
       cover (word_payload && !fmt_raw && (win_used_q == 7'd62) && t1_unit_q);
       cover (word_acknop);
+      cover (word_payload && drain_q[0] && !t1_stack[0] && (t1_kind[1:0] == KIND_PAYLOAD));
     end
   end
 

@@ -6,6 +6,7 @@ module lk_txcredit_prop (
     input logic cfg_valid,
     input logic cfg_retimer,
     input logic [8:0] cfg_credits,
+    input logic raw_active,
     input logic fmt_68b,
     input logic hold,
     input logic replay_busy,
@@ -41,7 +42,7 @@ module lk_txcredit_prop (
       .cfg_valid           (cfg_valid),
       .cfg_retimer         (cfg_retimer),
       .cfg_credits         (cfg_credits),
-      .raw_active          (1'b1),
+      .raw_active          (raw_active),
       .fmt_68b             (fmt_68b),
       .word_to_t2          (word_to_t2),
       .t1_valid_next       (t1_valid_next),
@@ -69,12 +70,14 @@ module lk_txcredit_prop (
 
   // Keep the configuration of the last cycle
   logic cfg_valid_q;
+  logic raw_active_q;
   logic cfg_retimer_q;
   logic [8:0] cfg_credits_q;
   logic fmt_q;
 
   always_ff @(posedge clk) begin
     cfg_valid_q   <= cfg_valid && !rst;
+    raw_active_q  <= raw_active && !rst;
     cfg_retimer_q <= cfg_retimer;
     cfg_credits_q <= cfg_credits;
     fmt_q         <= fmt_68b;
@@ -97,7 +100,8 @@ module lk_txcredit_prop (
   // A word enters T1 only with credit_ok, or as a FILL word with fill_ok, which may use the
   // reserve. A replay word goes straight to T2, only with credit_ok. A word is charged in the
   // cycle after it enters T2. No word issues in the cycle that the configuration arrives in,
-  // because the registered grants of that cycle were computed before cfg_retimer rose.
+  // because the registered grants of that cycle were computed before cfg_retimer rose. Nothing
+  // issues while the raw interface is down, and the words on the way are then lost uncharged.
   logic live;
   logic t1_q;
   logic charge_q;
@@ -107,7 +111,7 @@ module lk_txcredit_prop (
   logic load_t2;
   logic [4:0] cost;
 
-  assign live = started && !rst && cfg_valid && cfg_valid_q;
+  assign live = started && !rst && cfg_valid && cfg_valid_q && raw_active;
   assign cost = fmt_68b ? 5'd17 : 5'd16;
   assign issue_credited = live && !hold && !replay_busy && want_issue && credit_ok;
   assign issue_fill = live && !hold && !replay_busy && want_fill && !issue_credited && fill_ok;
@@ -121,7 +125,8 @@ module lk_txcredit_prop (
   // Model the partner
   // The debt is every charged chunk not yet refunded or returned in a report. Of it, the
   // partner may free any part that was not refunded, a credit of 16 chunks at a time, and
-  // reports its cumulative count of freed credits in full or modulo 8.
+  // reports its cumulative count of freed credits in full or modulo 8. While the raw interface
+  // is down the partner empties its buffer and restarts its count at zero.
   logic [15:0] debt_q;
   logic [15:0] unreported_q;
   logic [15:0] freed_q;
@@ -154,12 +159,12 @@ module lk_txcredit_prop (
   logic [15:0] in_flight_q;
 
   always_ff @(posedge clk) begin
-    if (rst || !cfg_valid) in_flight_q <= 16'd0;
+    if (rst || !cfg_valid || !raw_active) in_flight_q <= 16'd0;
     else in_flight_q <= (live && report) ? unreported_q : 16'd0;
   end
 
   always_ff @(posedge clk) begin
-    if (rst || !cfg_valid) begin
+    if (rst || !cfg_valid || !raw_active) begin
       t1_q         <= 1'b0;
       charge_q     <= 1'b0;
       debt_q       <= 16'd0;
@@ -178,7 +183,7 @@ module lk_txcredit_prop (
   logic quiet_q;
   logic quiet;
 
-  assign quiet = cfg_valid && cfg_valid_q && !t1_q && !t1_valid_next && !charge_q &&
+  assign quiet = cfg_valid && cfg_valid_q && raw_active && !t1_q && !t1_valid_next && !charge_q &&
       !replay_busy && (debt_q == 16'd0) && (in_flight_q == 16'd0);
 
   always_ff @(posedge clk) quiet_q <= !rst && quiet;
@@ -238,6 +243,14 @@ module lk_txcredit_prop (
         assert (in_flight_q == 16'd0);
         assert ((u_dut.return_units_reg == 13'd0) && (u_dut.refund_units_reg == 9'd0));
       end
+      if (!raw_active_q) begin
+        assert (!t1_q && !charge_q);
+        assert ((debt_q == 16'd0) && (unreported_q == 16'd0) && (freed_q == 16'd0));
+        assert (in_flight_q == 16'd0);
+        assert (!u_dut.full_valid_reg && !u_dut.low_valid_reg && (u_dut.returned_reg == 16'd0));
+        assert ((u_dut.return_units_reg == 13'd0) && (u_dut.refund_units_reg == 9'd0));
+        if (cfg_valid_q && cfg_retimer) assert (!credit_ok && !fill_ok);
+      end
       if (cfg_valid && cfg_valid_q && !cfg_retimer) begin
         assert ((freed_q == 16'd0) && (unreported_q == 16'd0) && (in_flight_q == 16'd0));
       end
@@ -263,6 +276,8 @@ module lk_txcredit_prop (
       cover (report_low && !report_full && (unreported_q == 16'd7));
       cover (refund_valid && charge_valid);
       cover (quiet_q && credit_ok && (freed_q == 16'd3));
+      cover (raw_active && !raw_active_q && (debt_q == 16'd0) && (cfg_credits == 9'd8));
+      cover (issue_credited && (freed_q == 16'd2) && $past(!raw_active, 6));
     end
   end
 

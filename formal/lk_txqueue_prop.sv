@@ -5,6 +5,7 @@ module lk_txqueue_prop (
     input logic rst,
     input logic fmt_68b,
     input logic stack_open,
+    input logic drain,
     input logic flush,
     input logic pause,
     input logic s_valid,
@@ -34,7 +35,7 @@ module lk_txqueue_prop (
       .rst              (rst),
       .fmt_68b          (fmt_68b),
       .stack_open       (stack_open),
-      .drain            (1'b0),
+      .drain            (drain),
       .flush            (flush),
       .pause            (pause),
       .s_valid          (s_valid),
@@ -80,6 +81,8 @@ module lk_txqueue_prop (
   // Follow one lane, picked at an arbitrary time
   logic fmt_q;
   logic open_q;
+  logic send_open;
+  logic send_open_q;
   logic pause_q;
   logic rst_q;
   logic picked_q;
@@ -129,6 +132,7 @@ module lk_txqueue_prop (
   always_ff @(posedge clk) begin
     fmt_q  <= fmt_68b;
     open_q <= stack_open;
+    send_open_q <= send_open;
     pause_q <= pause;
     rst_q  <= rst;
     if (rst) begin
@@ -152,9 +156,12 @@ module lk_txqueue_prop (
   end
 
   // Check occupancy, ready and the head
+  // A closed port still sends its queued lanes while the queue drains.
+  assign send_open = stack_open || drain;
+
   always_comb begin
     if (!started || rst) head_expect = 3'd0;
-    else if (!stack_open || flush) head_expect = 3'd0;
+    else if (!send_open || flush) head_expect = 3'd0;
     else if (count_q == 4'd0) head_expect = push_count;
     else if (count_q >= 4'd4) head_expect = 3'd4;
     else head_expect = count_q[2:0];
@@ -165,8 +172,10 @@ module lk_txqueue_prop (
       assert (count_q <= SLOTS);
       assert (head_count == head_expect);
       assert (queue_empty == (count_q == 4'd0));
-      if (!flush && (stack_open == open_q)) assert (head_count_onehot == (5'd1 << head_count));
-      if (!open_q) assert (head_count_onehot == 5'd1);
+      if (!flush && (stack_open == open_q) && (send_open == send_open_q)) begin
+        assert (head_count_onehot == (5'd1 << head_count));
+      end
+      if (!send_open_q) assert (head_count_onehot == 5'd1);
       assert (!s_ready || (!rst_q && open_q && stack_open && !pause_q && (count_q <= ROOM_LIMIT)));
       assert (s_ready || rst_q || !open_q || !stack_open || pause_q || (count_q > ROOM_LIMIT));
       assert (!tracking_q || (ahead_q < count_q));
@@ -185,6 +194,7 @@ module lk_txqueue_prop (
       cover (tracking_q && (ahead_q == 4'd7));
       cover (pick_now && (count_q == 4'd0) && (pop_count > {1'b0, pick_lane}));
       cover (tracking_q && flush);
+      cover (leaves && drain && !stack_open);
       cover (!s_ready && open_q && stack_open && !rst_q);
       cover (!s_ready && pause_q && open_q && stack_open && !rst_q && (count_q == 4'd0));
     end
