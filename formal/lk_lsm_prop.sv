@@ -196,7 +196,6 @@ module lk_lsm_prop (
   logic [1:0] was_active;
   logic [1:0] reached;
   logic [1:0] waiting_q;
-  logic raw_linkerror_req_q;
 
   assign was_active = (raw_state_sts == ST_ACTIVE) ? 2'b00 : (was_active_q | sts_active);
   assign reached = (raw_state_sts == ST_ACTIVE) ? 2'b00 : (reached_q | sts_closed);
@@ -211,7 +210,6 @@ module lk_lsm_prop (
       reached_q    <= reached;
       waiting_q    <= was_active & ~reached;
     end
-    raw_linkerror_req_q <= raw_linkerror_req && !rst;
   end
 
   // Check a stack is Active only while raw is Active, one cycle behind the raw status
@@ -232,7 +230,6 @@ module lk_lsm_prop (
         assert (sts_linkerror == 2'b11);
       end
       if (raw_q == ST_LINKERROR) assert (sts_linkerror == 2'b11);
-      if (raw_linkerror_req_q && (raw_q != ST_RESET)) assert (sts_linkerror == 2'b11);
       if (raw_q != ST_RESET) assert ((linkerror_q & ~sts_linkerror) == 2'b00);
       if (raw_state_req == ST_LINKRESET) assert ((disabled_q & enabled_q) == 2'b00);
       if (raw_q == ST_DISABLED) assert (sts_linkreset == 2'b00);

@@ -7,6 +7,7 @@ module lk_lsm_chk (
     raw_state_req,
     raw_linkerror_req,
     raw_active,
+    par_done,
     tx_may_send,
     cfg_valid,
     cfg_stack_en,
@@ -37,6 +38,7 @@ module lk_lsm_chk (
   input logic [`LK_STATE_W-1:0] raw_state_req;
   input logic raw_linkerror_req;
   input logic raw_active;
+  input logic par_done;
   input logic tx_may_send;
   input logic cfg_valid;
   input logic [1:0] cfg_stack_en;
@@ -76,9 +78,11 @@ module lk_lsm_chk (
   assign sts_linkerror[1] = flit1_state_sts == `LK_ST_LINKERROR;
 
   // Retrain, or in the same cycle a state that carries none of the stack's traffic
+  // Reset counts, because a PHY that drops to RESET takes every stack out of the retrain.
   function automatic logic closed_state(logic [`LK_STATE_W-1:0] st);
     return (st == `LK_ST_RETRAIN) || (st == `LK_ST_LINKERROR) || (st == `LK_ST_LINKRESET) ||
-        (st == `LK_ST_DISABLED) || (st == `LK_ST_L1) || (st == `LK_ST_L2);
+        (st == `LK_ST_DISABLED) || (st == `LK_ST_L1) || (st == `LK_ST_L2) ||
+        (st == `LK_ST_RESET);
   endfunction
 
   assign sts_closed[0] = closed_state(flit0_state_sts);
@@ -144,11 +148,50 @@ module lk_lsm_chk (
   assert property (@(posedge clk) disable iff (rst)
       (sts_active & ~({2{cfg_valid}} & cfg_stack_en)) == 2'b00);
 
-  // Retrain exit waits for every formerly Active stack
+  // Retrain exit waits for every formerly Active stack and for the parity negotiation
+  // The request is registered, so it answers the states of the cycle before.
   a_retrain_exit :
   assert property (@(posedge clk) disable iff (rst)
-      ((raw_state_req == `LK_ST_ACTIVE) && (raw_state_sts == `LK_ST_RETRAIN)) |->
-      ((formerly_active & ~reached_retrain) == 2'b00));
+      ((raw_state_req == `LK_ST_ACTIVE) && ($past(
+      raw_state_sts
+  ) == `LK_ST_RETRAIN)) |-> ($past(
+      formerly_active & ~reached_retrain
+  ) == 2'b00));
+
+  a_retrain_exit_parity :
+  assert property (@(posedge clk) disable iff (rst)
+      ((raw_state_req == `LK_ST_ACTIVE) && ($past(
+      raw_state_sts
+  ) == `LK_ST_RETRAIN)) |-> $past(
+      par_done
+  ));
+
+  // Disabled wins over LinkReset, for the raw request and for every stack
+  logic [1:0] sts_linkreset;
+  logic [1:0] sts_disabled;
+  logic [1:0] enabled;
+
+  assign sts_linkreset[0] = flit0_state_sts == `LK_ST_LINKRESET;
+  assign sts_linkreset[1] = flit1_state_sts == `LK_ST_LINKRESET;
+  assign sts_disabled[0] = flit0_state_sts == `LK_ST_DISABLED;
+  assign sts_disabled[1] = flit1_state_sts == `LK_ST_DISABLED;
+  assign enabled = {2{cfg_valid}} & cfg_stack_en;
+
+  a_linkreset_req :
+  assert property (@(posedge clk) disable iff (rst)
+      (raw_state_req == `LK_ST_LINKRESET) |-> ($past(
+      sts_disabled & enabled
+  ) == 2'b00));
+
+  a_raw_disabled_stacks :
+  assert property (@(posedge clk) disable iff (rst)
+      (raw_state_sts == `LK_ST_DISABLED) |=> (sts_linkreset == 2'b00));
+
+  a_disabled_stays :
+  assert property (@(posedge clk) disable iff (rst)
+      (sts_disabled != 2'b00) |=> ((sts_linkreset & $past(
+      sts_disabled
+  )) == 2'b00));
 
   // LinkError wins over every other state
   a_linkerror_req_stacks :
@@ -235,6 +278,7 @@ bind lk_lsm lk_lsm_chk u_lk_lsm_chk (
     .raw_state_req(raw_state_req),
     .raw_linkerror_req(raw_linkerror_req),
     .raw_active(raw_active),
+    .par_done(par_done),
     .tx_may_send(tx_may_send),
     .cfg_valid(cfg_valid),
     .cfg_stack_en(cfg_stack_en),

@@ -63,6 +63,9 @@ module lk_parity_chk (
   logic req_fresh;
   logic answer_taken;
   logic partner_req_active_q;
+  logic unanswered_q;
+  logic req_sent_q;
+  logic req_taken;
   logic [2:0] req_loads_q;
   logic [1:0] timeouts_q;
   logic [7:0] answers_owed_q;
@@ -75,6 +78,7 @@ module lk_parity_chk (
   assign retrain_entry = retrain && !was_retrain_q;
   assign req_fresh = par_tx_valid && !tx_stuck_q && (par_tx_opc == `LK_OPC_PAR_REQ);
   assign answer_taken = par_tx_valid && par_tx_ready && (par_tx_opc != `LK_OPC_PAR_REQ);
+  assign req_taken = par_tx_valid && par_tx_ready && (par_tx_opc == `LK_OPC_PAR_REQ);
   assign timeout_tick = retrain && !par_done && tick && (wait_ticks_q == `LK_TIMEOUT_TICKS - 1'b1);
 
   // Block start is a multiple of 4N chunks
@@ -92,6 +96,8 @@ module lk_parity_chk (
       was_retrain_q        <= 1'b0;
       tx_stuck_q           <= 1'b0;
       partner_req_active_q <= 1'b0;
+      unanswered_q         <= 1'b0;
+      req_sent_q           <= 1'b0;
       req_loads_q          <= '0;
       timeouts_q           <= '0;
       answers_owed_q       <= '0;
@@ -99,6 +105,8 @@ module lk_parity_chk (
     end else begin
       was_retrain_q <= retrain;
       tx_stuck_q    <= par_tx_valid && !par_tx_ready;
+      unanswered_q  <= rx_par_req || (unanswered_q && !answer_taken);
+      req_sent_q    <= retrain && (req_sent_q || req_taken);
 
       if (!active) partner_req_active_q <= 1'b0;
       else if (rx_par_req) partner_req_active_q <= 1'b1;
@@ -153,6 +161,10 @@ module lk_parity_chk (
   a_answer_owed :
   assert property (@(posedge clk) disable iff (rst) answer_taken |-> (answers_owed_q != '0));
 
+  // Every answer follows a request that came after the previous answer
+  a_answer_fresh :
+  assert property (@(posedge clk) disable iff (rst) answer_taken |-> unanswered_q);
+
   // par_done is low only in Retrain, from its start until the answer
   a_done_in_retrain :
   assert property (@(posedge clk) disable iff (rst) !par_done |-> $past(retrain));
@@ -188,6 +200,13 @@ module lk_parity_chk (
       par_tx_en
   ) |-> $past(
       rx_par_ack && !par_done && retrain
+  ));
+
+  a_tx_en_after_send :
+  assert property (@(posedge clk) disable iff (rst) $rose(
+      par_tx_en
+  ) |-> $past(
+      req_sent_q
   ));
 
   a_rx_en_set :

@@ -212,6 +212,112 @@ module lk_sb_chk (
       rst |=> (!m_sb_valid && (rx_pulses == 10'd0) && lm_tx_ready && par_tx_ready &&
                cap_tx_ready && stall_tx_ready));
 
+  // Queue every taken request per class, oldest first
+  // Classes: 0 link management, 1 parity, 2 stall, 3 capability.
+  logic [3:0] take;
+  logic [`LK_SB_W-1:0] take_msg[4];
+  logic [`LK_SB_W-1:0] owed_msg0_q[4];
+  logic [`LK_SB_W-1:0] owed_msg1_q[4];
+  logic [1:0] owed_q[4];
+  logic [1:0] owed_left[4];
+  logic [3:0] owed_pop;
+  logic [3:0] waiting;
+  logic [3:0] waiting_q;
+  logic sent;
+  logic [1:0] sent_class;
+  logic out_loaded;
+  logic out_valid_q;
+  logic out_ready_q;
+  logic turn_seen_q;
+  logic turn_par_q;
+  logic [2:0] idle_q;
+
+  function automatic logic [`LK_SB_W-1:0] message(input logic [`LK_OPC_W-1:0] opc,
+                                                  input logic stack, input logic [55:0] payload);
+    logic [62:0] body;
+    body = {payload, stack, opc};
+    return {^body, body};
+  endfunction
+
+  function automatic logic [1:0] class_of(input logic [`LK_OPC_W-1:0] opc);
+    if ((opc == `LK_OPC_LM_REQ) || (opc == `LK_OPC_LM_RSP) || (opc == `LK_OPC_LM_PMNAK)) return 2'd0;
+    if ((opc == `LK_OPC_PAR_REQ) || (opc == `LK_OPC_PAR_ACK) || (opc == `LK_OPC_PAR_NAK))
+      return 2'd1;
+    if (opc == `LK_OPC_ADV_STALL) return 2'd2;
+    return 2'd3;
+  endfunction
+
+  assign take = {
+    cap_tx_valid && cap_tx_ready,
+    stall_tx_valid && stall_tx_ready,
+    par_tx_valid && par_tx_ready,
+    lm_tx_valid && lm_tx_ready
+  };
+  assign take_msg[0] = message(lm_tx_opc, lm_tx_stack, {52'd0, lm_tx_state});
+  assign take_msg[1] = message(par_tx_opc, 1'b0, {54'd0, par_tx_req_n});
+  assign take_msg[2] = message(`LK_OPC_ADV_STALL, 1'b0, 56'd0);
+  assign take_msg[3] = message(cap_tx_opc, 1'b0, {32'd0, cap_tx_word});
+  assign sent = m_sb_valid && m_sb_ready;
+  assign sent_class = class_of(m_sb_data[`LK_SB_OPC]);
+  assign out_loaded = m_sb_valid && (!out_valid_q || out_ready_q);
+
+  always_comb begin
+    for (int c = 0; c < 4; c++) begin
+      owed_pop[c] = sent && (sent_class == 2'(c));
+      owed_left[c] = owed_q[c] - {1'b0, owed_pop[c]};
+      waiting[c] = owed_q[c] > ((m_sb_valid && (sent_class == 2'(c))) ? 2'd1 : 2'd0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 4; c++) begin
+      if (rst) begin
+        owed_q[c] <= 2'd0;
+      end else begin
+        owed_q[c] <= owed_left[c] + {1'b0, take[c]};
+        if (owed_pop[c]) owed_msg0_q[c] <= owed_msg1_q[c];
+        if (take[c] && (owed_left[c] == 2'd0)) owed_msg0_q[c] <= take_msg[c];
+        if (take[c] && (owed_left[c] == 2'd1)) owed_msg1_q[c] <= take_msg[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_valid_q <= m_sb_valid && !rst;
+    out_ready_q <= m_sb_ready;
+    waiting_q   <= waiting;
+    if (rst) begin
+      turn_seen_q <= 1'b0;
+      turn_par_q  <= 1'b0;
+    end else if (out_loaded && (sent_class <= 2'd1)) begin
+      turn_seen_q <= 1'b1;
+      turn_par_q  <= sent_class == 2'd1;
+    end
+    if (rst || (take != 4'd0) || !m_sb_ready) idle_q <= 3'd0;
+    else if (idle_q != 3'd7) idle_q <= idle_q + 3'd1;
+  end
+
+  // Every taken request goes out once, in order within its class
+  a_sent_owed :
+  assert property (@(posedge clk) disable iff (rst)
+      m_sb_valid |-> (owed_q[sent_class] != 2'd0) && (m_sb_data == owed_msg0_q[sent_class]));
+
+  a_owed_bound :
+  assert property (@(posedge clk) disable iff (rst)
+      (owed_q[0] <= 2'd2) && (owed_q[1] <= 2'd2) && (owed_q[2] <= 2'd2) && (owed_q[3] <= 2'd2));
+
+  // Link management and parity take turns while both wait
+  a_lm_par_turns :
+  assert property (@(posedge clk) disable iff (rst)
+      out_loaded && (sent_class <= 2'd1) && waiting_q[0] && waiting_q[1] && turn_seen_q |->
+      ((sent_class == 2'd1) != turn_par_q));
+
+  // Nothing stays behind once requests stop
+  a_idle_drains :
+  assert property (@(posedge clk) disable iff (rst)
+      (idle_q >= 3'd5) |-> !m_sb_valid && (owed_q[0] == 2'd0) && (owed_q[1] == 2'd0) &&
+      (owed_q[2] == 2'd0) && (owed_q[3] == 2'd0));
+
   c_lm_sent :
   cover property (@(posedge clk) disable iff (rst) load_lm);
 

@@ -51,7 +51,20 @@ module lk_txarb_chk (
     input logic [12:0] credit_limit,
     input logic credit_ok,
     input logic fill_ok,
-    input logic raw_active
+    input logic raw_active,
+    input logic arb_fmt_68b,
+    input logic [1:0] stack_tx_drain,
+    input logic port_pause,
+    input logic port_change,
+    input logic [2047:0] s_flit0_data,
+    input logic [2047:0] s_flit1_data,
+    input logic [2047:0] head_data0,
+    input logic [2047:0] head_data1,
+    input logic [4:0] head_onehot0,
+    input logic [4:0] head_onehot1,
+    input logic [12:0] credit_units,
+    input logic credit_full_valid,
+    input logic credit_full_ok
 );
 
   localparam logic [2:0] FMT_RAW = 3'd0;
@@ -627,6 +640,209 @@ module lk_txarb_chk (
     $error("lk_txarb: credit limited without a retimer");
   end
 
+
+  // Follow every queued lane in a reference queue
+  // The head offers the queued lanes first and then the port beat, and a flush empties the queue.
+  logic [1:0] port_accept;
+  logic [2:0] port_lanes[2];
+  logic [2:0] lane_pops[2];
+  logic [1:0] send_open;
+  logic [1:0] send_open_q;
+  logic [1:0] drain_q;
+  logic pause_q;
+  logic [3:0] ref_count[2];
+  logic [2:0] head_expect[2];
+  logic [1:0] order_break;
+
+  assign port_accept = {s_flit1_valid && s_flit1_ready, s_flit0_valid && s_flit0_ready};
+  assign port_lanes[0] = lanes_of(s_flit0_lane_valid, arb_fmt_68b);
+  assign port_lanes[1] = lanes_of(s_flit1_lane_valid, arb_fmt_68b);
+  assign lane_pops[0] = pop_count0;
+  assign lane_pops[1] = pop_count1;
+  assign send_open = stack_tx_open | stack_tx_drain;
+
+  always_ff @(posedge clk) begin
+    send_open_q <= send_open;
+    drain_q <= stack_tx_drain;
+    pause_q <= port_pause;
+  end
+
+  genvar stack;
+  generate
+    for (stack = 0; stack < 2; stack++) begin : g_order
+      logic [511:0] ref_q[8];
+      logic [3:0] ref_count_q;
+      logic [511:0] line[12];
+      logic [3:0] line_count;
+      logic [2047:0] port_data;
+      logic [2047:0] head_data;
+
+      assign port_data = (stack == 0) ? s_flit0_data : s_flit1_data;
+      assign head_data = (stack == 0) ? head_data0 : head_data1;
+
+      always_comb begin
+        for (int i = 0; i < 12; i++) line[i] = (i < 8) ? ref_q[i] : '0;
+        line_count = ref_count_q;
+        if (port_accept[stack]) begin
+          for (int i = 0; i < 4; i++) begin
+            if (3'(i) < port_lanes[stack]) line[int'(ref_count_q)+i] = port_data[512*i+:512];
+          end
+          line_count = ref_count_q + {1'b0, port_lanes[stack]};
+        end
+        order_break[stack] = 1'b0;
+        for (int i = 0; i < 4; i++) begin
+          if ((3'(i) < lane_pops[stack]) && (head_data[512*i+:512] != line[i])) begin
+            order_break[stack] = 1'b1;
+          end
+        end
+        if (!send_open[stack] || stack_flush[stack]) head_expect[stack] = 3'd0;
+        else if (ref_count_q == 4'd0) head_expect[stack] = port_accept[stack] ? port_lanes[stack] : 3'd0;
+        else if (ref_count_q >= 4'd4) head_expect[stack] = 3'd4;
+        else head_expect[stack] = ref_count_q[2:0];
+        ref_count[stack] = ref_count_q;
+      end
+
+      always_ff @(posedge clk) begin
+        if (rst || stack_flush[stack]) begin
+          ref_count_q <= 4'd0;
+        end else begin
+          ref_count_q <= line_count - {1'b0, lane_pops[stack]};
+          for (int i = 0; i < 8; i++) ref_q[i] <= line[i+int'(lane_pops[stack])];
+        end
+      end
+    end
+  endgenerate
+
+  // Every lane leaves once, in order and with its data
+  a_lane_order0 :
+  assert property (@(posedge clk) disable iff (rst) !order_break[0])
+  else begin
+    failures++;
+    $error("lk_txarb: stack 0 lane left its queue out of order or with other data");
+  end
+
+  a_lane_order1 :
+  assert property (@(posedge clk) disable iff (rst) !order_break[1])
+  else begin
+    failures++;
+    $error("lk_txarb: stack 1 lane left its queue out of order or with other data");
+  end
+
+  // Head counts, their one-hot copies and the readies are exact
+  a_head_count0 :
+  assert property (@(posedge clk) disable iff (rst)
+      (head_count0 == head_expect[0]) && (queue_count0 == ref_count[0]))
+  else begin
+    failures++;
+    $error("lk_txarb: stack 0 head count differs from the queued lanes");
+  end
+
+  a_head_count1 :
+  assert property (@(posedge clk) disable iff (rst)
+      (head_count1 == head_expect[1]) && (queue_count1 == ref_count[1]))
+  else begin
+    failures++;
+    $error("lk_txarb: stack 1 head count differs from the queued lanes");
+  end
+
+  a_head_onehot0 :
+  assert property (@(posedge clk) disable iff (rst)
+      !stack_flush[0] && (stack_tx_open[0] == open_q[0]) && (send_open[0] == send_open_q[0]) |->
+      (head_onehot0 == (5'd1 << head_count0)))
+  else begin
+    failures++;
+    $error("lk_txarb: stack 0 one-hot head count differs from the head count");
+  end
+
+  a_head_onehot1 :
+  assert property (@(posedge clk) disable iff (rst)
+      !stack_flush[1] && (stack_tx_open[1] == open_q[1]) && (send_open[1] == send_open_q[1]) |->
+      (head_onehot1 == (5'd1 << head_count1)))
+  else begin
+    failures++;
+    $error("lk_txarb: stack 1 one-hot head count differs from the head count");
+  end
+
+  a_ready0_exact :
+  assert property (@(posedge clk) disable iff (rst) !rst_q |->
+      (s_flit0_ready == (open_q[0] && stack_tx_open[0] && !pause_q && (ref_count[0] <= 4'd4))))
+  else begin
+    failures++;
+    $error("lk_txarb: stack 0 ready differs from room, open and pause");
+  end
+
+  a_ready1_exact :
+  assert property (@(posedge clk) disable iff (rst) !rst_q |->
+      (s_flit1_ready == (open_q[1] && stack_tx_open[1] && !pause_q && (ref_count[1] <= 4'd4))))
+  else begin
+    failures++;
+    $error("lk_txarb: stack 1 ready differs from room, open and pause");
+  end
+
+  // Dynamic mode without limits alternates while both stacks have a flit
+  // The offer is what the placement saw, so a cycle that closes a stack or flushes a queue
+  // does not count.
+  logic both_offer_q;
+  logic grant_seen_q;
+  logic grant_stack_q;
+  logic grant_seen;
+  logic grant_stack;
+
+  always_comb begin
+    grant_seen  = grant_seen_q;
+    grant_stack = grant_stack_q;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (((lane == 0) || fmt_68b) && (t1_kind[2*lane+:2] == KIND_PAYLOAD)) begin
+        grant_seen  = 1'b1;
+        grant_stack = t1_stack[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    both_offer_q <= (head_onehot0 != 5'd1) && (head_onehot1 != 5'd1) && !port_change;
+    if (rst) begin
+      grant_seen_q  <= 1'b0;
+      grant_stack_q <= 1'b0;
+    end else if (new_word) begin
+      grant_seen_q  <= grant_seen;
+      grant_stack_q <= grant_stack;
+    end
+  end
+
+  a_dynamic_alternates :
+  assert property (@(posedge clk) disable iff (rst)
+      new_word && mode_dynamic && (cfg_partner_limit == 2'b00) && both_offer_q && grant_seen_q &&
+      (t1_kind[1:0] == KIND_PAYLOAD) |-> (t1_stack[0] != grant_stack_q))
+  else begin
+    failures++;
+    $error("lk_txarb: dynamic mode gave the first slot to the same stack twice while both waited");
+  end
+
+  // With nothing owed and nothing on the way, a word and the reserve fit
+  logic credit_quiet_q;
+
+  always_ff @(posedge clk) begin
+    credit_quiet_q <= !rst && cfg_valid && credit_loaded && cfg_retimer && raw_active &&
+        (credit_units == credit_limit) && !t1_valid && !charge_valid && !replay_busy &&
+        !issue_payload && !issue_acknop && !issue_fill &&
+        (credit_limit >= (fmt_68b ? 13'd34 : 13'd33));
+  end
+
+  a_credit_quiet :
+  assert property (@(posedge clk) disable iff (rst) credit_quiet_q |-> credit_ok)
+  else begin
+    failures++;
+    $error("lk_txarb: no credit although every credit is back and nothing is on the way");
+  end
+
+  a_credit_report :
+  assert property (@(posedge clk) disable iff (rst) credit_full_valid |-> credit_full_ok)
+  else begin
+    failures++;
+    $error("lk_txarb: partner's full credit count out of range");
+  end
+
 endmodule
 
 bind lk_txarb lk_txarb_chk u_lk_txarb_chk (
@@ -680,5 +896,18 @@ bind lk_txarb lk_txarb_chk u_lk_txarb_chk (
     .credit_limit      (u_credit.initial_units),
     .credit_ok         (credit_ok),
     .fill_ok           (fill_ok_int),
-    .raw_active        (raw_active)
+    .raw_active        (raw_active),
+    .arb_fmt_68b       (fmt_68b),
+    .stack_tx_drain    (stack_tx_drain),
+    .port_pause        (port_pause),
+    .port_change       (port_change),
+    .s_flit0_data      (s_flit0_data),
+    .s_flit1_data      (s_flit1_data),
+    .head_data0        (head_data0),
+    .head_data1        (head_data1),
+    .head_onehot0      (head_onehot0),
+    .head_onehot1      (head_onehot1),
+    .credit_units      (u_credit.units_reg),
+    .credit_full_valid (u_credit.full_valid_reg),
+    .credit_full_ok    (u_credit.full_ok)
 );

@@ -23,7 +23,13 @@ module lk_txretry_chk (
     input logic       t2_unit,
     input logic [7:0] t2_seq,
     input logic       t2_explicit,
-    input logic       raw_active
+    input logic       raw_active,
+    input logic       replay_start,
+    input logic       resume,
+    input logic [7:0] una_next,
+    input logic       emit_trail,
+    input logic       do_skip,
+    input logic [7:0] rp_seq
 );
 
   localparam int WINDOW = 64;
@@ -105,6 +111,48 @@ module lk_txretry_chk (
       t2_explicit)
   else $error("lk_txretry: 68B group without an explicit number");
 
+  // Every new unit is written at its own entry, with room in the window
+  a_ram_write :
+  assert property (@(posedge clk) disable iff (rst)
+      take_unit |-> ram_ce && ram_we && (ram_addr == next_seq[5:0]) && (win_used < 7'(WINDOW)))
+  else $error("lk_txretry: new unit not written at its own entry");
+
+  // A replay runs from the oldest unacknowledged unit to the newest, one unit after the other
+  // The sequencer jumps ahead only past units acknowledged meanwhile.
+  logic [7:0] replay_next_reg;
+  logic replay_want_acked;
+  logic [7:0] replay_want;
+
+  assign replay_want_acked = 8'(replay_next_reg - una) > 8'(next_seq - una);
+  assign replay_want = replay_want_acked ? una : replay_next_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst || raw_reset_seen || !retry_on) begin
+      replay_next_reg <= 8'd0;
+    end else if (replay_start || resume) begin
+      replay_next_reg <= una_next;
+    end else if (emit_unit) begin
+      replay_next_reg <= rp_seq + 8'd1;
+    end else if (do_skip) begin
+      replay_next_reg <= una;
+    end
+  end
+
+  a_replay_order :
+  assert property (@(posedge clk) disable iff (rst || raw_reset_seen || !retry_on)
+      emit_unit |-> (rp_seq == replay_want) && (8'(rp_seq - una) < 8'(next_seq - una)))
+  else $error("lk_txretry: replayed unit out of order or already acknowledged");
+
+  a_replay_end :
+  assert property (@(posedge clk) disable iff (rst || raw_reset_seen || !retry_on)
+      emit_trail |-> (replay_next_reg == next_seq))
+  else $error("lk_txretry: replay ended before the newest unit");
+
+  a_replay_skip :
+  assert property (@(posedge clk) disable iff (rst || raw_reset_seen || !retry_on)
+      do_skip |-> replay_want_acked)
+  else $error("lk_txretry: replay skipped an unacknowledged unit");
+
   c_window_full :
   cover property (@(posedge clk) disable iff (rst) win_used == 7'(WINDOW));
   c_replay_unit :
@@ -135,5 +183,11 @@ bind lk_txretry lk_txretry_chk u_lk_txretry_chk (
     .t2_unit       (t2_unit_reg),
     .t2_seq        (t2_seq_reg),
     .t2_explicit   (t2_explicit_reg),
-    .raw_active    (raw_active)
+    .raw_active    (raw_active),
+    .replay_start  (replay_start),
+    .resume        (resume),
+    .una_next      (una_next),
+    .emit_trail    (emit_trail),
+    .do_skip       (do_skip),
+    .rp_seq        (rp_ptr_reg)
 );
