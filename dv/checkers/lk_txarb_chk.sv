@@ -763,6 +763,20 @@ module lk_txarb_chk (
     $error("lk_txarb: stack 1 one-hot head count differs from the head count");
   end
 
+  a_head_closed0 :
+  assert property (@(posedge clk) disable iff (rst) !send_open_q[0] |-> (head_onehot0 == 5'd1))
+  else begin
+    failures++;
+    $error("lk_txarb: stack 0 one-hot head count not zero after a closed cycle");
+  end
+
+  a_head_closed1 :
+  assert property (@(posedge clk) disable iff (rst) !send_open_q[1] |-> (head_onehot1 == 5'd1))
+  else begin
+    failures++;
+    $error("lk_txarb: stack 1 one-hot head count not zero after a closed cycle");
+  end
+
   a_ready0_exact :
   assert property (@(posedge clk) disable iff (rst) !rst_q |->
       (s_flit0_ready == (open_q[0] && stack_tx_open[0] && !pause_q && (ref_count[0] <= 4'd4))))
@@ -834,6 +848,14 @@ module lk_txarb_chk (
   else begin
     failures++;
     $error("lk_txarb: no credit although every credit is back and nothing is on the way");
+  end
+
+  a_credit_reload :
+  assert property (@(posedge clk) disable iff (rst)
+      cfg_valid && cfg_retimer && !raw_active |=> !credit_ok && !fill_ok)
+  else begin
+    failures++;
+    $error("lk_txarb: credit granted right after the raw interface was down");
   end
 
   a_credit_report :
