@@ -189,8 +189,9 @@ module lk_parity_prop (
       if (u_dut.req_send_reg) assert (u_dut.req_wait_reg);
       if (u_dut.req_wait_reg) assert (u_dut.req_issued_reg);
       if (!u_dut.req_issued_reg) assert (req_done == 4'd0);
-      if (u_dut.req_wait_reg) assert (req_owed <= (4'd1 + {2'd0, u_dut.timer_reg[12:11]}));
-      else assert (req_done <= {1'b0, REQUESTS_MAX});
+      if (u_dut.req_wait_reg)
+        assert (req_owed <= (4'd1 + {2'd0, u_dut.timer_reg[12:11]}));
+        else assert (req_done <= {1'b0, REQUESTS_MAX});
     end
   end
 `else

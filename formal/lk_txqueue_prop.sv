@@ -130,11 +130,11 @@ module lk_txqueue_prop (
 
   // Update the reference occupancy and the picked lane's place
   always_ff @(posedge clk) begin
-    fmt_q  <= fmt_68b;
+    fmt_q <= fmt_68b;
     open_q <= stack_open;
     send_open_q <= send_open;
     pause_q <= pause;
-    rst_q  <= rst;
+    rst_q <= rst;
     if (rst) begin
       count_q    <= 4'd0;
       picked_q   <= 1'b0;
@@ -197,6 +197,41 @@ module lk_txqueue_prop (
       cover (leaves && drain && !stack_open);
       cover (!s_ready && open_q && stack_open && !rst_q);
       cover (!s_ready && pause_q && open_q && stack_open && !rst_q && (count_q == 4'd0));
+    end
+  end
+
+  // Strengthen the induction
+  // The queue's registers follow the reference occupancy, and the picked lane sits at its place
+  // behind the read pointer with its value, while no other queued lane carries the marker.
+  logic [511:0] slot_lane[8];
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < 8; slot = slot + 1) begin : g_slot_view
+      assign slot_lane[slot] = u_dut.g_slot[slot].lane_reg;
+    end
+  endgenerate
+
+  always_ff @(posedge clk) begin
+    if (started && !rst) begin
+      assert (u_dut.count_reg == count_q);
+      if (tracking_q) assert (picked_q);
+      assert (u_dut.wr_ptr_reg == (u_dut.rd_ptr_reg + count_q[2:0]));
+      if (!rst_q) begin
+        assert (u_dut.open_reg == send_open_q);
+        assert (u_dut.ready_reg == (open_q && !pause_q && (count_q <= ROOM_LIMIT)));
+      end else begin
+        assert (!u_dut.ready_reg && !u_dut.open_reg);
+      end
+      for (int j = 0; j < 8; j++) begin
+        logic [2:0] offset;
+        offset = 3'(j) - u_dut.rd_ptr_reg;
+        if ({1'b0, offset} < count_q) begin
+          assert (slot_lane[j][MARK_BIT] == (tracking_q && (ahead_q == {1'b0, offset})));
+          if (tracking_q && (ahead_q == {1'b0, offset}))
+            assert (slot_lane[j][VALUE_BIT] == value_q);
+        end
+      end
     end
   end
 

@@ -151,16 +151,14 @@ module lk_lsm_chk (
   // Retrain exit waits for every formerly Active stack and for the parity negotiation
   // The request is registered, so it answers the states of the cycle before.
   a_retrain_exit :
-  assert property (@(posedge clk) disable iff (rst)
-      ((raw_state_req == `LK_ST_ACTIVE) && ($past(
+  assert property (@(posedge clk) disable iff (rst) ((raw_state_req == `LK_ST_ACTIVE) && ($past(
       raw_state_sts
   ) == `LK_ST_RETRAIN)) |-> ($past(
       formerly_active & ~reached_retrain
   ) == 2'b00));
 
   a_retrain_exit_parity :
-  assert property (@(posedge clk) disable iff (rst)
-      ((raw_state_req == `LK_ST_ACTIVE) && ($past(
+  assert property (@(posedge clk) disable iff (rst) ((raw_state_req == `LK_ST_ACTIVE) && ($past(
       raw_state_sts
   ) == `LK_ST_RETRAIN)) |-> $past(
       par_done
@@ -178,8 +176,7 @@ module lk_lsm_chk (
   assign enabled = {2{cfg_valid}} & cfg_stack_en;
 
   a_linkreset_req :
-  assert property (@(posedge clk) disable iff (rst)
-      (raw_state_req == `LK_ST_LINKRESET) |-> ($past(
+  assert property (@(posedge clk) disable iff (rst) (raw_state_req == `LK_ST_LINKRESET) |-> ($past(
       sts_disabled & enabled
   ) == 2'b00));
 

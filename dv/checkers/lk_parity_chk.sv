@@ -203,11 +203,7 @@ module lk_parity_chk (
   ));
 
   a_tx_en_after_send :
-  assert property (@(posedge clk) disable iff (rst) $rose(
-      par_tx_en
-  ) |-> $past(
-      req_sent_q
-  ));
+  assert property (@(posedge clk) disable iff (rst) $rose(par_tx_en) |-> $past(req_sent_q));
 
   a_rx_en_set :
   assert property (@(posedge clk) disable iff (rst) $rose(

@@ -240,7 +240,8 @@ module lk_sb_chk (
   endfunction
 
   function automatic logic [1:0] class_of(input logic [`LK_OPC_W-1:0] opc);
-    if ((opc == `LK_OPC_LM_REQ) || (opc == `LK_OPC_LM_RSP) || (opc == `LK_OPC_LM_PMNAK)) return 2'd0;
+    if ((opc == `LK_OPC_LM_REQ) || (opc == `LK_OPC_LM_RSP) || (opc == `LK_OPC_LM_PMNAK))
+      return 2'd0;
     if ((opc == `LK_OPC_PAR_REQ) || (opc == `LK_OPC_PAR_ACK) || (opc == `LK_OPC_PAR_NAK))
       return 2'd1;
     if (opc == `LK_OPC_ADV_STALL) return 2'd2;
@@ -263,9 +264,9 @@ module lk_sb_chk (
 
   always_comb begin
     for (int c = 0; c < 4; c++) begin
-      owed_pop[c] = sent && (sent_class == 2'(c));
+      owed_pop[c]  = sent && (sent_class == 2'(c));
       owed_left[c] = owed_q[c] - {1'b0, owed_pop[c]};
-      waiting[c] = owed_q[c] > ((m_sb_valid && (sent_class == 2'(c))) ? 2'd1 : 2'd0);
+      waiting[c]   = owed_q[c] > ((m_sb_valid && (sent_class == 2'(c))) ? 2'd1 : 2'd0);
     end
   end
 

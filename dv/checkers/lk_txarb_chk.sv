@@ -696,7 +696,8 @@ module lk_txarb_chk (
           end
         end
         if (!send_open[stack] || stack_flush[stack]) head_expect[stack] = 3'd0;
-        else if (ref_count_q == 4'd0) head_expect[stack] = port_accept[stack] ? port_lanes[stack] : 3'd0;
+        else if (ref_count_q == 4'd0)
+          head_expect[stack] = port_accept[stack] ? port_lanes[stack] : 3'd0;
         else if (ref_count_q >= 4'd4) head_expect[stack] = 3'd4;
         else head_expect[stack] = ref_count_q[2:0];
         ref_count[stack] = ref_count_q;
