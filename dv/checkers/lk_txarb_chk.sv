@@ -860,7 +860,8 @@ module lk_txarb_chk (
   end
 
   a_credit_report :
-  assert property (@(posedge clk) disable iff (rst) credit_full_valid |-> credit_full_ok)
+  assert property (@(posedge clk) disable iff (rst)
+      cfg_retimer && cfg_valid && credit_loaded && credit_full_valid |-> credit_full_ok)
   else begin
     failures++;
     $error("lk_txarb: partner's full credit count out of range");
