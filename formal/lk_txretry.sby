@@ -13,7 +13,8 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -I. lk_txretry.v lk_crc_s1.v lk_ram_1p_free.sv lk_txretry_prop.sv --top lk_txretry_prop
+prove: read_slang -I. lk_txretry.v lk_crc_s1.v lk_ram_1p_free.sv lk_txretry_prop.sv --top lk_txretry_prop
+cover: read_slang -DQUIET_DATA -I. lk_txretry.v lk_crc_s1.v lk_ram_1p_free.sv lk_txretry_prop.sv --top lk_txretry_prop
 memory_map -rom-only
 prep -top lk_txretry_prop
 

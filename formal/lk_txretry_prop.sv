@@ -254,6 +254,16 @@ module lk_txretry_prop (
     end
   end
 
+`ifdef QUIET_DATA
+  // Hold the data at zero in the cover search
+  // No cover looks at data, and this keeps the 2048-bit CRC stage and the replayed data out of
+  // the search.
+  always_comb begin
+    assume (t1_data == '0);
+    assume (u_dut.u_ram.rdata == '0);
+  end
+`endif
+
   // Reach the interesting cases
   always_ff @(posedge clk) begin
     if (started && !rst && !clear) begin
