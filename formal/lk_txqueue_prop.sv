@@ -5,6 +5,7 @@ module lk_txqueue_prop (
     input logic rst,
     input logic fmt_68b,
     input logic stack_open,
+    input logic drain,
     input logic flush,
     input logic pause,
     input logic s_valid,
@@ -34,7 +35,7 @@ module lk_txqueue_prop (
       .rst              (rst),
       .fmt_68b          (fmt_68b),
       .stack_open       (stack_open),
-      .drain            (1'b0),
+      .drain            (drain),
       .flush            (flush),
       .pause            (pause),
       .s_valid          (s_valid),
@@ -80,6 +81,8 @@ module lk_txqueue_prop (
   // Follow one lane, picked at an arbitrary time
   logic fmt_q;
   logic open_q;
+  logic send_open;
+  logic send_open_q;
   logic pause_q;
   logic rst_q;
   logic picked_q;
@@ -127,10 +130,11 @@ module lk_txqueue_prop (
 
   // Update the reference occupancy and the picked lane's place
   always_ff @(posedge clk) begin
-    fmt_q  <= fmt_68b;
+    fmt_q <= fmt_68b;
     open_q <= stack_open;
+    send_open_q <= send_open;
     pause_q <= pause;
-    rst_q  <= rst;
+    rst_q <= rst;
     if (rst) begin
       count_q    <= 4'd0;
       picked_q   <= 1'b0;
@@ -152,9 +156,12 @@ module lk_txqueue_prop (
   end
 
   // Check occupancy, ready and the head
+  // A closed port still sends its queued lanes while the queue drains.
+  assign send_open = stack_open || drain;
+
   always_comb begin
     if (!started || rst) head_expect = 3'd0;
-    else if (!stack_open || flush) head_expect = 3'd0;
+    else if (!send_open || flush) head_expect = 3'd0;
     else if (count_q == 4'd0) head_expect = push_count;
     else if (count_q >= 4'd4) head_expect = 3'd4;
     else head_expect = count_q[2:0];
@@ -165,8 +172,10 @@ module lk_txqueue_prop (
       assert (count_q <= SLOTS);
       assert (head_count == head_expect);
       assert (queue_empty == (count_q == 4'd0));
-      if (!flush && (stack_open == open_q)) assert (head_count_onehot == (5'd1 << head_count));
-      if (!open_q) assert (head_count_onehot == 5'd1);
+      if (!flush && (stack_open == open_q) && (send_open == send_open_q)) begin
+        assert (head_count_onehot == (5'd1 << head_count));
+      end
+      if (!send_open_q) assert (head_count_onehot == 5'd1);
       assert (!s_ready || (!rst_q && open_q && stack_open && !pause_q && (count_q <= ROOM_LIMIT)));
       assert (s_ready || rst_q || !open_q || !stack_open || pause_q || (count_q > ROOM_LIMIT));
       assert (!tracking_q || (ahead_q < count_q));
@@ -185,8 +194,44 @@ module lk_txqueue_prop (
       cover (tracking_q && (ahead_q == 4'd7));
       cover (pick_now && (count_q == 4'd0) && (pop_count > {1'b0, pick_lane}));
       cover (tracking_q && flush);
+      cover (leaves && drain && !stack_open);
       cover (!s_ready && open_q && stack_open && !rst_q);
       cover (!s_ready && pause_q && open_q && stack_open && !rst_q && (count_q == 4'd0));
+    end
+  end
+
+  // Strengthen the induction
+  // The queue's registers follow the reference occupancy, and the picked lane sits at its place
+  // behind the read pointer with its value, while no other queued lane carries the marker.
+  logic [511:0] slot_lane[8];
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < 8; slot = slot + 1) begin : g_slot_view
+      assign slot_lane[slot] = u_dut.g_slot[slot].lane_reg;
+    end
+  endgenerate
+
+  always_ff @(posedge clk) begin
+    if (started && !rst) begin
+      assert (u_dut.count_reg == count_q);
+      if (tracking_q) assert (picked_q);
+      assert (u_dut.wr_ptr_reg == (u_dut.rd_ptr_reg + count_q[2:0]));
+      if (!rst_q) begin
+        assert (u_dut.open_reg == send_open_q);
+        assert (u_dut.ready_reg == (open_q && !pause_q && (count_q <= ROOM_LIMIT)));
+      end else begin
+        assert (!u_dut.ready_reg && !u_dut.open_reg);
+      end
+      for (int j = 0; j < 8; j++) begin
+        logic [2:0] offset;
+        offset = 3'(j) - u_dut.rd_ptr_reg;
+        if ({1'b0, offset} < count_q) begin
+          assert (slot_lane[j][MARK_BIT] == (tracking_q && (ahead_q == {1'b0, offset})));
+          if (tracking_q && (ahead_q == {1'b0, offset}))
+            assert (slot_lane[j][VALUE_BIT] == value_q);
+        end
+      end
     end
   end
 
