@@ -226,8 +226,17 @@ FORMAL_TIMEOUT ?= 300
 formal:
 	@formal/run.sh $(FORMAL_DIR) $(FORMAL_JOBS) $(FORMAL_TIMEOUT)
 
+# Line, branch and cover point coverage of the design in Verilator, over every
+# test of the list and every unit testbench, against the required 90%
+COVERAGE_JOBS ?= $(shell nproc)
+COVERAGE_DIR  := $(BUILD)/coverage
+COVERAGE_MIN  := 90
+
+coverage:
+	@dv/coverage/run.sh $(COVERAGE_DIR) $(COVERAGE_JOBS) $(TEST_TIMEOUT) $(COVERAGE_MIN)
+
 # Targets not built yet
-coverage pnr:
+pnr:
 	@echo "$@: not built yet, so this check fails"
 	@exit 1
 

@@ -4,6 +4,8 @@ set -u
 
 # Read the arguments
 # SEED, when set, replaces the seeds of the list, and no unit name means every unit.
+# UNIT_VL_FLAGS adds build options, and with UNIT_COVERAGE_DIR set every run
+# writes its coverage data there.
 if test $# -lt 3; then
   echo "usage: dv/unit/run.sh RESULTS JOBS LIMIT [NAME..]" >&2
   exit 2
@@ -28,17 +30,18 @@ test -n "$rows" || exit 0
 run_unit() {
   local name=$1 top=$2 files=$3 dpi=$4
   shift 4
-  local dir=$out/unit-$name src=""
+  local dir=$out/unit-$name src="" cover=""
   test "$dpi" = "-" || src=$dpi
   if test -n "${SEED:-}"; then set -- "$SEED"; fi
   rm -rf "$dir" && mkdir -p "$dir"
   echo "unit: building $name"
   verilator --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique -j 0 \
-    -Wno-fatal -Irtl --top-module "$top" -f "$files" $src -LDFLAGS -lz -Mdir "$dir/obj" -o Vtb \
+    -Wno-fatal -Irtl ${UNIT_VL_FLAGS:-} --top-module "$top" -f "$files" $src -LDFLAGS -lz -Mdir "$dir/obj" -o Vtb \
     > "$dir/build.log" 2>&1 || echo "unit: $name did not build, see $dir/build.log"
   for seed in "$@"; do
+    test -z "${UNIT_COVERAGE_DIR:-}" || cover=+verilator+coverage+file+$UNIT_COVERAGE_DIR/unit-$name.$seed.dat
     dv/verdict.sh "$out/unit-$name.$seed.result" "unit-$name $seed" "$limit" "$dir/obj/Vtb" "$dir/run.$seed.log" \
-      "$dir/obj/Vtb" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed"
+      "$dir/obj/Vtb" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" $cover
   done
 }
 
