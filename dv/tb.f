@@ -2,6 +2,7 @@
 +incdir+dv/env
 -f rtl/lk_adapter.f
 dv/models/fakeram7_64x256.v
+dv/checkers/lk_adapter_chk.sv
 dv/checkers/lk_capx_chk.sv
 dv/checkers/lk_lsm_chk.sv
 dv/checkers/lk_parity_chk.sv
@@ -14,6 +15,7 @@ dv/checkers/lk_rxretry_chk.sv
 dv/checkers/lk_sb_chk.sv
 dv/checkers/lk_txarb_chk.sv
 dv/checkers/lk_txfmt_chk.sv
+dv/checkers/lk_txgearbox_chk.sv
 dv/checkers/lk_txretry_chk.sv
 dv/tb_side_if.sv
 dv/tb_pkg.sv

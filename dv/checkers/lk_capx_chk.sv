@@ -212,6 +212,20 @@ module lk_capx_chk (
   c_stall_restart :
   cover property (@(posedge clk) disable iff (rst) rx_stall && running && (timer_reg != 0));
 
+  // Count the stall restarts of the running exchange
+  logic [1:0] restarts_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst || !running) begin
+      restarts_reg <= 2'd0;
+    end else if (rx_stall && (timer_reg != 0) && (restarts_reg != 2'd3)) begin
+      restarts_reg <= restarts_reg + 2'd1;
+    end
+  end
+
+  c_stalls_then_timeout :
+  cover property (@(posedge clk) disable iff (rst) ue_cap_timeout && (restarts_reg >= 2'd2));
+
   // A kept advertisement lives at most one exchange timeout in RESET
   a_keep_age_range :
   assert property (@(posedge clk) disable iff (rst) keep_age_reg < `LK_TIMEOUT_TICKS);

@@ -239,6 +239,26 @@ module lk_rxretry_chk (
   a_units_with_link :
   assert property (r2_valid |-> raw_active || raw_active_prev);
 
+  // Latency-optimized second halves
+  c_tail_fail_after_release :
+  cover property (r2_valid && cfg_retry && fmt_lat && !raw_reset_seen && half_open && marker_valid &&
+      r2_part[1] && !r2_crc_ok[1]);
+
+  // Remember an episode that the released first half ended
+  logic head_ended_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst || !marker_valid) begin
+      head_ended_reg <= 1'b0;
+    end else if (episode_prev && !episode) begin
+      head_ended_reg <= 1'b1;
+    end
+  end
+
+  c_tail_fail_after_episode_end :
+  cover property (r2_valid && cfg_retry && fmt_lat && !raw_reset_seen && half_open && marker_valid &&
+      r2_part[1] && !r2_crc_ok[1] && (head_ended_reg || (episode_prev && !episode)));
+
 endmodule
 
 bind lk_rxretry lk_rxretry_chk u_lk_rxretry_chk (

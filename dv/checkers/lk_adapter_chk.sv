@@ -1,0 +1,223 @@
+// Adapter cover points
+
+module lk_adapter_chk (
+    clk,
+    rst,
+    cfg_valid,
+    cfg_fmt,
+    cfg_mux,
+    cfg_retimer,
+    raw_state_req,
+    raw_linkerror_req,
+    flit0_state_sts,
+    flit1_state_sts,
+    s_flit0_valid,
+    s_flit0_ready,
+    s_flit1_valid,
+    s_flit1_ready,
+    m_raw_valid,
+    m_raw_ready,
+    tx_may_send,
+    credit_ok,
+    replay_busy,
+    rx_ack_valid,
+    rx_ack_nak,
+    par_rx_en,
+    par_rx_n,
+    rx_par_block
+);
+  `include "lk_defs.vh"
+
+  input logic clk;
+  input logic rst;
+  input logic cfg_valid;
+  input logic [`LK_FMT_W-1:0] cfg_fmt;
+  input logic [`LK_MUX_W-1:0] cfg_mux;
+  input logic cfg_retimer;
+  input logic [`LK_STATE_W-1:0] raw_state_req;
+  input logic raw_linkerror_req;
+  input logic [`LK_STATE_W-1:0] flit0_state_sts;
+  input logic [`LK_STATE_W-1:0] flit1_state_sts;
+  input logic s_flit0_valid;
+  input logic s_flit0_ready;
+  input logic s_flit1_valid;
+  input logic s_flit1_ready;
+  input logic m_raw_valid;
+  input logic m_raw_ready;
+  input logic tx_may_send;
+  input logic credit_ok;
+  input logic replay_busy;
+  input logic rx_ack_valid;
+  input logic rx_ack_nak;
+  input logic par_rx_en;
+  input logic [`LK_PAR_N_W-1:0] par_rx_n;
+  input logic rx_par_block;
+
+  localparam int STREAM_BEATS = 32;
+
+  logic [1:0][`LK_STATE_W-1:0] state;
+  logic [1:0][`LK_STATE_W-1:0] state_prev;
+  logic [1:0] taken;
+  logic [1:0][5:0] streak_reg;
+  logic [1:0] streamed_reg;
+
+  assign state[0] = flit0_state_sts;
+  assign state[1] = flit1_state_sts;
+  assign taken[0] = s_flit0_valid && s_flit0_ready;
+  assign taken[1] = s_flit1_valid && s_flit1_ready;
+
+  always_ff @(posedge clk) begin
+    state_prev <= state;
+  end
+
+  // A stack status change of either stack
+  function automatic logic moved(input logic [`LK_STATE_W-1:0] from, input logic [`LK_STATE_W-1:0] to);
+    moved = 1'b0;
+    for (int stack = 0; stack < 2; stack++) begin
+      if ((state_prev[stack] == from) && (state[stack] == to)) moved = 1'b1;
+    end
+  endfunction
+
+  function automatic logic left(input logic [`LK_STATE_W-1:0] from);
+    left = 1'b0;
+    for (int stack = 0; stack < 2; stack++) begin
+      if ((state_prev[stack] == from) && (state[stack] != from)) left = 1'b1;
+    end
+  endfunction
+
+  // Follow the other stack's streaming while one stack is in L1
+  // A stack counts as streaming at the full rate once its port took a beat in
+  // STREAM_BEATS cycles in a row during the L1 stay.
+  always_ff @(posedge clk) begin
+    for (int stack = 0; stack < 2; stack++) begin
+      if (rst || (state[stack] != `LK_ST_L1) || !taken[1-stack]) begin
+        streak_reg[stack] <= '0;
+      end else if (streak_reg[stack] != 6'(STREAM_BEATS)) begin
+        streak_reg[stack] <= streak_reg[stack] + 6'd1;
+      end
+      if (rst || (state[stack] != `LK_ST_L1)) begin
+        streamed_reg[stack] <= 1'b0;
+      end else if (streak_reg[stack] == 6'(STREAM_BEATS)) begin
+        streamed_reg[stack] <= 1'b1;
+      end
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // Negotiated formats and modes
+  c_fmt_raw :
+  cover property (cfg_valid && (cfg_fmt == `LK_FMT_RAW));
+  c_fmt_std :
+  cover property (cfg_valid && (cfg_fmt == `LK_FMT_STD));
+  c_fmt_lat :
+  cover property (cfg_valid && (cfg_fmt == `LK_FMT_LAT));
+  c_fmt_latspare :
+  cover property (cfg_valid && (cfg_fmt == `LK_FMT_LATSPARE));
+  c_fmt_68b :
+  cover property (cfg_valid && (cfg_fmt == `LK_FMT_68B));
+  c_mux_single :
+  cover property (cfg_valid && (cfg_mux == `LK_MUX_SINGLE));
+  c_mux_static :
+  cover property (cfg_valid && (cfg_mux == `LK_MUX_STATIC));
+  c_mux_dynamic :
+  cover property (cfg_valid && (cfg_mux == `LK_MUX_DYNAMIC));
+
+  // Stack states and transitions
+  c_stack_up :
+  cover property (moved(`LK_ST_RESET, `LK_ST_ACTIVE));
+  c_stack_retrain :
+  cover property (moved(`LK_ST_ACTIVE, `LK_ST_RETRAIN));
+  c_stack_retrain_exit :
+  cover property (moved(`LK_ST_RETRAIN, `LK_ST_ACTIVE));
+  c_stack_l1 :
+  cover property (moved(`LK_ST_ACTIVE, `LK_ST_L1));
+  c_stack_l1_wake :
+  cover property (moved(`LK_ST_L1, `LK_ST_ACTIVE));
+  c_stack_l2 :
+  cover property (moved(`LK_ST_ACTIVE, `LK_ST_L2));
+  c_stack_l2_exit :
+  cover property (left(`LK_ST_L2));
+  c_stack_linkreset :
+  cover property (moved(`LK_ST_ACTIVE, `LK_ST_LINKRESET));
+  c_stack_linkreset_exit :
+  cover property (left(`LK_ST_LINKRESET));
+  c_stack_disabled :
+  cover property (moved(`LK_ST_ACTIVE, `LK_ST_DISABLED));
+  c_stack_disabled_exit :
+  cover property (left(`LK_ST_DISABLED));
+  c_stack_linkerror :
+  cover property ((state[0] == `LK_ST_LINKERROR) && (state_prev[0] != `LK_ST_LINKERROR) ||
+      (state[1] == `LK_ST_LINKERROR) && (state_prev[1] != `LK_ST_LINKERROR));
+  c_stack_linkerror_exit :
+  cover property (moved(`LK_ST_LINKERROR, `LK_ST_RESET));
+
+  // Raw interface requests
+  c_req_active :
+  cover property (raw_state_req == `LK_ST_ACTIVE);
+  c_req_retrain :
+  cover property (raw_state_req == `LK_ST_RETRAIN);
+  c_req_l1 :
+  cover property (raw_state_req == `LK_ST_L1);
+  c_req_l2 :
+  cover property (raw_state_req == `LK_ST_L2);
+  c_req_linkreset :
+  cover property (raw_state_req == `LK_ST_LINKRESET);
+  c_req_disabled :
+  cover property (raw_state_req == `LK_ST_DISABLED);
+  c_req_linkerror :
+  cover property (raw_linkerror_req);
+
+  // Flow control
+  c_raw_backpressure :
+  cover property (m_raw_valid && !m_raw_ready);
+  c_credit_exhausted :
+  cover property (cfg_valid && cfg_retimer && tx_may_send && !credit_ok);
+
+  // Retry
+  c_nak_in_replay :
+  cover property (rx_ack_valid && rx_ack_nak && replay_busy);
+
+  // Received parity blocks per N
+  c_rx_block_n1 :
+  cover property (par_rx_en && rx_par_block && (par_rx_n == `LK_PAR_N1));
+  c_rx_block_n2 :
+  cover property (par_rx_en && rx_par_block && (par_rx_n == `LK_PAR_N2));
+  c_rx_block_n4 :
+  cover property (par_rx_en && rx_par_block && (par_rx_n == `LK_PAR_N4));
+
+  // One stack wakes from L1 after the other streamed at the full rate
+  c_l1_other_streams_wake :
+  cover property ((streamed_reg[0] && (state_prev[0] == `LK_ST_L1) && (state[0] == `LK_ST_ACTIVE)) ||
+      (streamed_reg[1] && (state_prev[1] == `LK_ST_L1) && (state[1] == `LK_ST_ACTIVE)));
+
+endmodule
+
+bind lk_adapter lk_adapter_chk u_lk_adapter_chk (
+    .clk(clk),
+    .rst(rst),
+    .cfg_valid(cfg_valid),
+    .cfg_fmt(cfg_fmt),
+    .cfg_mux(cfg_mux),
+    .cfg_retimer(cfg_retimer),
+    .raw_state_req(raw_state_req),
+    .raw_linkerror_req(raw_linkerror_req),
+    .flit0_state_sts(flit0_state_sts),
+    .flit1_state_sts(flit1_state_sts),
+    .s_flit0_valid(s_flit0_valid),
+    .s_flit0_ready(s_flit0_ready),
+    .s_flit1_valid(s_flit1_valid),
+    .s_flit1_ready(s_flit1_ready),
+    .m_raw_valid(m_raw_valid),
+    .m_raw_ready(m_raw_ready),
+    .tx_may_send(tx_may_send),
+    .credit_ok(credit_ok),
+    .replay_busy(replay_busy),
+    .rx_ack_valid(rx_ack_valid),
+    .rx_ack_nak(rx_ack_nak),
+    .par_rx_en(par_rx_en),
+    .par_rx_n(par_rx_n),
+    .rx_par_block(rx_par_block)
+);
