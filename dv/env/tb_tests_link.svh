@@ -298,6 +298,8 @@ class test_link extends test_traffic;
       "linkreset_one_stack":       down_one_stack(`LK_ST_LINKRESET);
       "disabled_one_stack":        down_one_stack(`LK_ST_DISABLED);
       "linkreset_disabled_same_time": linkreset_disabled();
+      "linkreset_both_stacks":     linkreset_both_stacks();
+      "linkreset_one_side":        linkreset_one_side();
       "linkerror_over_disabled":   linkerror_over_disabled();
       "linkerror_kept_request":    linkerror_kept_request();
       "retrain_slow_stack":        retrain_slow_stack();
@@ -637,6 +639,71 @@ class test_link extends test_traffic;
     wait_both(1, `LK_ST_ACTIVE, 20000);
     stack_restart(1);
     for (int s = 0; s < 2; s++) env.start_traffic(s, 1, 400, 100);
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+  endtask
+
+  // LINKRESET on both stacks takes the raw interface to LINKRESET
+  task automatic linkreset_both_stacks();
+    bringup_and_stream(300, 300);
+    env.wait_delivered(drain_limit);
+    env.cycles(100);
+    raw_req_seen[0] = '0;
+    raw_req_seen[1] = '0;
+    tb_log::note(name, "both stacks request LINKRESET on both sides");
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) request(s, k, `LK_ST_LINKRESET);
+    wait_phy(PHY_LINKRESET, 20000);
+    for (int s = 0; s < 2; s++) begin
+      expect_true(raw_req_seen[s][`LK_ST_LINKRESET], $sformatf("%s never requested LINKRESET on the raw interface", side_name(s)));
+      expect_true(!raw_req_seen[s][`LK_ST_DISABLED], $sformatf("%s requested DISABLED on the raw interface", side_name(s)));
+    end
+    for (int k = 0; k < 2; k++) wait_both(k, `LK_ST_LINKRESET, 200);
+    env.cycles(100);
+    tb_log::note(name, "protocol layers return to NOP and request ACTIVE");
+    for (int k = 0; k < 2; k++) reactivate(k);
+    env.wait_link_up(40000);
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) env.start_traffic(s, k, 300, 80);
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+  endtask
+
+  // LINKRESET asked by one side only: the partner grants it and its stack goes down too
+  task automatic linkreset_one_side();
+    bringup_and_stream(300, 300);
+    env.wait_delivered(drain_limit);
+    env.cycles(100);
+    raw_req_seen[0] = '0;
+    raw_req_seen[1] = '0;
+    tb_log::note(name, "A's stack 1 requests LINKRESET while B's protocol layer keeps requesting ACTIVE");
+    request(0, 1, `LK_ST_LINKRESET);
+    wait_both(1, `LK_ST_LINKRESET, 2000);
+    env.cycles(100);
+    for (int s = 0; s < 2; s++) begin
+      expect_true(env.vif[s].flit_state_sts[0] == `LK_ST_ACTIVE, $sformatf("%s stack 0 left Active", side_name(s)));
+      expect_true(!raw_req_seen[s][`LK_ST_LINKRESET] && !raw_req_seen[s][`LK_ST_DISABLED],
+                  $sformatf("%s requested a raw state change with stack 0 still Active", side_name(s)));
+    end
+    expect_true(env.phy.state == PHY_ACTIVE, "raw interface left Active");
+
+    // B's request for ACTIVE, kept through the partner's LINKRESET, does not count
+    tb_log::note(name, "A's protocol layer requests ACTIVE again, B's keeps its old request");
+    request(0, 1, `LK_REQ_NOP);
+    env.cycles(20);
+    request(0, 1, `LK_ST_ACTIVE);
+    for (int i = 0; i < 1000; i++) begin
+      env.cycles(1);
+      if (env.vif[1].flit_state_sts[1] == `LK_ST_ACTIVE) break;
+    end
+    expect_true(env.vif[1].flit_state_sts[1] != `LK_ST_ACTIVE,
+                "B's stack 1 came back Active on a request kept through the partner's LINKRESET");
+    tb_log::note(name, "B's protocol layer returns to NOP and requests ACTIVE");
+    request(1, 1, `LK_REQ_NOP);
+    env.cycles(20);
+    request(1, 1, `LK_ST_ACTIVE);
+    wait_both(1, `LK_ST_ACTIVE, 20000);
+    for (int s = 0; s < 2; s++) env.start_traffic(s, 1, 300, 80);
     env.wait_delivered(drain_limit);
     env.cycles(200);
   endtask
@@ -1043,7 +1110,7 @@ function automatic tb_test make_link_test(tb_env env, string name);
   case (name)
     "l1_streaming_share", "l1_both_stacks", "l2_entry_exit", "pm_nak_unacked", "pm_nak_crossing", "linkreset_one_stack",
     "disabled_one_stack", "linkreset_disabled_same_time", "linkerror_over_disabled", "retrain_slow_stack",
-    "linkerror_kept_request",
+    "linkerror_kept_request", "linkreset_both_stacks", "linkreset_one_side",
     "apb_reset_access": begin
       test_link t;
       t = new(env, name);
