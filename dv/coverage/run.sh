@@ -32,6 +32,8 @@ out=$(cd "$out" && pwd)
 # Build the top-level testbench with coverage
 flags="--binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j $jobs"
 cover="--coverage-line --coverage-user $config"
+# Build each unit testbench on one core, because JOBS of them build at once
+unit_flags="$cover -j 1"
 dpi=$(sed -e 's/#.*//' dv/dpi.list)
 echo "coverage: building the top-level testbench, log in $out/build.log"
 if ! verilator $flags $cover --top-module $tb_top -f $tb_list $dpi -LDFLAGS -lz -Mdir "$out/obj" -o Vtb \
@@ -59,7 +61,7 @@ xargs -P "$jobs" -L 1 bash -c 'run_row "$@" || true' _ <<< "$rows"
 # Run the unit testbenches with coverage
 units=$(grep -v '^#' $unit_list | awk 'NF >= 5 {runs += NF - 4} END {print runs + 0}')
 echo "coverage: unit testbenches of $unit_list, $units runs"
-UNIT_VL_FLAGS="$cover" UNIT_COVERAGE_DIR="$out/data" dv/unit/run.sh "$out/runs" "$jobs" "$limit"
+UNIT_VL_FLAGS="$unit_flags" UNIT_COVERAGE_DIR="$out/data" dv/unit/run.sh "$out/runs" "$jobs" "$limit"
 
 # Judge the runs
 # Only passing runs add coverage. The data of a failing run is moved aside.
