@@ -913,7 +913,20 @@ class test_retimer_link extends test_traffic;
     int seen;
     int n;
     int start_units;
+    int locked;
     units = fmt_68b ? ((credits - 2) * 16) / 17 : credits - 2;
+
+    // Size a 68B burst by the credit that is free at its start
+    // A group can end inside a beat, so the sender keeps the credit of the fill NOP that completes
+    // that beat. The credit of a fill NOP whose tail waits and the retimer's part credit are not
+    // free either, and together they can exceed the two credits of slack above.
+    if (fmt_68b) begin
+      locked = (env.mon[0].data_count + (env.mon[0].ub_len != 0 ? `LK_68B_GROUP_BYTES - env.mon[0].ub_len : 0)) / 16 -
+               16 * env.partner[1].rt_returned;
+      if ((credits * 16 - locked - 17) / 17 < units) units = (credits * 16 - locked - 17) / 17;
+      tb_log::note(name, $sformatf("burst of %0d groups: %0d of %0d sixteenths of a credit not yet returned", units,
+                                   locked, credits * 16));
+    end
     start_units = env.mon[0].new_units;
     env.proto[0][0].lanes_68b = 4;
     env.start_traffic(0, 0, fmt_68b ? units * 4 : units, 100);
