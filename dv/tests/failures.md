@@ -112,3 +112,29 @@ of the third flit. The timer replay then supplies the NOP that the case corrupts
 transmit pipeline model (unit stored as a replay starts) is a unit-level case of the transmit retry
 block and has no top-level test. The stream monitor checks its effect on the wire (explicit and
 implicit numbers).
+
+## Failures on further seeds
+
+These come from runs of the listed tests on seeds other than the listed ones. Each failing seed
+is now a row of the test list and of the known failures.
+
+### Replay that skips acknowledged units at phase 64
+
+Tests: `parity_latspare_random 2`, `parity_latspare_random 3`.
+
+Stimulus: latency-optimized format with spare bytes, static two-stack mode, parity N=1 from B to
+A, random bit errors at 2,000 ppm. After 13 parity blocks every B>A flit starts at phase 64. A
+random error hits the second half of a B>A NOP, so A starts an error episode and sends NAK 42,
+while the explicit unit 42 ends the episode at once and A goes on acknowledging 44, 46 and so on,
+two units every two cycles.
+
+Expected: B replays from unit 43 and skips the units that the acks free, as the specification
+allows. A unit that is started is completed before the transmitter idles (Stream, phase and
+idle), and in static mode no two adjacent slots carry the same stack (Multiplexing and slot
+rules), so a NOP slot must separate two stack 1 units that the skip brings together.
+
+Seen (seed 2): from cycle 3821 B sends only the odd units 45, 47, ... 63, each with its explicit
+number, and leaves the raw cycle after each unit's first 192 bytes empty before sending its last
+64 bytes. Units 45 and 47 (both stack 1) sit in adjacent slots. The monitor reports "raw cycle
+left empty with a payload unit 192 bytes sent" and "static mode: stack 1 in adjacent slots" from
+cycle 3822 until the error limit. Seed 3 shows the same from cycle 3870.
