@@ -162,7 +162,7 @@ class tb_monitor;
     end
     if (d < 128 || !have_ack) last_ack_num = num;
     have_ack = 1'b1;
-    ack_due.push_back(edge_seen + latency);
+    ack_due.push_back(edge_seen + ((rev != null) ? rev.latency : latency));
     ack_num_q.push_back(num);
   endfunction
 
