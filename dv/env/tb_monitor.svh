@@ -245,6 +245,10 @@ class tb_monitor;
       end
       if (replay_start && !nop_since_payload)
         tb_log::error(name, $sformatf("replay from %0d without a leading NOP slot", n));
+      // Check that the replay passes over no unit that is still unacknowledged
+      if (!(have_prev && in_replay && n == 8'(prev_num + 1)) && 8'(n - ack_view) > 1 && 8'(n - ack_view) < 128)
+        tb_log::error(name, $sformatf("replayed unit %0d sent while unit %0d was never acknowledged", n,
+                                      8'(ack_view + 1)));
       if (store_sep[n] && !nop_since_payload)
         tb_log::error(name, $sformatf("replayed unit %0d lost its separator NOP", n));
       if (((store_data[n] ^ image) != 0) || store_kinds[n] != kinds || store_stacks[n] != stacks)

@@ -48,8 +48,9 @@ class tb_partner;
   int                fault;        // testbench self-test only: 1 no replay NOP, 2 window 70, 3 drop a delivery,
                                    // 4 bad CRC, 5 explicit on every flit, 6 NOP body not zero,
                                    // 8 status kept Active in a retrain, 10 parity bit 0 inverted,
-                                   // 11 68B groups placed against a block
+                                   // 11 68B groups placed against a block, 12 first replay one unit late
   int                fault_count;
+  bit                fault_replay_late;
   bit                fin_dp_bit = 1;
   bit                apply_on_fin;
   tb_link_cfg        pending_res;
@@ -544,6 +545,10 @@ class tb_partner;
     replays++;
     replay_active = 1;
     replay_ptr = from;
+    if (fault == 12 && !fault_replay_late) begin
+      fault_replay_late = 1'b1;
+      replay_ptr = 8'(from + 1);
+    end
     replay_nop = 1;
     sep_done = 0;
     timer = 0;

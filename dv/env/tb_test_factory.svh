@@ -271,6 +271,11 @@ function automatic tb_test make_test(tb_env env, string name);
       f = new(env, name, 6, "mon A>B");
       return f;
     end
+    "selftest_replay_skip": begin
+      test_selftest f;
+      f = new(env, name, 12, "mon A>B");
+      return f;
+    end
     "selftest_advertise": begin
       test_selftest f;
       f = new(env, name, 7, "sbmon A");

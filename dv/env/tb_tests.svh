@@ -1139,7 +1139,7 @@ class test_selftest extends test_traffic;
       env.chan[1].ready_mode = READY_RANDOM;
       env.chan[1].ready_pct = 3;
     end
-    if (fault == 1) env.chan[0].add_hit(HIT_BEAT, 300);
+    if (fault == 1 || fault == 12) env.chan[0].add_hit(HIT_BEAT, 300);
     start_reset();
     if (fault == 7) begin
       env.configure();
