@@ -264,7 +264,8 @@ class tb_monitor;
         tb_log::error(name, $sformatf("new unit %0d while replay stopped at %0d", n, prev_num));
       if (in_replay && !nop_since_payload && !(entry_phase && n == 8'(prev_num + 1))) tb_log::error(name, $sformatf("no NOP slot between replay end and new unit %0d", n));
       in_replay_before = in_replay;
-      in_replay = 1'b0;
+      // Units first sent by the replay after Active entry are part of that replay
+      in_replay = in_replay && entry_phase && !nop_since_payload && n == 8'(prev_num + 1);
       if (nop_since_payload) entry_phase = 1'b0;
       advance_acks();
       outstanding = n - ack_view;
