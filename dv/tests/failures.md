@@ -118,9 +118,10 @@ implicit numbers).
 These come from runs of the listed tests on seeds other than the listed ones. Each failing seed
 is now a row of the test list and of the known failures.
 
-### Replay that skips acknowledged units at phase 64
+### Replay that skips acknowledged units at a nonzero phase
 
-Tests: `parity_latspare_random 2`, `parity_latspare_random 3`.
+Tests: `parity_latspare_random 2`, `parity_latspare_random 3`, `parity_std_errors 6`,
+`parity_lat_random 6`.
 
 Stimulus: latency-optimized format with spare bytes, static two-stack mode, parity N=1 from B to
 A, random bit errors at 2,000 ppm. After 13 parity blocks every B>A flit starts at phase 64. A
@@ -138,3 +139,11 @@ number, and leaves the raw cycle after each unit's first 192 bytes empty before 
 64 bytes. Units 45 and 47 (both stack 1) sit in adjacent slots. The monitor reports "raw cycle
 left empty with a payload unit 192 bytes sent" and "static mode: stack 1 in adjacent slots" from
 cycle 3822 until the error limit. Seed 3 shows the same from cycle 3870.
+
+The same gap appears in other formats and modes whenever units start at a nonzero phase. In
+`parity_std_errors 6` (standard 256B, single stack, parity N=2 both ways, units at phase 128) a
+B>A replay that skips acknowledged units (164, 166, 167, 169, 172 ...) leaves the raw cycle
+after the first 128 bytes of a unit empty six times from cycle 3425. In `parity_lat_random 6`
+(latency-optimized, dynamic two-stack, parity N=1) an A>B replay that skips units 240, 245, 250
+and 252 does the same five times from cycle 2983. Neither breaks a slot rule, because neither
+mode has one that applies, and both scoreboards see every flit delivered in order.
