@@ -147,3 +147,7 @@ after the first 128 bytes of a unit empty six times from cycle 3425. In `parity_
 (latency-optimized, dynamic two-stack, parity N=1) an A>B replay that skips units 240, 245, 250
 and 252 does the same five times from cycle 2983. Neither breaks a slot rule, because neither
 mode has one that applies, and both scoreboards see every flit delivered in order.
+
+With the Verilator build, `parity_std_errors` seed 3 shows the same gap from cycle 1142 (A>B,
+128 bytes of a unit sent). That seed passes with the default simulator, whose random stimulus
+differs, so it has no row of its own.
