@@ -121,7 +121,7 @@ is now a row of the test list and of the known failures.
 ### Replay that skips acknowledged units at a nonzero phase
 
 Tests: `parity_latspare_random 2`, `parity_latspare_random 3`, `parity_std_errors 6`,
-`parity_lat_random 6`.
+`parity_std_errors 8`, `parity_lat_random 6`.
 
 Stimulus: latency-optimized format with spare bytes, static two-stack mode, parity N=1 from B to
 A, random bit errors at 2,000 ppm. After 13 parity blocks every B>A flit starts at phase 64. A
@@ -145,7 +145,8 @@ The same gap appears in other formats and modes whenever units start at a nonzer
 B>A replay that skips acknowledged units (164, 166, 167, 169, 172 ...) leaves the raw cycle
 after the first 128 bytes of a unit empty six times from cycle 3425. In `parity_lat_random 6`
 (latency-optimized, dynamic two-stack, parity N=1) an A>B replay that skips units 240, 245, 250
-and 252 does the same five times from cycle 2983. Neither breaks a slot rule, because neither
+and 252 does the same five times from cycle 2983. `parity_std_errors 8` shows it from cycle 1137
+in a B>A replay that skips unit 32. Neither breaks a slot rule, because neither
 mode has one that applies, and both scoreboards see every flit delivered in order.
 
 With the Verilator build, `parity_std_errors` seed 3 shows the same gap from cycle 1142 (A>B,
