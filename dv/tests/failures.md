@@ -152,3 +152,19 @@ mode has one that applies, and both scoreboards see every flit delivered in orde
 With the Verilator build, `parity_std_errors` seed 3 shows the same gap from cycle 1142 (A>B,
 128 bytes of a unit sent). That seed passes with the default simulator, whose random stimulus
 differs, so it has no row of its own.
+
+### Receive gearbox assertion at a retrain (not decided)
+
+Test: `retrain_lat_halves 6` with the Verilator build. The default simulator passes this seed.
+
+Stimulus: latency-optimized format, single stack, parity N=2 both ways, the third retrain of the
+test in mid-traffic at phase 128, with 24 beats in flight lost in each direction.
+
+Seen: two cycles after the raw interface enters RETRAIN (cycle 2132), the bound assertion
+`a_skip_moves_with_beat` of `lk_rxgearbox_chk` in adapter B fails: the announced position of the
+next parity block changed in a cycle without a received beat, and neither reset nor the gearbox
+clear was seen the cycle before. No received beat follows before the exchange of the retrain, so
+nothing at the ports shows whether data would be misplaced. The parity states clear when the raw
+interface enters RETRAIN, so the change may be the expected clear reaching the gearbox a cycle
+after its own clear, which would make the checker too strict. Deciding needs the timing of the
+two clears inside the receive path, which the specification does not give.
