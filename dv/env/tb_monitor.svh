@@ -183,7 +183,7 @@ class tb_monitor;
     end
     if (d < 128 || !have_ack) last_ack_num = num;
     have_ack = 1'b1;
-    ack_due.push_back(edge_seen + latency);
+    ack_due.push_back(edge_seen + ((rev != null) ? rev.latency : latency));
     ack_num_q.push_back(num);
   endfunction
 
@@ -266,6 +266,10 @@ class tb_monitor;
       end
       if (replay_start && !nop_since_payload)
         tb_log::error(name, $sformatf("replay from %0d without a leading NOP slot", n));
+      // Check that the replay passes over no unit that is still unacknowledged
+      if (!(have_prev && in_replay && n == 8'(prev_num + 1)) && 8'(n - ack_view) > 1 && 8'(n - ack_view) < 128)
+        tb_log::error(name, $sformatf("replayed unit %0d sent while unit %0d was never acknowledged", n,
+                                      8'(ack_view + 1)));
       if (store_sep[n] && !nop_since_payload)
         tb_log::error(name, $sformatf("replayed unit %0d lost its separator NOP", n));
       if (((store_data[n] ^ image) != 0) || store_kinds[n] != kinds || store_stacks[n] != stacks)
@@ -281,7 +285,8 @@ class tb_monitor;
         tb_log::error(name, $sformatf("new unit %0d while replay stopped at %0d", n, prev_num));
       if (in_replay && !nop_since_payload && !(entry_phase && n == 8'(prev_num + 1))) tb_log::error(name, $sformatf("no NOP slot between replay end and new unit %0d", n));
       in_replay_before = in_replay;
-      in_replay = 1'b0;
+      // Units first sent by the replay after Active entry are part of that replay
+      in_replay = in_replay && entry_phase && !nop_since_payload && n == 8'(prev_num + 1);
       if (nop_since_payload) entry_phase = 1'b0;
       advance_acks();
       outstanding = n - ack_view;

@@ -49,9 +49,11 @@ class tb_partner;
                                    // 4 bad CRC, 5 explicit on every flit, 6 NOP body not zero,
                                    // 8 status kept Active in a retrain, 10 parity bit 0 inverted,
                                    // 11 68B groups placed against a block,
-                                   // 12 stack 1 slow to reach RETRAIN while the exit is requested
+                                   // 12 stack 1 slow to reach RETRAIN while the exit is requested,
+                                   // 13 first replay one unit late
   int                fault_count;
   int                slow_retrain_left;
+  bit                fault_replay_late;
   bit                fin_dp_bit = 1;
   bit                apply_on_fin;
   tb_link_cfg        pending_res;
@@ -556,6 +558,10 @@ class tb_partner;
     replays++;
     replay_active = 1;
     replay_ptr = from;
+    if (fault == 13 && !fault_replay_late) begin
+      fault_replay_late = 1'b1;
+      replay_ptr = 8'(from + 1);
+    end
     replay_nop = 1;
     sep_done = 0;
     timer = 0;

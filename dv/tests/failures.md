@@ -99,3 +99,59 @@ of the third flit. The timer replay then supplies the NOP that the case corrupts
 transmit pipeline model (unit stored as a replay starts) is a unit-level case of the transmit retry
 block and has no top-level test. The stream monitor checks its effect on the wire (explicit and
 implicit numbers).
+
+## Failures on further seeds
+
+These come from runs of the listed tests on seeds other than the listed ones. Each failing seed
+is now a row of the test list and of the known failures.
+
+### Replay that skips acknowledged units at a nonzero phase
+
+Tests: `parity_latspare_random 2`, `parity_latspare_random 3`, `parity_std_errors 6`,
+`parity_std_errors 8`, `parity_lat_random 6`.
+
+Stimulus: latency-optimized format with spare bytes, static two-stack mode, parity N=1 from B to
+A, random bit errors at 2,000 ppm. After 13 parity blocks every B>A flit starts at phase 64. A
+random error hits the second half of a B>A NOP, so A starts an error episode and sends NAK 42,
+while the explicit unit 42 ends the episode at once and A goes on acknowledging 44, 46 and so on,
+two units every two cycles.
+
+Expected: B replays from unit 43 and skips the units that the acks free, as the specification
+allows. A unit that is started is completed before the transmitter idles (Stream, phase and
+idle), and in static mode no two adjacent slots carry the same stack (Multiplexing and slot
+rules), so a NOP slot must separate two stack 1 units that the skip brings together.
+
+Seen (seed 2): from cycle 3821 B sends only the odd units 45, 47, ... 63, each with its explicit
+number, and leaves the raw cycle after each unit's first 192 bytes empty before sending its last
+64 bytes. Units 45 and 47 (both stack 1) sit in adjacent slots. The monitor reports "raw cycle
+left empty with a payload unit 192 bytes sent" and "static mode: stack 1 in adjacent slots" from
+cycle 3822 until the error limit. Seed 3 shows the same from cycle 3870.
+
+The same gap appears in other formats and modes whenever units start at a nonzero phase. In
+`parity_std_errors 6` (standard 256B, single stack, parity N=2 both ways, units at phase 128) a
+B>A replay that skips acknowledged units (164, 166, 167, 169, 172 ...) leaves the raw cycle
+after the first 128 bytes of a unit empty six times from cycle 3425. In `parity_lat_random 6`
+(latency-optimized, dynamic two-stack, parity N=1) an A>B replay that skips units 240, 245, 250
+and 252 does the same five times from cycle 2983. `parity_std_errors 8` shows it from cycle 1137
+in a B>A replay that skips unit 32. Neither breaks a slot rule, because neither
+mode has one that applies, and both scoreboards see every flit delivered in order.
+
+With the Verilator build, `parity_std_errors` seed 3 shows the same gap from cycle 1142 (A>B,
+128 bytes of a unit sent). That seed passes with the default simulator, whose random stimulus
+differs, so it has no row of its own.
+
+### Receive gearbox assertion at a retrain (not decided)
+
+Test: `retrain_lat_halves 6` with the Verilator build. The default simulator passes this seed.
+
+Stimulus: latency-optimized format, single stack, parity N=2 both ways, the third retrain of the
+test in mid-traffic at phase 128, with 24 beats in flight lost in each direction.
+
+Seen: two cycles after the raw interface enters RETRAIN (cycle 2132), the bound assertion
+`a_skip_moves_with_beat` of `lk_rxgearbox_chk` in adapter B fails: the announced position of the
+next parity block changed in a cycle without a received beat, and neither reset nor the gearbox
+clear was seen the cycle before. No received beat follows before the exchange of the retrain, so
+nothing at the ports shows whether data would be misplaced. The parity states clear when the raw
+interface enters RETRAIN, so the change may be the expected clear reaching the gearbox a cycle
+after its own clear, which would make the checker too strict. Deciding needs the timing of the
+two clears inside the receive path, which the specification does not give.
