@@ -337,13 +337,19 @@ Replay
    the oldest unacknowledged unit (after a timeout or a retrain). It reproduces the original slot
    pattern: one NOP slot before the first replayed unit, one before every unit that had NOP slots
    between it and the previous stored unit when it was first sent, and one after the last
-   replayed unit before new traffic. A NAK during a replay restarts it from the new NAKed point,
-   unless the replay is already at that unit and its explicit number is still to come, in which
-   case the repeated NAK is ignored. Acks during a replay free entries, and the replay skips
-   them. The first unit sent after such a skip carries its explicit number, so the receiver
-   never derives a wrong implicit number. With a retimer partner, a replayed unit that would
-   leave its tail waiting for credit is completed by a fill NOP paid from the credit reserve, so
-   a replay can carry extra NOP slots. Extra NOP slots never break the slot rules.
+   replayed unit before new traffic. The NOP slots that a replay sends count here too, so a unit
+   first sent behind a replay gets a NOP slot before it when a later replay resends it. A NAK
+   during a replay restarts it from the new NAKed point, unless the replay is already at that
+   unit and its explicit number is still to come, in which case the repeated NAK is ignored.
+   Acks during a replay free entries, and the replay skips them. A cycle in which the replay
+   moves past freed entries sends a fill NOP in place of a unit, so a replayed unit's tail never
+   waits behind the skip and the stream does not rest there. The first unit sent after such a
+   skip carries its explicit number, so the receiver never derives a wrong implicit number. In
+   68B format with parity, the NOP after the last replayed unit is repeated while the stream
+   end is within 544 data bytes of the next block, as `Parity`_ requires. With a retimer
+   partner, a replayed unit that would leave its tail waiting for credit is completed by a fill
+   NOP paid from the credit reserve. A replay can therefore carry extra NOP slots. Extra NOP
+   slots never break the slot rules.
 
 Replay timer and count
    The replay timer is a 9-bit count that saturates at 0x1FF. It advances in every cycle in which
@@ -434,7 +440,9 @@ Transmit latency with parity
    remain, it sends a NOP group (four fill NOP flits, or an ack-carrying group when an ack is
    owed) whether or not payload is waiting, and that group carries the block. While fewer than
    544 data bytes remain and no payload group is sent, it also sends NOP groups, so the stream
-   never rests there, and ``s_flitN_ready`` is low. This adds at most two NOP groups per block.
+   never rests there, and ``s_flitN_ready`` is low. This holds during and after a replay too: a
+   replay that ends there repeats its last NOP group until the stream is past the block. This
+   adds at most two NOP groups per block.
    Credit pacing can hold the stream at such a position, and the ready stays low there.
    Replayed groups and NOP groups can contain a block. In the 256B formats no such rule is
    needed, because a flit and the block ahead of it always fit in two beats.

@@ -229,6 +229,7 @@ module lk_adapter (
   wire [   `LK_WIN_W-1:0] win_used;
   wire                    replay_busy;
   wire                    replay_tail;
+  wire                    trail_near;
   wire                    fill_ok;
   wire                    charge_valid;
   wire [             4:0] charge_chunks;
@@ -409,6 +410,7 @@ module lk_adapter (
       .win_used            (win_used),
       .replay_busy         (replay_busy),
       .replay_tail         (replay_tail),
+      .trail_near          (trail_near),
       .ack_req             (ack_req),
       .tx_ack_done         (tx_ack_done),
       .gb_need_fill        (gb_need_fill),
@@ -451,6 +453,7 @@ module lk_adapter (
       .raw_reset_seen   (raw_reset_seen),
       .credit_ok        (credit_ok),
       .fill_ok          (fill_ok),
+      .trail_near       (trail_near),
       .rx_ack_valid     (rx_ack_valid),
       .rx_ack_num       (rx_ack_num),
       .rx_ack_nak       (rx_ack_nak),

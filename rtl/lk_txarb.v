@@ -29,6 +29,7 @@ module lk_txarb (
     win_used,
     replay_busy,
     replay_tail,
+    trail_near,
     ack_req,
     tx_ack_done,
     gb_need_fill,
@@ -94,6 +95,8 @@ module lk_txarb (
   localparam [PHASE_W-1:0] BLOCK_SIZE_N4 = 0;
   localparam [COUNT_W-1:0] GROUP_ROOM = `LK_68B_GROUP_CHUNKS;
   localparam [COUNT_W-1:0] PORT_ROOM = 2 * `LK_68B_GROUP_CHUNKS;
+  localparam [COUNT_W-1:0] ONE_PAST_ROOM = 3 * `LK_68B_GROUP_CHUNKS;
+  localparam [COUNT_W-1:0] TWO_PAST_ROOM = 4 * `LK_68B_GROUP_CHUNKS;
 
   input wire clk;
   input wire rst;
@@ -123,6 +126,7 @@ module lk_txarb (
   input wire [`LK_WIN_W-1:0] win_used;
   input wire replay_busy;
   input wire replay_tail;
+  output wire trail_near;
   input wire ack_req;
   input wire tx_ack_done;
   input wire gb_need_fill;
@@ -179,6 +183,8 @@ module lk_txarb (
   reg [COUNT_W-1:0] end_count_reg;
   reg group_fits_reg;
   reg port_room_reg;
+  reg room_one_reg;
+  reg room_two_reg;
   reg [COUNT_W-1:0] block_data_next;
   reg [PHASE_W-1:0] block_size_next;
 
@@ -243,6 +249,8 @@ module lk_txarb (
   wire [COUNT_W-1:0] room_after;
   wire group_fits_after;
   wire port_room_after;
+  wire room_one_after;
+  wire room_two_after;
   wire parity_68b;
   wire block_nop_due;
   wire port_pause;
@@ -701,19 +709,37 @@ module lk_txarb (
   assign group_fits_after = !parity_68b || (room_after >= GROUP_ROOM);
   assign port_room_after = !parity_68b || (room_after >= PORT_ROOM);
 
+  // Look one and two words past the stream end for the replay sequencer
+  // A replay that ends within 34 chunks of a block goes on with NOP words until the stream is past
+  // the block, because the arbiter takes over two cycles later and the stream must not rest there.
+  // room_one_reg holds whether the port room is kept one word past the end, room_two_reg two
+  // words past it. A word of 17 chunks that starts fewer than 17 chunks before the block takes it,
+  // which leaves a whole block's room behind.
+  assign room_one_after = !parity_68b || (room_after < GROUP_ROOM) || (room_after >= ONE_PAST_ROOM);
+  assign room_two_after = !parity_68b || (room_after < PORT_ROOM) || (room_after >= TWO_PAST_ROOM);
+
   always @(posedge clk) begin
     if (rst || !raw_active) begin
       end_phase_reg  <= {PHASE_W{1'b0}};
       end_count_reg  <= {COUNT_W{1'b0}};
       group_fits_reg <= 1'b1;
       port_room_reg  <= 1'b1;
+      room_one_reg   <= 1'b1;
+      room_two_reg   <= 1'b1;
     end else if (end_advance) begin
       end_phase_reg  <= phase_after;
       end_count_reg  <= count_after;
       group_fits_reg <= group_fits_after;
       port_room_reg  <= port_room_after;
+      room_one_reg   <= room_one_after;
+      room_two_reg   <= room_two_after;
     end
   end
+
+  // Tell the replay sequencer whether one more word leaves the stream near a block
+  // While the replay runs the arbiter issues nothing, so the stream end in the registers lacks at
+  // most the replayed word that is charged in this cycle. The answer comes from flops.
+  assign trail_near = foreign_charge ? !room_two_reg : !room_one_reg;
 
   // Note whether the stream ends in an open tail
   always @(posedge clk) begin

@@ -17,6 +17,7 @@ module lk_txretry (
     raw_reset_seen,
     credit_ok,
     fill_ok,
+    trail_near,
     rx_ack_valid,
     rx_ack_num,
     rx_ack_nak,
@@ -89,6 +90,7 @@ module lk_txretry (
   input wire raw_reset_seen;
   input wire credit_ok;
   input wire fill_ok;
+  input wire trail_near;
   input wire rx_ack_valid;
   input wire [SEQ_W-1:0] rx_ack_num;
   input wire rx_ack_nak;
@@ -253,6 +255,10 @@ module lk_txretry (
   // A replayed unit may end inside a beat, and without credit its tail would wait. The word after
   // a unit may therefore use the credit reserve, and when it is not a NOP anyway a FILL NOP goes
   // in its place. The next unit again needs credit_ok, which keeps the reserve.
+  // A cycle that moves a pointer left behind by acks to the oldest unit has no unit to send, so a
+  // FILL NOP goes in it. The stream then never waits behind a replayed unit's open tail, and it
+  // never rests near a parity block in 68B format, where the acks of back-to-back groups can
+  // leave the pointer behind in several cycles in a row.
   assign seq_go = retry_on && !hold && !take && credit_ok && tx_may_send;
   assign seq_fill_go = retry_on && !hold && !take && !credit_ok && fill_ok && tx_may_send &&
       rp_tail_reg;
@@ -264,7 +270,7 @@ module lk_txretry (
       ptr_tag[TAG_SEP] && !rp_first_reg && !rp_sep_sent_reg;
   assign emit_fill = seq_fill_go && (phase_reg == PH_UNIT) && !emit_trail && !emit_sep;
   assign emit_unit = seq_go && (phase_reg == PH_UNIT) && !ptr_behind && !ptr_at_end && !emit_sep;
-  assign emit_nop = emit_lead || emit_trail || emit_sep || emit_fill;
+  assign emit_nop = emit_lead || emit_trail || emit_sep || emit_fill || do_skip;
   assign load_t2 = raw_active && ((take && !store_only) || emit_nop || emit_unit);
 
   // Check the partner's ack against the window
@@ -355,13 +361,15 @@ module lk_txretry (
     if (emit_lead) begin
       phase_next = PH_UNIT;
     end
-    if (emit_trail) begin
+    // In 68B format with parity the trailing NOP repeats while one more word would still leave
+    // the stream within 34 chunks of a block, so the arbiter takes over past the block.
+    if (emit_trail && !trail_near) begin
       phase_next = PH_IDLE;
     end
-    if (emit_sep || emit_fill) begin
+    if (emit_sep || emit_fill || do_skip) begin
       rp_sep_sent_next = 1'b1;
     end
-    if (emit_unit || do_skip) begin
+    if (emit_unit) begin
       rp_sep_sent_next = 1'b0;
     end
     if (emit_unit) begin
@@ -563,6 +571,21 @@ module lk_txretry (
 
   assign stack_unacked = stack_unacked_reg;
 
+  // Note a NOP word in the stream since the last unit
+  // The arbiter flags a unit that follows its own NOP words. The sequencer's NOP words count as
+  // well, the trailing NOP of a replay included, because a unit first sent behind them had NOP
+  // slots between it and the unit before it, and a later replay sends a separator before it.
+  // Words reach T2 in stream order, so the flag follows the stream.
+  reg t2_nop_seen_reg;
+
+  always @(posedge clk) begin
+    if (rst || !raw_active) begin
+      t2_nop_seen_reg <= 1'b0;
+    end else if (load_t2) begin
+      t2_nop_seen_reg <= !((take && t1_is_unit) || emit_unit);
+    end
+  end
+
   // Store the tags of each new unit
   // The entry of the next number is free unless the window is full, so it
   // takes the T1 tags of every cycle and keeps those of the cycle in which the
@@ -585,7 +608,7 @@ module lk_txretry (
 
   always @(posedge clk) begin
     tag_entry_reg <= next_seq_reg[AW-1:0];
-    tag_new_reg   <= {t1_sep, t1_stack, t1_kind};
+    tag_new_reg   <= {t1_sep || t2_nop_seen_reg, t1_stack, t1_kind};
   end
 
   always @(posedge clk) begin

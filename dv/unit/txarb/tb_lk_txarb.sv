@@ -109,6 +109,7 @@ module tb_lk_txarb;
   logic [6:0] win_used;
   logic replay_busy;
   logic replay_tail;
+  logic trail_near;
   logic ack_req;
   logic tx_ack_done;
   logic gb_need_fill;
@@ -163,6 +164,7 @@ module tb_lk_txarb;
       .win_used            (win_used),
       .replay_busy         (replay_busy),
       .replay_tail         (replay_tail),
+      .trail_near          (trail_near),
       .ack_req             (ack_req),
       .tx_ack_done         (tx_ack_done),
       .gb_need_fill        (gb_need_fill),
@@ -270,6 +272,8 @@ module tb_lk_txarb;
   bit room_known_q;
   bit [1:0] ready_due_q;
   longint st_pause_cycles;
+  longint st_trail_checks;
+  longint st_trail_near;
   longint st_block_nops;
   longint st_ready_checks;
   bit [15:0] dir_end_phases;
@@ -783,6 +787,26 @@ module tb_lk_txarb;
       end
       if (parity_68b && room < 17 && expect_word != WORD_NONE) st_block_nops++;
 
+      // Look-ahead for the replay sequencer
+      // While a replay runs, one more word past the stream end leaves it within 34 chunks of the
+      // next block exactly when trail_near is high.
+      if (replay_busy && raw_active && !rst_q) begin
+        int near_count;
+        int near_phase;
+        bit near_gap;
+        bit near_expect;
+        near_count = end_count;
+        near_phase = end_phase;
+        stream_add(chunks, near_count, near_phase, near_gap);
+        near_expect = parity_68b && (block_data_chunks() - near_count < 34);
+        if (trail_near !== near_expect) begin
+          fail($sformatf("trail_near %0b, expected %0b with %0d chunks left after one more word",
+                         trail_near, near_expect, block_data_chunks() - near_count));
+        end
+        st_trail_checks++;
+        if (near_expect) st_trail_near++;
+      end
+
       // Flit port ready around parity blocks
       // Ready is a register, so it follows the room at the start of the previous cycle. A
       // replayed word is counted by the arbiter only once it is charged, so that cycle is left
@@ -1134,6 +1158,8 @@ module tb_lk_txarb;
     st_credit_low_cycles = 0;
     st_round_robin = 0;
     st_pause_cycles = 0;
+    st_trail_checks = 0;
+    st_trail_near = 0;
     st_block_nops = 0;
     st_ready_checks = 0;
     blocks_placed = 0;
@@ -1250,6 +1276,7 @@ module tb_lk_txarb;
     if (ph.parity) begin
       $display("       parity N code %0d: blocks %0d, NOP groups at a block %0d, ready checks %0d, paused %0d",
                ph.par_code, blocks_placed, st_block_nops, st_ready_checks, st_pause_cycles);
+      $display("       replay look-ahead checks %0d, near a block %0d", st_trail_checks, st_trail_near);
       if (blocks_placed == 0) fail("phase placed no parity block");
       if (is_68b() && st_block_nops == 0) fail("no NOP group was issued in front of a parity block");
       if (is_68b() && st_pause_cycles == 0) fail("the flit ports never closed before a block");

@@ -42,6 +42,7 @@ module tb_lk_txretry;
     bit hold;
     bit credit;
     bit fill;
+    bit near;
   } cycle_t;
 
   // A word on its way to the remote receiver
@@ -77,6 +78,7 @@ module tb_lk_txretry;
     int twin_pm;
     int bogus_pm;
     int retrain_pm;
+    int near_pm;
     logic [8:0] threshold;
     int delay;
     bit need_window;
@@ -106,6 +108,7 @@ module tb_lk_txretry;
   logic raw_reset_seen;
   logic credit_ok;
   logic fill_ok;
+  logic trail_near;
   logic replay_tail;
   logic rx_ack_valid;
   logic [7:0] rx_ack_num;
@@ -149,6 +152,7 @@ module tb_lk_txretry;
       .raw_reset_seen   (raw_reset_seen),
       .credit_ok        (credit_ok),
       .fill_ok          (fill_ok),
+      .trail_near       (trail_near),
       .rx_ack_valid     (rx_ack_valid),
       .rx_ack_num       (rx_ack_num),
       .rx_ack_nak       (rx_ack_nak),
@@ -229,6 +233,8 @@ module tb_lk_txretry;
   bit m_explicit;
   bit m_tail;
   bit m_unit_sent;
+  bit m_nop_seen;
+  bit m_nak_late;
   logic [8:0] m_timer;
   int m_count;
   cycle_t m_prev;
@@ -254,6 +260,7 @@ module tb_lk_txretry;
   int st_resumes;
   int st_max_window;
   int st_tail_fills;
+  int st_near_trails;
 
   function automatic void model_reset();
     m_units.delete();
@@ -268,6 +275,8 @@ module tb_lk_txretry;
     m_timer = 9'd0;
     m_count = 0;
     m_prev_valid = 1'b0;
+    m_nop_seen = 1'b0;
+    m_nak_late = 1'b0;
     x_replay = 1'b0;
     x_timeout = 1'b0;
     x_roll = 1'b0;
@@ -300,8 +309,9 @@ module tb_lk_txretry;
 
   // Next word the replay sequencer owes, in a cycle where it may send
   // A pointer left behind by acks moves to the oldest unit in a cycle of its
-  // own, with no word.
-  function automatic void replay_cycle(bit loaded);
+  // own, with a FILL NOP. The trailing NOP repeats while the arbiter reports
+  // the stream near a parity block.
+  function automatic void replay_cycle(bit loaded, bit near);
     logic [7:0] offset;
     case (m_phase)
       PH_LEAD: begin
@@ -315,21 +325,22 @@ module tb_lk_txretry;
       end
       PH_UNIT: begin
         offset = m_ptr - m_una;
-        if (offset > 8'(unacked())) begin
-          if (loaded) fail("word loaded in the cycle that skips freed units");
-          m_ptr = m_una;
-          m_explicit = 1'b1;
-          m_sep_sent = 1'b0;
-          st_skips++;
-          return;
-        end
         if (!loaded) begin
           fail("replay word not loaded");
           return;
         end
+        if (offset > 8'(unacked())) begin
+          expect_word("NOP of the cycle that skips freed units", 1'b0, 8'd0, 1'b0, '0, 8'h00, 4'h0);
+          m_ptr = m_una;
+          m_explicit = 1'b1;
+          m_sep_sent = 1'b1;
+          st_skips++;
+          return;
+        end
         if (offset == 8'(unacked())) begin
           expect_word("trailing NOP", 1'b0, 8'd0, 1'b0, '0, 8'h00, 4'h0);
-          m_phase = PH_IDLE;
+          if (near) st_near_trails++;
+          else m_phase = PH_IDLE;
         end else if (m_units[offset].sep && !m_first && !m_sep_sent) begin
           expect_word("separator NOP", 1'b0, 8'd0, 1'b0, '0, 8'h00, 4'h0);
           m_sep_sent = 1'b1;
@@ -350,7 +361,7 @@ module tb_lk_txretry;
 
   // Word behind a replayed unit on the credit reserve
   // Only a NOP goes, and where a unit is due a FILL NOP takes its place.
-  function automatic void replay_fill_cycle(bit loaded);
+  function automatic void replay_fill_cycle(bit loaded, bit near);
     logic [7:0] offset;
     if (!loaded) begin
       fail("no word behind a replayed unit on the credit reserve");
@@ -365,7 +376,8 @@ module tb_lk_txretry;
     offset = m_ptr - m_una;
     if (offset == 8'(unacked())) begin
       expect_word("trailing NOP", 1'b0, 8'd0, 1'b0, '0, 8'h00, 4'h0);
-      m_phase = PH_IDLE;
+      if (near) st_near_trails++;
+      else m_phase = PH_IDLE;
     end else begin
       expect_word("FILL NOP behind a replayed unit", 1'b0, 8'd0, 1'b0, '0, 8'h00, 4'h0);
       m_sep_sent = 1'b1;
@@ -393,6 +405,10 @@ module tb_lk_txretry;
     bit nak_ok;
     bit repeat_nak;
     bit nak_replay;
+    bit nak_late;
+    bit took_unit;
+    int kept;
+    logic [7:0] una_before = m_una;
     bit timer_fire;
     bit request;
     bit resume;
@@ -421,7 +437,7 @@ module tb_lk_txretry;
         unit.data = r.t1_data;
         unit.kind = r.t1_kind;
         unit.stack = r.t1_stack;
-        unit.sep = r.t1_sep;
+        unit.sep = r.t1_sep || m_nop_seen;
         unit.index = offered_count;
         offered[offered_count++] = r.t1_data;
         m_units.push_back(unit);
@@ -438,15 +454,22 @@ module tb_lk_txretry;
         else expect_word("NOP word", 1'b0, 8'd0, 1'b0, r.t1_data, r.t1_kind, r.t1_stack);
       end
     end else if (!r.hold && r.credit && r.may_send && (m_phase == PH_LEAD || m_phase == PH_UNIT)) begin
-      replay_cycle(loaded);
+      replay_cycle(loaded, r.near);
     end else if (!r.hold && r.fill && m_tail && r.may_send &&
                  (m_phase == PH_LEAD || m_phase == PH_UNIT)) begin
-      replay_fill_cycle(loaded);
+      replay_fill_cycle(loaded, r.near);
     end else if (loaded) begin
       fail($sformatf("word loaded into T2 with no replay word due (seq %0d)", t2_seq));
     end
 
+    // A unit stored from here on follows a NOP word when the last word in T2 was one
+    if (!r.active) m_nop_seen = 1'b0;
+    else if (loaded) m_nop_seen = !t2_unit;
+
     // Ack or NAK
+    // A NAK that only the unit taken in this cycle keeps from emptying the window starts its
+    // replay a cycle later, from the oldest unit, unless a NAK of that cycle decides alone.
+    took_unit = r.take && r.t1_unit;
     progress = 1'b0;
     nak_ok = 1'b0;
     nak_replay = 1'b0;
@@ -464,16 +487,20 @@ module tb_lk_txretry;
             (ptr_before == m_una) && explicit_before;
         if (nak_ok) st_naks++;
         if (nak_ok && repeat_nak) st_twins++;
-        nak_replay = nak_ok && !repeat_nak && (unacked() != 0);
+        kept = unacked() - (took_unit ? 1 : 0);
+        nak_replay = nak_ok && !repeat_nak && (kept != 0);
         if (nak_replay && ((phase_before == PH_LEAD) || (phase_before == PH_UNIT))) st_nak_mid++;
-        if (nak_ok && (unacked() == 0)) m_explicit = 1'b1;
+        if (nak_ok && (kept == 0)) m_explicit = 1'b1;
       end
     end
+    kept = unacked() - (took_unit ? 1 : 0);
+    nak_late = m_nak_late && r.active && (phase_before != PH_WAIT) && !nak_ok && (kept != 0);
+    m_nak_late = nak_ok && !repeat_nak && (kept == 0) && took_unit;
 
     // Replay timer, count and rollover
     timer_fire = r.may_send && (phase_before != PH_WAIT) && (unacked_before != 0) &&
         (m_timer >= sc.threshold) && !progress && !nak_ok;
-    request = nak_replay || timer_fire;
+    request = nak_replay || nak_late || timer_fire;
     base = progress ? 0 : m_count;
     resume = (phase_before == PH_WAIT) && r.may_send;
     if (timer_fire) begin
@@ -486,7 +513,7 @@ module tb_lk_txretry;
     end else if (request) begin
       x_replay = 1'b1;
       st_replays++;
-      start_replay(m_una);
+      start_replay(nak_replay ? m_una : una_before);
     end
     if (progress || request || resume) m_timer = 9'd0;
     else if (r.may_send && (unacked_before != 0) && (m_timer != TimerMax)) m_timer = m_timer + 9'd1;
@@ -705,6 +732,7 @@ module tb_lk_txretry;
       now.hold = hold;
       now.credit = credit_ok;
       now.fill = fill_ok;
+      now.near = trail_near;
       m_prev = now;
       m_prev_valid = 1'b1;
 
@@ -779,6 +807,7 @@ module tb_lk_txretry;
         credit = !chance(1000 - sc.credit_pm);
         credit_ok <= credit;
         fill_ok <= credit || chance(500);
+        trail_near <= chance(sc.near_pm);
       end
 
       // Link drops: everything in flight to the partner is lost
@@ -812,6 +841,7 @@ module tb_lk_txretry;
     hold <= 1'b0;
     credit_ok <= 1'b1;
     fill_ok <= 1'b1;
+    trail_near <= 1'b0;
     raw_active <= 1'b0;
     tx_may_send <= 1'b0;
     raw_reset_seen <= 1'b1;
@@ -840,6 +870,7 @@ module tb_lk_txretry;
     st_retrains = 0;
     st_seps = 0;
     st_tail_fills = 0;
+    st_near_trails = 0;
     st_skips = 0;
     st_bogus = 0;
     st_nak_mid = 0;
@@ -885,6 +916,7 @@ module tb_lk_txretry;
         "  %0d NAKs (%0d during a replay, %0d repeats ignored), %0d retrains, %0d separators, %0d skips, %0d acks outside the window",
         st_naks, st_nak_mid, st_twins, st_retrains, st_seps, st_skips, st_bogus);
     $display("  %0d FILL NOPs behind a replayed unit on the credit reserve", st_tail_fills);
+    $display("  %0d trailing NOPs repeated near a parity block", st_near_trails);
 
     // The scenario must have reached the cases it is there for
     if (s.need_window && st_max_window != Window) fail("window never filled");
@@ -894,6 +926,7 @@ module tb_lk_txretry;
     if (s.need_replay_shape && (st_seps == 0 || st_skips == 0))
       fail("no separator or no skip in a replay");
     if (s.need_roll && st_rolls == 0) fail("no rollover");
+    if (s.near_pm != 0 && st_near_trails == 0) fail("no trailing NOP repeated near a parity block");
     if (s.need_resume && st_resumes == 0) fail("no replay after a retrain");
     if (s.bogus_pm != 0 && st_bogus == 0) fail("no ack outside the window");
     $display("  %0d errors", errors - start_errors);
@@ -915,6 +948,7 @@ module tb_lk_txretry;
     s.twin_pm = 0;
     s.bogus_pm = 0;
     s.retrain_pm = 0;
+    s.near_pm = 0;
     s.threshold = 9'h100;
     s.delay = 30;
     s.need_window = 1'b0;
@@ -1001,6 +1035,7 @@ module tb_lk_txretry;
     s.ack_loss_pm = 50;
     s.twin_pm = 300;
     s.retrain_pm = 2;
+    s.near_pm = 300;
     s.threshold = 9'h080;
     s.need_nak = 1'b1;
     s.need_repeat = 1'b1;
