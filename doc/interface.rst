@@ -337,10 +337,12 @@ Replay
    the oldest unacknowledged unit (after a timeout or a retrain). It reproduces the original slot
    pattern: one NOP slot before the first replayed unit, one before every unit that had NOP slots
    between it and the previous stored unit when it was first sent, and one after the last
-   replayed unit before new traffic. The NOP slots that a replay sends count here too, so a unit
-   first sent behind a replay gets a NOP slot before it when a later replay resends it. A NAK
-   during a replay restarts it from the new NAKed point, unless the replay is already at that
-   unit and its explicit number is still to come, in which case the repeated NAK is ignored.
+   replayed unit before new traffic. The NOP slots that a replay sends count here too, so a new
+   unit that the arbiter first issues behind a replay's NOP slots gets a NOP slot before it when a
+   later replay resends it. A unit that is first sent inside a replay (one taken while the raw
+   interface was down) gets none. A NAK during a replay restarts it from the new NAKed point,
+   unless the replay is already at that unit and its explicit number is still to come, in which
+   case the repeated NAK is ignored.
    Acks during a replay free entries, and the replay skips them. A cycle in which the replay
    moves past freed entries sends a fill NOP in place of a unit, so a replayed unit's tail never
    waits behind the skip and the stream does not rest there. The first unit sent after such a
