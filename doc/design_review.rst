@@ -177,3 +177,41 @@ specification. The rows marked P are the faults it showed.
      - spec gap
      - A 68B flit is delivered with its group, so receive latency is measured from the group's last beat. With back-to-back beats every flit also stays within 7 cycles of its own last beat.
      - ``latency_parity`` and ``parity_68b_n4`` measure 68B receive latency from the group's last beat.
+
+Replays near parity blocks
+--------------------------
+
+A replay can end close to a parity block in 68B format, and acks during a replay can leave the
+replay with nothing to send in a cycle. Both left the stream resting where the specification
+forbids it, so the replay sequencer now sends a fill NOP in a cycle that skips freed entries and
+repeats its trailing NOP while the stream end is within 544 data bytes of a block, from a
+registered look-ahead of the arbiter. This added a rule between the arbiter and the transmit
+retry unit. The change was reviewed against the specification and its RTL by a reader who had no
+part in it, working every N, stream ends at 0 to 51 chunks before a block, NAKs, acks, credit
+pacing and retrains during the repeat, the 256B formats, static mode with one stack idle, and
+idle-link latency. It showed no fault in the RTL. The rows marked C are what it found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - C-1
+     - A NAK restarts a replay that resumed after a retrain and covers units flushed in flight, so units appear on the wire for the first time inside the second replay. The stream monitor took the first of them for new traffic without its separator.
+     - false test failure
+     - The stream monitor treats a unit never seen before that directly follows the previous unit while a replay runs as part of the replay.
+     - ``parity_68b_retrain`` seed 11.
+   * - C-2
+     - The repeated trailing NOP was reached once in 32 top-level runs, so the rule was hardly shown end to end.
+     - test gap
+     - Cover points for a repeat alone and with a NAK, an ack or low credit, and a directed test that ends replays at chosen distances before a block for N of 1, 2 and 4.
+     - The cover points of ``dv/testplan.rst`` counted by ``make coverage``, and the directed test named there.
+   * - C-3
+     - The specification promised a separator before every unit first sent behind a replay, but a unit taken while the raw interface was down and first sent inside the resume replay gets none.
+     - spec gap
+     - The rule names only units that the arbiter first issues behind a replay's NOP slots.
+     - The separator model of the stream monitor, in every replay test.
