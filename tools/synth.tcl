@@ -104,8 +104,15 @@ if {[llength $clocks] != 1} {
 set period [get_property [lindex $clocks 0] period]
 
 # Build the netlist
+# SYNTH_STAGES names a folder for the inner stages, which guide the
+# equivalence check of the layout. They do not change the netlist.
 say "synthesizing $top for a period of $period ps"
-synthesize
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  say "writing the inner stages to $::env(SYNTH_STAGES)"
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 write_netlist $out/netlist.v
 
 # Write the full reports

@@ -98,3 +98,19 @@ synth_judge = \
     if (value["latches"] > 0) fail = fail " latches;"; \
     if (fail != "") { print "synth: FAIL," fail; exit 1 } \
     print "synth: PASS, no negative setup slack and no latch" }
+
+# Layout unit by unit (gatesyn, laypnr under OpenROAD-flow-scripts, eqcheck)
+# tools/pnr.py synthesizes each unit with its inner stages, runs the flow
+# with laypnr in place of openroad, reads the flow's reports and proves the
+# routed netlist against the RTL. Units over PNR_MAX_CELLS are replaced by
+# the units they instantiate.
+define pnr_run
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@for tool in gatesyn laypnr eqcheck python3; do \
+	  command -v $$tool > /dev/null || { echo "pnr: $$tool not found"; exit 1; }; done
+	@for lib in $(SYNTH_LIBS); do test -f $$lib || { echo "pnr: $$lib missing"; exit 1; }; done
+	@mkdir -p $(PNR_DIR)
+	@python3 tools/pnr.py --list $(RTL_LIST) --top $(TOP) --sdc $(SYNTH_SDC) --config $(PNR_CONFIG) \
+	  --out $(PNR_DIR) --cores $(PNR_CORES) --max-cells $(PNR_MAX_CELLS) --timeout $(PNR_TIMEOUT) \
+	  --dont-use '$(SYNTH_DONT_USE)' --macro fakeram7_64x256 $(addprefix --lib ,$(SYNTH_LIBS)) $(PNR_UNITS)
+endef
