@@ -226,8 +226,21 @@ FORMAL_TIMEOUT ?= 300
 formal:
 	@formal/run.sh $(FORMAL_DIR) $(FORMAL_JOBS) $(FORMAL_TIMEOUT)
 
+# Layout of each unit at the slow and fast corners, outside CI
+# Without PNR_UNITS every unit that the top instantiates is laid out, and a
+# unit over PNR_MAX_CELLS is replaced by its own units.
+PNR_UNITS     ?=
+PNR_DIR       := $(BUILD)/pnr
+PNR_CONFIG    := syn/config.mk
+PNR_CORES     ?= 3
+PNR_MAX_CELLS := 40000
+PNR_TIMEOUT   ?= 3600
+
+pnr:
+	$(pnr_run)
+
 # Targets not built yet
-coverage pnr:
+coverage:
 	@echo "$@: not built yet, so this check fails"
 	@exit 1
 

@@ -30,3 +30,6 @@ export GDS_ALLOW_EMPTY = fake.*
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
+
+# Reports
+export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/corner_report.tcl
