@@ -114,3 +114,35 @@ define pnr_run
 	  --out $(PNR_DIR) --cores $(PNR_CORES) --max-cells $(PNR_MAX_CELLS) --timeout $(PNR_TIMEOUT) \
 	  --dont-use '$(SYNTH_DONT_USE)' --macro fakeram7_64x256 $(addprefix --lib ,$(SYNTH_LIBS)) $(PNR_UNITS)
 endef
+
+# Gate-level test of the whole netlist (Poppy)
+# The netlist of make synth runs from X in four states with the platform's
+# cell models, without their specify blocks. The bound checker of
+# GATE_CHECKER fails the run on an unknown control output out of reset and
+# prints one line for each adapter that it checked.
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+define gate_run
+	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
+	@test -f "$(ZLIB_SO)" || { echo "gate: libz.so not found, install zlib1g-dev"; exit 1; }
+	@rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)
+	@if test ! -f $(GATE_NETLIST) || test -n "$$(find $(RTL_SOURCES) -newer $(GATE_NETLIST))"; then \
+	  echo "gate: synthesizing $(TOP) on $(PNR_CORES) threads"; \
+	  $(MAKE) --no-print-directory synth UNIT= SYNTH_THREADS=$(PNR_CORES) > $(GATE_DIR)/synth.out 2>&1; \
+	  grep '^synth: \(PASS\|FAIL\)' $(GATE_DIR)/synth.out || true; \
+	fi
+	@test -f $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) missing"; exit 1; }
+	@grep -v -e '^-f ' -e '^dv/checkers/' $(TB_LIST) > $(GATE_DIR)/gate.f
+	@for file in $(GATE_NETLIST) $(GATE_CELLS) $(GATE_CHECKER); do echo $$file >> $(GATE_DIR)/gate.f; done
+	@touch $(GATE_DIR)/built
+	@echo "gate: $(GATE_TEST) seed $(GATE_SEED) on the netlist of $(TOP), from X, log in $(GATE_DIR)/run.log"
+	@dv/verdict.sh $(GATE_DIR)/result "gate $(GATE_TEST) $(GATE_SEED)" $(GATE_TIMEOUT) $(GATE_DIR)/built $(GATE_DIR)/run.log \
+	  poppy sim -f $(GATE_DIR)/gate.f $(DPI_SRCS) --top $(TB_TOP) -sv_lib $(basename $(ZLIB_SO)) -nospecify \
+	  --threads $(PNR_CORES) --build-threads $(PNR_CORES) \
+	  --seed $(GATE_SEED) +test=$(GATE_TEST) +seed=$(GATE_SEED)
+	@grep 'control outputs known in' $(GATE_DIR)/run.log || true
+	@checked=$$(grep -c 'control outputs known in' $(GATE_DIR)/run.log); \
+	  test $$checked -eq 2 || { echo "gate: FAIL, $$checked of 2 adapters checked for known control outputs"; exit 1; }
+	@echo "gate: PASS, test passed and every control output known out of reset"
+endef
