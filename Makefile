@@ -33,7 +33,7 @@ ifeq ($(filter $(SIM),sim verilator),)
 $(error SIM must be sim or verilator, not '$(SIM)')
 endif
 
-.PHONY: all lint test elab model mutants unit-ram clean coverage formal synth pnr
+.PHONY: all lint test elab model mutants unit-ram clean coverage formal synth pnr pnr-units pnr-gate
 .PHONY: sim-build test-runs FORCE
 
 all: lint test elab
@@ -236,8 +236,26 @@ PNR_CORES     ?= 3
 PNR_MAX_CELLS := 40000
 PNR_TIMEOUT   ?= 3600
 
+# Gate-level test of the whole netlist, started from X
+GATE_TEST    ?= std_random
+GATE_SEED    ?= 1
+GATE_TIMEOUT ?= 3600
+GATE_DIR     := $(BUILD)/gate
+GATE_NETLIST := $(BUILD)/synth/$(TOP)/netlist.v
+GATE_CHECKER := dv/gate/lk_adapter_known_chk.sv
+
 pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-units || status=1; \
+	$(MAKE) --no-print-directory pnr-gate || status=1; \
+	test $$status -eq 0 && echo "pnr: passed" || echo "pnr: failed"; \
+	exit $$status
+
+pnr-units:
 	$(pnr_run)
+
+pnr-gate:
+	$(gate_run)
 
 # Targets not built yet
 coverage:
