@@ -31,5 +31,13 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 
+# Pins
+# Units such as the CRC stages and the gearboxes have more port bits than
+# one layer pair holds at every second track around their small core, so
+# pins take every track on two layer pairs.
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Reports
 export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/corner_report.tcl
