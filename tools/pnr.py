@@ -275,7 +275,7 @@ def run_unit(unit, args):
         return
     if unit.cells > args.max_cells:
         unit.state = "too large"
-        say(f"{unit.name}: over {args.max_cells} cells, not laid out; its units follow")
+        say(f"{unit.name}: over {args.max_cells} cells, not laid out")
         return
     flow = lay_out(unit, args, folder)
     if flow is not None:
@@ -349,7 +349,9 @@ def main():
         run_unit(unit, args)
         if unit.state == "too large":
             below = children(sources, name)
-            if not below:
+            if below:
+                say(f"{name}: laying out its units instead: {' '.join(below)}")
+            else:
                 unit.fail("over the cell limit and has no units of its own")
                 unit.state = "FAIL"
             queue[0:0] = [child for child in below if child not in queue]
