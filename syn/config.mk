@@ -39,5 +39,6 @@ export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Reports
+# Hold repair and reports
+export POST_CTS_TCL          = $(PROJECT_DIR)/syn/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/corner_report.tcl
