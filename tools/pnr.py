@@ -227,13 +227,15 @@ def prove(unit, args, folder, flow):
     shutil.copy(routed, os.path.join(inputs, "routed.v"))
     ref = ["gatesyn", "ref", "--top", unit.name, "--blackbox", args.macro,
            "-o", os.path.join(inputs, "ref.v"), "--findings", os.path.join(job, "ref.found"),
-           "-f", args.list]
+           "-f", args.list, args.macro_model]
     code = run(ref, os.path.join(job, "ref.log"), args.timeout)
     if code != 0:
         unit.fail(f"reference not written ({'time-out' if code is None else f'exit code {code}'})")
         unit.equal = False
         return
-    libs = ", ".join(f"'{lib}'" for lib in args.libs)
+    # The macro is a box of the reference in both designs, not a library cell
+    libs = ", ".join(f"'{lib}'" for lib in args.libs
+                     if not os.path.basename(lib).startswith(args.macro))
     with open(os.path.join(inputs, "routed.v")) as handle:
         clocked = re.search(r"^\s*input\s+clk\s*;", handle.read(), re.M) is not None
     clock = "clock: ['clk']\n" if clocked else ""
@@ -324,6 +326,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--dont-use", required=True)
     parser.add_argument("--macro", required=True)
+    parser.add_argument("--macro-model", required=True)
     parser.add_argument("--lib", dest="libs", action="append", required=True)
     parser.add_argument("units", nargs="*")
     args = parser.parse_args()

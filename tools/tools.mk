@@ -112,7 +112,7 @@ define pnr_run
 	@mkdir -p $(PNR_DIR)
 	@python3 tools/pnr.py --list $(RTL_LIST) --top $(TOP) --sdc $(SYNTH_SDC) --config $(PNR_CONFIG) \
 	  --out $(PNR_DIR) --cores $(PNR_CORES) --max-cells $(PNR_MAX_CELLS) --timeout $(PNR_TIMEOUT) \
-	  --dont-use '$(SYNTH_DONT_USE)' --macro fakeram7_64x256 $(addprefix --lib ,$(SYNTH_LIBS)) $(PNR_UNITS)
+	  --dont-use '$(SYNTH_DONT_USE)' --macro fakeram7_64x256 --macro-model $(MACRO_MODEL) $(addprefix --lib ,$(SYNTH_LIBS)) $(PNR_UNITS)
 endef
 
 # Gate-level test of the whole netlist (Poppy)
