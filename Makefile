@@ -33,7 +33,7 @@ ifeq ($(filter $(SIM),sim verilator),)
 $(error SIM must be sim or verilator, not '$(SIM)')
 endif
 
-.PHONY: all lint test elab model mutants unit-ram clean coverage formal synth pnr
+.PHONY: all lint test elab model mutants unit-ram clean coverage formal synth pnr pnr-units pnr-gate
 .PHONY: sim-build test-runs FORCE
 
 all: lint test elab
@@ -235,10 +235,36 @@ COVERAGE_MIN  := 90
 coverage:
 	@dv/coverage/run.sh $(COVERAGE_DIR) $(COVERAGE_JOBS) $(TEST_TIMEOUT) $(COVERAGE_MIN)
 
-# Targets not built yet
+# Layout of each unit at the slow and fast corners, outside CI
+# Without PNR_UNITS every unit that the top instantiates is laid out, and a
+# unit over PNR_MAX_CELLS is replaced by its own units.
+PNR_UNITS     ?=
+PNR_DIR       := $(BUILD)/pnr
+PNR_CONFIG    := syn/config.mk
+PNR_CORES     ?= 3
+PNR_MAX_CELLS := 40000
+PNR_TIMEOUT   ?= 3600
+
+# Gate-level test of the whole netlist, started from X
+GATE_TEST    ?= std_random
+GATE_SEED    ?= 1
+GATE_TIMEOUT ?= 3600
+GATE_DIR     := $(BUILD)/gate
+GATE_NETLIST := $(BUILD)/synth/$(TOP)/netlist.v
+GATE_CHECKER := dv/gate/lk_adapter_known_chk.sv
+
 pnr:
-	@echo "$@: not built yet, so this check fails"
-	@exit 1
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-units || status=1; \
+	$(MAKE) --no-print-directory pnr-gate || status=1; \
+	test $$status -eq 0 && echo "pnr: passed" || echo "pnr: failed"; \
+	exit $$status
+
+pnr-units:
+	$(pnr_run)
+
+pnr-gate:
+	$(gate_run)
 
 clean:
 	rm -rf $(BUILD) obj_dir
