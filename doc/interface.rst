@@ -300,10 +300,13 @@ Explicit numbers and acks
 
 Acks and NAKs
    A header with numkind 1 that passes its CRC acknowledges every unit up to its number. In 68B
-   format the ack of a group is taken from flit 3, or from flit 1 when flit 3 fails its CRC. An ack
-   number outside the range from the oldest unacknowledged unit minus one to the newest unit sent
-   is a protocol error: the adapter requests LINKERROR and logs an uncorrectable error. A NAK
-   acknowledges up to its number and asks for a replay from the next unit.
+   format the ack of a group is taken from flit 3, or from flit 1 when flit 3 fails its CRC,
+   whatever the CRCs of flits 0 and 2. A group whose flits 1 and 3 both fail carries no ack. The
+   3-bit credit count is taken from the same header, and the full count of a NOP lane only from a
+   group whose four CRCs pass. An ack number outside the range from the oldest unacknowledged unit
+   minus one to the newest unit sent is a protocol error: the adapter requests LINKERROR and logs
+   an uncorrectable error. A NAK acknowledges up to its number and asks for a replay from the next
+   unit.
 
    The receiver owes an ack when its ack number has changed since the last header that carried
    an ack and left the transmitter whole, when a NAK is waiting, or when it has received a

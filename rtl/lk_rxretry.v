@@ -48,6 +48,7 @@ module lk_rxretry (
   localparam PART_W = 2;
   localparam CREDIT_LOW_W = 3;
   localparam ACK_LANE = 3;
+  localparam ACK_SPARE_LANE = 1;
   localparam LANE_HDR0_LSB = 0;
   localparam NOP_CREDIT_LANE_LSB = 0;
 
@@ -179,6 +180,7 @@ module lk_rxretry (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`LK_HDR_W-1:0] ack_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire ack_good;
 
   wire open_tail;
   wire open_commit;
@@ -270,7 +272,12 @@ module lk_rxretry (
   endgenerate
 
   assign head_hdr = r2_hdr[LANE_HDR0_LSB+:`LK_HDR_W];
-  assign ack_hdr = fmt_68b ? r2_hdr[ACK_LANE*`LK_HDR_W+:`LK_HDR_W] : head_hdr;
+
+  // Take a group's ack from flit 3, or from flit 1 when flit 3 fails, whatever
+  // the other flits' CRCs. Both carry the ack, so a NAK survives one bad flit.
+  assign ack_hdr = !fmt_68b ? head_hdr : lane_good[ACK_LANE] ?
+      r2_hdr[ACK_LANE*`LK_HDR_W+:`LK_HDR_W] : r2_hdr[ACK_SPARE_LANE*`LK_HDR_W+:`LK_HDR_W];
+  assign ack_good = fmt_68b ? (lane_good[ACK_LANE] || lane_good[ACK_SPARE_LANE]) : lane_good[0];
 
   // Finish the open flit first when its tail leads the unit
   assign open_tail = retry_unit && fmt_lat && half_open_reg && r2_part[1];
@@ -334,9 +341,9 @@ module lk_rxretry (
   assign ack_dirty_next = advance ? (expected_reg != done_ack) : (ack_num_reg != done_ack);
 
   // Pass on the partner's ack and credits
-  assign partner_ack_valid = head && head_good && (ack_hdr[`LK_HDR_NUMKIND] == `LK_NUMKIND_ACK);
-  assign credit_valid = head && head_good;
-  assign credit_full_valid = credit_valid && (fmt_68b ? !(&lane_payload) : !lane_payload[0]);
+  assign partner_ack_valid = head && ack_good && (ack_hdr[`LK_HDR_NUMKIND] == `LK_NUMKIND_ACK);
+  assign credit_valid = head && ack_good;
+  assign credit_full_valid = head && head_good && (fmt_68b ? !(&lane_payload) : !lane_payload[0]);
 
   // Pick the last NOP lane of a group for the full credit count
   always @* begin

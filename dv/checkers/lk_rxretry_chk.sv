@@ -64,6 +64,7 @@ module lk_rxretry_chk (
   logic unit_prev;
   logic tail_unit_prev;
   logic bad_group_prev;
+  logic bad_ack_prev;
 
   assign fmt_lat = (cfg_fmt == `LK_FMT_LAT) || (cfg_fmt == `LK_FMT_LATSPARE);
   assign fmt_68b = cfg_fmt == `LK_FMT_68B;
@@ -90,6 +91,8 @@ module lk_rxretry_chk (
     unit_prev <= r2_valid && !raw_reset_seen;
     tail_unit_prev <= tail_unit;
     bad_group_prev <= r2_valid && cfg_retry && fmt_68b && (r2_crc_ok != 4'b1111) && !raw_reset_seen;
+    bad_ack_prev <= r2_valid && cfg_retry && fmt_68b && !r2_crc_ok[3] && !r2_crc_ok[1] &&
+        !raw_reset_seen;
   end
 
   function automatic logic half_pattern(input logic [3:0] lanes);
@@ -220,8 +223,10 @@ module lk_rxretry_chk (
   a_full_needs_low :
   assert property (rx_credit_full_valid |-> rx_credit_valid);
   a_bad_group_silent :
-  assert property (bad_group_prev
-      |-> (r3_lane_deliver == 4'b0000) && !rx_ack_valid && !rx_credit_valid);
+  assert property (bad_group_prev |-> (r3_lane_deliver == 4'b0000) && !rx_credit_full_valid);
+  // A failed group still passes on the ack of flit 3, or of flit 1
+  a_bad_ack_silent :
+  assert property (bad_ack_prev |-> !rx_ack_valid && !rx_credit_valid);
   a_gap_starts_episode :
   assert property (ce_seq_gap |-> episode);
   a_refuse_keeps_expected :

@@ -932,11 +932,14 @@ module tb_rxretry;
       end
     end
     ex_lane_stack = stacks;
+
+    // The ack comes from flit 3, or from flit 1 when flit 3 fails
+    if (r2_crc_ok[3] && type_legal(r2_hdr[63:48])) rf_partner(r2_hdr[63:48]);
+    else if (r2_crc_ok[1] && type_legal(r2_hdr[31:16])) rf_partner(r2_hdr[31:16]);
     if (!all_good) begin
       rf_error();
       return;
     end
-    rf_partner(r2_hdr[63:48]);
     for (int lane = 0; lane < Lanes; lane++) begin
       if (!pay[lane]) begin
         ex_full_valid = 1'b1;
