@@ -661,7 +661,7 @@ Errors
 ==================================== ================================ ================
 Condition                            Action                           Log
 ==================================== ================================ ================
-CRC failure                          error episode, one NAK           CE bit 0
+CRC failure or reserved type         error episode, one NAK           CE bit 0
 sequence gap                         error episode, one NAK           CE bit 1
 replay timer expiry                  replay                           CE bit 2
 replay count rollover                retrain request                  CE bit 3

@@ -49,6 +49,7 @@ module lk_rxdefmt (
   localparam FLIT68_W = `LK_68B_FLIT_BYTES * 8;
   localparam FLIT68_PAYLOAD_LSB = 16;
   localparam FLIT68_CRC_LSB = FLIT68_PAYLOAD_LSB + `LK_LANE_W;
+  localparam TYPE_W = 2;
 
   input wire clk;
   input wire rst;
@@ -114,6 +115,7 @@ module lk_rxdefmt (
   wire [HDR4_W-1:0] unit_hdr;
   wire [CRC_PART_W-1:0] crc_part;
   wire [SEGMENTS-1:0] segment_ok;
+  wire [`LK_LANES-1:0] type_ok;
   wire crc_fail;
 
   // Every format checks only the low four CRC-16 segments, so the upper
@@ -312,19 +314,34 @@ module lk_rxdefmt (
     end
   endgenerate
 
+  // Check the header types, which come from a flop
+  genvar lane;
+  generate
+    for (lane = 0; lane < `LK_LANES; lane = lane + 1) begin : g_type
+      wire [TYPE_W-1:0] hdr_type;
+
+      assign hdr_type = r1_hdr_reg[lane*`LK_HDR_W+:TYPE_W];
+      assign type_ok[lane] = (hdr_type == `LK_TYPE_PAYLOAD) || (hdr_type == `LK_TYPE_NOP);
+    end
+  endgenerate
+
   // Flag each checked CRC, leaving parts not carried as good
+  // A header of reserved type is flagged as a failed CRC, so the log and the
+  // retry stage treat both alike.
   always @* begin
     case (fmt_reg)
       `LK_FMT_STD: begin
-        crc_ok = {3'b111, &segment_ok[1:0]};
+        crc_ok = {3'b111, type_ok[0] && (&segment_ok[1:0])};
       end
       `LK_FMT_LAT, `LK_FMT_LATSPARE: begin
         crc_ok = {
-          2'b11, !r1_part_reg[1] || (&segment_ok[3:2]), !r1_part_reg[0] || (&segment_ok[1:0])
+          2'b11,
+          !r1_part_reg[1] || (&segment_ok[3:2]),
+          !r1_part_reg[0] || (type_ok[0] && (&segment_ok[1:0]))
         };
       end
       `LK_FMT_68B: begin
-        crc_ok = segment_ok;
+        crc_ok = type_ok & segment_ok;
       end
       default: begin
         crc_ok = {`LK_LANES{1'b1}};

@@ -330,18 +330,19 @@ module tb_rx;
           e.data[512*f+:512] = img[8*(68*f+2)+:512];
           e.hdr[16*f+:16] = img[8*(68*f)+:16];
           rx16 = {img[8*(68*f+66)+:8], img[8*(68*f+67)+:8]};
-          e.crc_ok[f] = (tb_crc16(img, 68 * f, 66) & 32'hFFFF) == {16'd0, rx16};
+          e.crc_ok[f] = ((tb_crc16(img, 68 * f, 66) & 32'hFFFF) == {16'd0, rx16}) &&
+              type_legal(img[8*(68*f)+:2]);
         end
       end
       `LK_FMT_STD: begin
         e.data = img[2047:0];
         e.hdr[15:0] = img[15:0];
-        e.crc_ok[0] = tb_crc32(img, 0, 252) == img[8*252+:32];
+        e.crc_ok[0] = (tb_crc32(img, 0, 252) == img[8*252+:32]) && type_legal(img[1:0]);
       end
       `LK_FMT_LAT, `LK_FMT_LATSPARE: begin
         e.data = img[2047:0];
         e.hdr[15:0] = img[15:0];
-        e.crc_ok[0] = tb_crc32(img, 0, 124) == img[8*124+:32];
+        e.crc_ok[0] = (tb_crc32(img, 0, 124) == img[8*124+:32]) && type_legal(img[1:0]);
         e.crc_ok[1] = tb_crc32(img, 128, 124) == img[8*252+:32];
       end
       default: begin
@@ -520,6 +521,11 @@ module tb_rx;
     return data_offset + 64 * n * (data_offset / (65536 * n));
   endfunction
 
+  // A header of reserved type is flagged as a failed CRC
+  function automatic bit type_legal(logic [1:0] typ);
+    return (typ == `LK_TYPE_PAYLOAD) || (typ == `LK_TYPE_NOP);
+  endfunction
+
   function automatic bit lat_half_ok(unit_image_t img, int half);
     return tb_crc32(img, 128 * half, 124) == img[8*(128*half+124)+:32];
   endfunction
@@ -696,7 +702,7 @@ module tb_rx;
           e.part[0] = 1'b1;
           e.data[1023:0] = imgs[first][1023:0];
           e.hdr[15:0] = imgs[first][15:0];
-          e.crc_ok[0] = lat_half_ok(imgs[first], 0);
+          e.crc_ok[0] = lat_half_ok(imgs[first], 0) && type_legal(imgs[first][1:0]);
           e.lat_beat[e.lat_count] = b;
           e.lat_limit[e.lat_count] = PORT_LIMIT_FIRST_HALF;
           e.lat_count++;
