@@ -245,7 +245,9 @@ In raw format there is no stream framing. Each flit port beat becomes one raw be
 Multiplexing and slot rules
 ---------------------------
 
-A slot is one 256-byte flit, or one 68B flit inside a group. Empty raw cycles are not slots.
+A slot is one 256-byte flit, or one 68B flit inside a group. Empty raw cycles and parity blocks
+are not slots, so the flits on the two sides of a block are adjacent. A latency-optimized flit is
+one slot even when its halves arrive in different beats.
 
 ============== ==================================================================================
 Mode           Rule
@@ -260,6 +262,10 @@ NOP slots belong to no stack and separate any two stack slots. In 68B format adj
 across the flits of a group and across groups. The receiver checks the partner against the
 limits that it advertised itself (static alternation, and in dynamic mode its own 50% limits).
 A violation is logged as an uncorrectable error and the flit is still delivered.
+
+A received flit that fails its CRC or has a reserved type is a slot whose stack is unknown. It is
+not checked, and like a NOP slot it separates the slots on its two sides. In 68B format each flit
+is judged by its own CRC, so the good flits of a failed group are still checked.
 
 The transmitter sends a NOP that carries the ack or NAK whenever it has no payload to send and
 an ack is owed (see the acks and NAKs part of `Retry`_).

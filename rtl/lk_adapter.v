@@ -262,6 +262,7 @@ module lk_adapter (
   wire [  `LK_DATA_W-1:0] r3_data;
   wire [             3:0] r3_lane_deliver;
   wire [             3:0] r3_lane_stack;
+  wire [             3:0] r3_slot_present;
   wire [             3:0] r3_slot_valid;
   wire [             7:0] r3_slot_kind;
   wire [             3:0] r3_slot_stack;
@@ -552,6 +553,7 @@ module lk_adapter (
       .r3_data             (r3_data),
       .r3_lane_deliver     (r3_lane_deliver),
       .r3_lane_stack       (r3_lane_stack),
+      .r3_slot_present     (r3_slot_present),
       .r3_slot_valid       (r3_slot_valid),
       .r3_slot_kind        (r3_slot_kind),
       .r3_slot_stack       (r3_slot_stack),
@@ -578,6 +580,7 @@ module lk_adapter (
       .r3_data           (r3_data),
       .r3_lane_deliver   (r3_lane_deliver),
       .r3_lane_stack     (r3_lane_stack),
+      .r3_slot_present   (r3_slot_present),
       .r3_slot_valid     (r3_slot_valid),
       .r3_slot_kind      (r3_slot_kind),
       .r3_slot_stack     (r3_slot_stack),

@@ -12,6 +12,7 @@ module lk_rxdemux (
     r3_data,
     r3_lane_deliver,
     r3_lane_stack,
+    r3_slot_present,
     r3_slot_valid,
     r3_slot_kind,
     r3_slot_stack,
@@ -28,13 +29,14 @@ module lk_rxdemux (
 
   localparam STACKS = 2;
   localparam KIND_VEC_W = `LK_LANES * `LK_KIND_W;
-  localparam [`LK_LANES-1:0] GROUP_SLOTS = {`LK_LANES{1'b1}};
-  localparam [`LK_LANES-1:0] FLIT_SLOT = 1;
 
   input wire clk;
   input wire rst;
   input wire raw_active;
+  // The format is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [`LK_FMT_W-1:0] cfg_fmt;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [`LK_MUX_W-1:0] cfg_mux;
   input wire [STACKS-1:0] cfg_local_limit;
   input wire [STACKS-1:0] cfg_stack_en;
@@ -42,6 +44,7 @@ module lk_rxdemux (
   input wire [`LK_DATA_W-1:0] r3_data;
   input wire [`LK_LANES-1:0] r3_lane_deliver;
   input wire [`LK_LANES-1:0] r3_lane_stack;
+  input wire [`LK_LANES-1:0] r3_slot_present;
   input wire [`LK_LANES-1:0] r3_slot_valid;
   input wire [KIND_VEC_W-1:0] r3_slot_kind;
   input wire [`LK_LANES-1:0] r3_slot_stack;
@@ -108,8 +111,7 @@ module lk_rxdemux (
   end
 
   // Mark slot positions. A position without a good slot breaks adjacency.
-  assign slot_present = !r3_valid ? {`LK_LANES{1'b0}} :
-      (cfg_fmt == `LK_FMT_68B) ? GROUP_SLOTS : FLIT_SLOT;
+  assign slot_present = r3_valid ? r3_slot_present : {`LK_LANES{1'b0}};
 
   genvar slot;
   generate

@@ -22,6 +22,7 @@ module lk_rxretry (
     r3_data,
     r3_lane_deliver,
     r3_lane_stack,
+    r3_slot_present,
     r3_slot_valid,
     r3_slot_kind,
     r3_slot_stack,
@@ -61,6 +62,7 @@ module lk_rxretry (
   localparam [PART_W-1:0] PART_WHOLE = 2'b11;
   localparam [`LK_LANES-1:0] LANES_NONE = 4'b0000;
   localparam [`LK_LANES-1:0] LANES_ALL = 4'b1111;
+  localparam [`LK_LANES-1:0] LANE_HEAD = 4'b0001;
   localparam [`LK_SEQ_W-1:0] SEQ_ZERO = {`LK_SEQ_W{1'b0}};
   localparam [`LK_SEQ_W-1:0] SEQ_ONE = {{(`LK_SEQ_W - 1) {1'b0}}, 1'b1};
   localparam [`LK_SEQ_W-1:0] SEQ_LAST = {`LK_SEQ_W{1'b1}};
@@ -90,6 +92,7 @@ module lk_rxretry (
   output wire [`LK_DATA_W-1:0] r3_data;
   output wire [`LK_LANES-1:0] r3_lane_deliver;
   output wire [`LK_LANES-1:0] r3_lane_stack;
+  output wire [`LK_LANES-1:0] r3_slot_present;
   output wire [`LK_LANES-1:0] r3_slot_valid;
   output wire [KIND_VEC_W-1:0] r3_slot_kind;
   output wire [`LK_LANES-1:0] r3_slot_stack;
@@ -138,6 +141,7 @@ module lk_rxretry (
   reg [`LK_DATA_W-1:0] r3_data_reg;
   reg [`LK_LANES-1:0] r3_lane_deliver_reg;
   reg [`LK_LANES-1:0] r3_lane_stack_reg;
+  reg [`LK_LANES-1:0] r3_slot_present_reg;
   reg [`LK_LANES-1:0] r3_slot_valid_reg;
   reg [KIND_VEC_W-1:0] r3_slot_kind_reg;
   reg [`LK_LANES-1:0] r3_slot_stack_reg;
@@ -154,6 +158,7 @@ module lk_rxretry (
 
   reg [`LK_LANES-1:0] lane_deliver;
   reg [`LK_LANES-1:0] lane_stack_out;
+  reg [`LK_LANES-1:0] slot_present;
   reg [`LK_LANES-1:0] slot_valid;
   reg [KIND_VEC_W-1:0] slot_kind;
   reg [`LK_LANES-1:0] slot_stack;
@@ -375,17 +380,20 @@ module lk_rxretry (
     end
   end
 
-  // Report slots for the partner checks, a bad slot as invalid. A tail that
-  // arrives alone has no header, so its position reads as a bad slot too.
+  // Report slots for the partner checks, a bad slot as present but invalid.
+  // A tail that arrives alone has no header and is no slot.
   always @* begin
+    slot_present = LANES_NONE;
     slot_valid = LANES_NONE;
-    slot_kind  = {KIND_VEC_W{1'b0}};
+    slot_kind = {KIND_VEC_W{1'b0}};
     slot_stack = LANES_NONE;
     if (raw_unit) begin
+      slot_present = LANE_HEAD;
       slot_valid[0] = 1'b1;
       slot_kind[`LK_KIND_W-1:0] = `LK_KIND_PAYLOAD;
       slot_stack[0] = raw_stack;
     end else if (fmt_68b) begin
+      slot_present = {`LK_LANES{head}};
       for (lane_index = 0; lane_index < `LK_LANES; lane_index = lane_index + 1) begin
         slot_valid[lane_index] = head && lane_good[lane_index];
         if (slot_valid[lane_index]) begin
@@ -394,10 +402,13 @@ module lk_rxretry (
           slot_stack[lane_index] = lane_payload[lane_index] && lane_stack[lane_index];
         end
       end
-    end else if (head && lane_good[0]) begin
-      slot_valid[0] = 1'b1;
-      slot_kind[`LK_KIND_W-1:0] = lane_payload[0] ? `LK_KIND_PAYLOAD : `LK_KIND_ACKNOP;
-      slot_stack[0] = lane_payload[0] && head_stack;
+    end else begin
+      slot_present = {{(`LK_LANES - 1) {1'b0}}, head};
+      if (head && lane_good[0]) begin
+        slot_valid[0] = 1'b1;
+        slot_kind[`LK_KIND_W-1:0] = lane_payload[0] ? `LK_KIND_PAYLOAD : `LK_KIND_ACKNOP;
+        slot_stack[0] = lane_payload[0] && head_stack;
+      end
     end
   end
 
@@ -474,6 +485,7 @@ module lk_rxretry (
       r3_valid_reg <= 1'b0;
       r3_lane_deliver_reg <= LANES_NONE;
       r3_lane_stack_reg <= LANES_NONE;
+      r3_slot_present_reg <= LANES_NONE;
       r3_slot_valid_reg <= LANES_NONE;
       r3_slot_kind_reg <= {KIND_VEC_W{1'b0}};
       r3_slot_stack_reg <= LANES_NONE;
@@ -487,6 +499,7 @@ module lk_rxretry (
       r3_valid_reg <= unit_valid;
       r3_lane_deliver_reg <= lane_deliver;
       r3_lane_stack_reg <= lane_stack_out;
+      r3_slot_present_reg <= slot_present;
       r3_slot_valid_reg <= slot_valid;
       r3_slot_kind_reg <= slot_kind;
       r3_slot_stack_reg <= slot_stack;
@@ -529,6 +542,7 @@ module lk_rxretry (
   assign r3_data = r3_data_reg;
   assign r3_lane_deliver = r3_lane_deliver_reg;
   assign r3_lane_stack = r3_lane_stack_reg;
+  assign r3_slot_present = r3_slot_present_reg;
   assign r3_slot_valid = r3_slot_valid_reg;
   assign r3_slot_kind = r3_slot_kind_reg;
   assign r3_slot_stack = r3_slot_stack_reg;

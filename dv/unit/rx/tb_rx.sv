@@ -160,6 +160,7 @@ module tb_rx;
   logic [2047:0] r3_data = '0;
   logic [3:0] r3_lane_deliver = '0;
   logic [3:0] r3_lane_stack = '0;
+  logic [3:0] r3_slot_present = '0;
   logic [3:0] r3_slot_valid = '0;
   logic [7:0] r3_slot_kind = '0;
   logic [3:0] r3_slot_stack = '0;
@@ -183,6 +184,7 @@ module tb_rx;
       .r3_data           (r3_data),
       .r3_lane_deliver   (r3_lane_deliver),
       .r3_lane_stack     (r3_lane_stack),
+      .r3_slot_present   (r3_slot_present),
       .r3_slot_valid     (r3_slot_valid),
       .r3_slot_kind      (r3_slot_kind),
       .r3_slot_stack     (r3_slot_stack),
@@ -1082,9 +1084,13 @@ module tb_rx;
       if (codes[i] == S_NONE || codes[i] == S_BAD) r3_slot_stack[i] = 1'($urandom);
     end
 
+    // Mark slot positions; a 256B unit without a header code (a lone second
+    // half) holds no slot
+    r3_slot_present = (dm_fmt == `LK_FMT_68B) ? 4'b1111 : {3'b000, codes[0] != S_NONE};
+
     // Model the partner rule over the slot positions of this unit
     model_ue  = 1'b0;
-    positions = !valid ? 4'b0000 : (dm_fmt == `LK_FMT_68B) ? 4'b1111 : 4'b0001;
+    positions = valid ? r3_slot_present : 4'b0000;
     for (int i = 0; i < 4; i++) begin
       if (positions[i]) begin
         payload = (codes[i] == S_P0) || (codes[i] == S_P1);
@@ -1168,6 +1174,9 @@ module tb_rx;
     slot_beat(S_P0, S_NONE, S_NONE, S_NONE, 0);
     dm_raw_active = 1'b1;
     slot_beat(S_P0, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P1, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_NONE, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P1, S_NONE, S_NONE, S_NONE, 1);
 
     $display("[%0d] demux: static two-stack, 68B groups", cycle);
     demux_config(`LK_FMT_68B, `LK_MUX_STATIC, 2'b00, 2'b11);

@@ -83,6 +83,7 @@ module tb_rxretry;
   logic [DataW-1:0] r3_data;
   logic [3:0] r3_lane_deliver;
   logic [3:0] r3_lane_stack;
+  logic [3:0] r3_slot_present;
   logic [3:0] r3_slot_valid;
   logic [7:0] r3_slot_kind;
   logic [3:0] r3_slot_stack;
@@ -122,6 +123,7 @@ module tb_rxretry;
       .r3_data             (r3_data),
       .r3_lane_deliver     (r3_lane_deliver),
       .r3_lane_stack       (r3_lane_stack),
+      .r3_slot_present     (r3_slot_present),
       .r3_slot_valid       (r3_slot_valid),
       .r3_slot_kind        (r3_slot_kind),
       .r3_slot_stack       (r3_slot_stack),
@@ -242,6 +244,7 @@ module tb_rxretry;
   logic [DataW-1:0] ex_data;
   logic [3:0] ex_deliver;
   logic [3:0] ex_lane_stack;
+  logic [3:0] ex_slot_present;
   logic [3:0] ex_slot_valid;
   logic [7:0] ex_slot_kind;
   logic [3:0] ex_slot_stack;
@@ -984,6 +987,12 @@ module tb_rxretry;
     ex_valid = unit;
     ex_data = r2_data;
 
+    // Every unit with a header is a slot position; a lone second half is not
+    if (!cfg_retry) ex_slot_present = 4'b0001;
+    else if (fmt_is_68b()) ex_slot_present = 4'b1111;
+    else if (fmt_is_lat()) ex_slot_present = {3'b000, r2_part[0]};
+    else ex_slot_present = 4'b0001;
+
     if (unit && !cfg_retry) begin
       ex_deliver = 4'b1111;
       ex_lane_stack = {4{(cfg_stack_en == 2'b10)}};
@@ -1043,6 +1052,8 @@ module tb_rxretry;
       if (ex_deliver[lane] && r3_data[lane*LaneW+:LaneW] !== ex_data[lane*LaneW+:LaneW])
         fail($sformatf("lane %0d data differs from R2", lane));
     end
+    if (r3_slot_present !== (ex_valid ? ex_slot_present : 4'b0000))
+      fail($sformatf("slot positions %b, expected %b", r3_slot_present, ex_slot_present));
     if (r3_slot_valid !== (ex_valid ? ex_slot_valid : 4'b0000))
       fail($sformatf("slot valids %b, expected %b", r3_slot_valid, ex_slot_valid));
     for (int lane = 0; lane < Lanes; lane++) begin
