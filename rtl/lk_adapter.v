@@ -170,6 +170,13 @@ module lk_adapter (
     end
   end
 
+  // Take received beats by the status of their own cycle
+  // The deformatter needs the unregistered status, so that a beat counts in
+  // the stream exactly when the PHY shows ACTIVE with it.
+  wire raw_beat_active;
+
+  assign raw_beat_active = raw_state_sts == `LK_ST_ACTIVE;
+
   // Negotiated configuration
   wire [   `LK_FMT_W-1:0] cfg_fmt;
   wire                    cfg_retry;
@@ -515,7 +522,7 @@ module lk_adapter (
       .s_raw_valid       (s_raw_valid),
       .s_raw_data        (s_raw_data),
       .cfg_fmt           (cfg_fmt),
-      .raw_active        (raw_active),
+      .raw_active        (raw_beat_active),
       .par_rx_en         (par_rx_en),
       .par_rx_n          (par_rx_n),
       .rx_par_beat_valid (rx_par_beat_valid),

@@ -216,10 +216,11 @@ module lk_parity_chk (
   assert property (@(posedge clk) disable iff (rst)
       (retrain_entry && !rx_par_req && !partner_req_active_q) |=> !par_rx_en);
 
-  // Receive beats follow the gearbox contract
+  // Receive beats follow the gearbox contract. A beat reported now was taken
+  // in the previous cycle, whose raw status is the registered one here.
   a_beat_enabled :
   assert property (@(posedge clk) disable iff (rst)
-      rx_par_beat_valid |-> (par_rx_en && raw_active));
+      rx_par_beat_valid |-> (par_rx_en && active));
 
   a_block_aligned :
   assert property (@(posedge clk) disable iff (rst)
