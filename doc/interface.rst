@@ -332,14 +332,16 @@ Receiving units
    ============ ===========================================================================
 
    A CRC failure also starts an error episode and is logged as correctable. A gap is logged as
-   correctable. A duplicate received inside an episode still makes the receiver owe an ack. The
-   NAK stays pending until a header carrying a NAK for the current ack point has left. An
-   episode sends exactly one NAK and discards everything until a unit arrives with numkind 0, a
-   number equal to the expected one and a good CRC. That unit ends the episode and is accepted.
-   In the latency-optimized formats the good CRC is that of the first half, and the first half
-   ends the episode (see Latency-optimized halves below). Implicit numbers (numkind 1 on a payload
-   flit) follow from the last good payload flit, accepted or duplicate. Inside an episode, flits
-   with implicit numbers are discarded. There is no NAK withdrawal and no selective NAK.
+   correctable only when it starts an episode. The gaps that follow inside an open episode are the
+   expected result of the error that opened it and are not logged again, while every CRC failure is
+   logged. A duplicate received inside an episode still makes the receiver owe an ack. The NAK
+   stays pending until a header carrying a NAK for the current ack point has left. An episode sends
+   exactly one NAK and discards everything until a unit arrives with numkind 0, a number equal to
+   the expected one and a good CRC. That unit ends the episode and is accepted. In the
+   latency-optimized formats the good CRC is that of the first half, and the first half ends the
+   episode (see Latency-optimized halves below). Implicit numbers (numkind 1 on a payload flit)
+   follow from the last good payload flit, accepted or duplicate. Inside an episode, flits with
+   implicit numbers are discarded. There is no NAK withdrawal and no selective NAK.
 
 Replay
    A replay resends every unacknowledged unit from the NAKed point plus one (after a NAK) or from
