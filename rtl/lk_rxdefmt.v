@@ -72,6 +72,7 @@ module lk_rxdefmt (
 
   reg [`LK_FMT_W-1:0] fmt_reg;
   reg r0_valid_reg;
+  reg r0_active_reg;
   reg [`LK_DATA_W-1:0] r0_data_reg;
   reg r0_par_valid_reg;
   reg r0_block_reg;
@@ -187,14 +188,19 @@ module lk_rxdefmt (
   end
 
   // Register the raw beat and its block position (R0)
+  // The gearbox clears by the status of the cycle before, from a flop, so the
+  // status input never reaches its wide selects. A beat taken in the last
+  // ACTIVE cycle still enters the gearbox, and its unit is dropped at R1.
   always @(posedge clk) begin
     if (rst) begin
       r0_valid_reg <= 1'b0;
+      r0_active_reg <= 1'b0;
       r0_par_valid_reg <= 1'b0;
       r0_block_reg <= 1'b0;
       r0_block_chunk_reg <= {`LK_PHASE_W{1'b0}};
     end else begin
       r0_valid_reg <= beat_take;
+      r0_active_reg <= raw_active;
       r0_par_valid_reg <= beat_take && par_rx_en;
       r0_block_reg <= beat_take && next_block;
       r0_block_chunk_reg <= next_block_chunk;
@@ -217,7 +223,7 @@ module lk_rxdefmt (
   lk_rxgearbox u_gearbox (
       .clk             (clk),
       .rst             (rst),
-      .clear           (!raw_active),
+      .clear           (!r0_active_reg),
       .cfg_fmt         (fmt_reg),
       .in_valid        (r0_valid_reg),
       .in_data         (r0_data_reg),
@@ -274,7 +280,7 @@ module lk_rxdefmt (
     if (rst) begin
       r1_valid_reg <= 1'b0;
     end else begin
-      r1_valid_reg <= unit_valid;
+      r1_valid_reg <= unit_valid && raw_active;
     end
   end
 

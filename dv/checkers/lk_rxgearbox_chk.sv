@@ -78,7 +78,7 @@ module lk_rxgearbox_chk (
   a_skip_place_known :
   assert property (next_skip |-> !$isunknown({next_skip_chunk, next_skip_chunks}));
   a_skip_moves_with_beat :
-  assert property (!$past(rst) && !$past(clear) && !$stable(next_skip_info) |-> in_valid);
+  assert property (!$past(rst) && !$past(clear) && !clear && !$stable(next_skip_info) |-> in_valid);
   a_no_x_valid :
   assert property (!$isunknown({in_valid, clear}));
 
