@@ -245,7 +245,9 @@ In raw format there is no stream framing. Each flit port beat becomes one raw be
 Multiplexing and slot rules
 ---------------------------
 
-A slot is one 256-byte flit, or one 68B flit inside a group. Empty raw cycles are not slots.
+A slot is one 256-byte flit, or one 68B flit inside a group. Empty raw cycles and parity blocks
+are not slots, so the flits on the two sides of a block are adjacent. A latency-optimized flit is
+one slot even when its halves arrive in different beats.
 
 ============== ==================================================================================
 Mode           Rule
@@ -260,6 +262,10 @@ NOP slots belong to no stack and separate any two stack slots. In 68B format adj
 across the flits of a group and across groups. The receiver checks the partner against the
 limits that it advertised itself (static alternation, and in dynamic mode its own 50% limits).
 A violation is logged as an uncorrectable error and the flit is still delivered.
+
+A received flit that fails its CRC or has a reserved type is a slot whose stack is unknown. It is
+not checked, and like a NOP slot it separates the slots on its two sides. In 68B format each flit
+is judged by its own CRC, so the good flits of a failed group are still checked.
 
 The transmitter sends a NOP that carries the ack or NAK whenever it has no payload to send and
 an ack is owed (see the acks and NAKs part of `Retry`_).
@@ -300,10 +306,13 @@ Explicit numbers and acks
 
 Acks and NAKs
    A header with numkind 1 that passes its CRC acknowledges every unit up to its number. In 68B
-   format the ack of a group is taken from flit 3, or from flit 1 when flit 3 fails its CRC. An ack
-   number outside the range from the oldest unacknowledged unit minus one to the newest unit sent
-   is a protocol error: the adapter requests LINKERROR and logs an uncorrectable error. A NAK
-   acknowledges up to its number and asks for a replay from the next unit.
+   format the ack of a group is taken from flit 3, or from flit 1 when flit 3 fails its CRC,
+   whatever the CRCs of flits 0 and 2. A group whose flits 1 and 3 both fail carries no ack. The
+   3-bit credit count is taken from the same header, and the full count of a NOP lane only from a
+   group whose four CRCs pass. An ack number outside the range from the oldest unacknowledged unit
+   minus one to the newest unit sent is a protocol error: the adapter requests LINKERROR and logs
+   an uncorrectable error. A NAK acknowledges up to its number and asks for a replay from the next
+   unit.
 
    The receiver owes an ack when its ack number has changed since the last header that carried
    an ack and left the transmitter whole, when a NAK is waiting, or when it has received a
@@ -323,14 +332,16 @@ Receiving units
    ============ ===========================================================================
 
    A CRC failure also starts an error episode and is logged as correctable. A gap is logged as
-   correctable. A duplicate received inside an episode still makes the receiver owe an ack. The
-   NAK stays pending until a header carrying a NAK for the current ack point has left. An
-   episode sends exactly one NAK and discards everything until a unit arrives with numkind 0, a
-   number equal to the expected one and a good CRC. That unit ends the episode and is accepted.
-   In the latency-optimized formats the good CRC is that of the first half, and the first half
-   ends the episode (see Latency-optimized halves below). Implicit numbers (numkind 1 on a payload
-   flit) follow from the last good payload flit, accepted or duplicate. Inside an episode, flits
-   with implicit numbers are discarded. There is no NAK withdrawal and no selective NAK.
+   correctable only when it starts an episode. The gaps that follow inside an open episode are the
+   expected result of the error that opened it and are not logged again, while every CRC failure is
+   logged. A duplicate received inside an episode still makes the receiver owe an ack. The NAK
+   stays pending until a header carrying a NAK for the current ack point has left. An episode sends
+   exactly one NAK and discards everything until a unit arrives with numkind 0, a number equal to
+   the expected one and a good CRC. That unit ends the episode and is accepted. In the
+   latency-optimized formats the good CRC is that of the first half, and the first half ends the
+   episode (see Latency-optimized halves below). Implicit numbers (numkind 1 on a payload flit)
+   follow from the last good payload flit, accepted or duplicate. Inside an episode, flits with
+   implicit numbers are discarded. There is no NAK withdrawal and no selective NAK.
 
 Replay
    A replay resends every unacknowledged unit from the NAKed point plus one (after a NAK) or from
@@ -639,11 +650,18 @@ Transitions
 
 Handshake rules
    The adapter registers ``raw_state_sts`` and ``raw_phy_ue`` once, so every reaction to a PHY
-   status change or error starts one cycle after it. It registers ``flitN_state_req`` the same
-   way, so every reaction to a state request also starts one cycle later. ``raw_state_req`` is
-   a registered level and is NOP when no transition is
-   wanted. ``raw_linkerror_req`` stays high until the raw interface reports LINKERROR and a stack
-   requests ACTIVE again, or until the raw interface is in RESET.
+   status change or error starts one cycle after it. It registers ``flitN_state_req`` the same way,
+   so every reaction to a state request also starts one cycle later. ``raw_state_req`` is a
+   registered level and is NOP when no transition is wanted. ``raw_linkerror_req`` stays high until
+   the raw interface reports LINKERROR and a stack requests ACTIVE again, or until the raw
+   interface is in RESET.
+
+   Received beats follow the status of their own cycle instead. A beat is taken when
+   ``s_raw_valid`` is high in a cycle in which ``raw_state_sts`` is ACTIVE, and a beat in any other
+   cycle is ignored. Every taken beat counts in the stream position and in the parity check, so the
+   PHY can deliver a beat in the first cycle in which it shows ACTIVE. When the status leaves
+   ACTIVE, the units completed by the beats of its last two ACTIVE cycles are still inside the
+   receiver and are dropped like beats in flight. With retry on, the partner replays them.
 
    Each side has at most one link management request outstanding per stack, and every request
    gets exactly one answer, in order. A request that the sender abandons (because the stack went
@@ -668,7 +686,7 @@ Errors
 ==================================== ================================ ================
 Condition                            Action                           Log
 ==================================== ================================ ================
-CRC failure                          error episode, one NAK           CE bit 0
+CRC failure or reserved type         error episode, one NAK           CE bit 0
 sequence gap                         error episode, one NAK           CE bit 1
 replay timer expiry                  replay                           CE bit 2
 replay count rollover                retrain request                  CE bit 3

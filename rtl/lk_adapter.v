@@ -170,6 +170,13 @@ module lk_adapter (
     end
   end
 
+  // Take received beats by the status of their own cycle
+  // The deformatter needs the unregistered status, so that a beat counts in
+  // the stream exactly when the PHY shows ACTIVE with it.
+  wire raw_beat_active;
+
+  assign raw_beat_active = raw_state_sts == `LK_ST_ACTIVE;
+
   // Negotiated configuration
   wire [   `LK_FMT_W-1:0] cfg_fmt;
   wire                    cfg_retry;
@@ -263,6 +270,7 @@ module lk_adapter (
   wire [  `LK_DATA_W-1:0] r3_data;
   wire [             3:0] r3_lane_deliver;
   wire [             3:0] r3_lane_stack;
+  wire [             3:0] r3_slot_present;
   wire [             3:0] r3_slot_valid;
   wire [             7:0] r3_slot_kind;
   wire [             3:0] r3_slot_stack;
@@ -517,7 +525,7 @@ module lk_adapter (
       .s_raw_valid       (s_raw_valid),
       .s_raw_data        (s_raw_data),
       .cfg_fmt           (cfg_fmt),
-      .raw_active        (raw_active),
+      .raw_active        (raw_beat_active),
       .par_rx_en         (par_rx_en),
       .par_rx_n          (par_rx_n),
       .rx_par_beat_valid (rx_par_beat_valid),
@@ -555,6 +563,7 @@ module lk_adapter (
       .r3_data             (r3_data),
       .r3_lane_deliver     (r3_lane_deliver),
       .r3_lane_stack       (r3_lane_stack),
+      .r3_slot_present     (r3_slot_present),
       .r3_slot_valid       (r3_slot_valid),
       .r3_slot_kind        (r3_slot_kind),
       .r3_slot_stack       (r3_slot_stack),
@@ -581,6 +590,7 @@ module lk_adapter (
       .r3_data           (r3_data),
       .r3_lane_deliver   (r3_lane_deliver),
       .r3_lane_stack     (r3_lane_stack),
+      .r3_slot_present   (r3_slot_present),
       .r3_slot_valid     (r3_slot_valid),
       .r3_slot_kind      (r3_slot_kind),
       .r3_slot_stack     (r3_slot_stack),

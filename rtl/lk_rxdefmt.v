@@ -49,6 +49,7 @@ module lk_rxdefmt (
   localparam FLIT68_W = `LK_68B_FLIT_BYTES * 8;
   localparam FLIT68_PAYLOAD_LSB = 16;
   localparam FLIT68_CRC_LSB = FLIT68_PAYLOAD_LSB + `LK_LANE_W;
+  localparam TYPE_W = 2;
 
   input wire clk;
   input wire rst;
@@ -71,6 +72,7 @@ module lk_rxdefmt (
 
   reg [`LK_FMT_W-1:0] fmt_reg;
   reg r0_valid_reg;
+  reg r0_active_reg;
   reg [`LK_DATA_W-1:0] r0_data_reg;
   reg r0_par_valid_reg;
   reg r0_block_reg;
@@ -114,6 +116,7 @@ module lk_rxdefmt (
   wire [HDR4_W-1:0] unit_hdr;
   wire [CRC_PART_W-1:0] crc_part;
   wire [SEGMENTS-1:0] segment_ok;
+  wire [`LK_LANES-1:0] type_ok;
   wire crc_fail;
 
   // Every format checks only the low four CRC-16 segments, so the upper
@@ -185,14 +188,19 @@ module lk_rxdefmt (
   end
 
   // Register the raw beat and its block position (R0)
+  // The gearbox clears by the status of the cycle before, from a flop, so the
+  // status input never reaches its wide selects. A beat taken in the last
+  // ACTIVE cycle still enters the gearbox, and its unit is dropped at R1.
   always @(posedge clk) begin
     if (rst) begin
       r0_valid_reg <= 1'b0;
+      r0_active_reg <= 1'b0;
       r0_par_valid_reg <= 1'b0;
       r0_block_reg <= 1'b0;
       r0_block_chunk_reg <= {`LK_PHASE_W{1'b0}};
     end else begin
       r0_valid_reg <= beat_take;
+      r0_active_reg <= raw_active;
       r0_par_valid_reg <= beat_take && par_rx_en;
       r0_block_reg <= beat_take && next_block;
       r0_block_chunk_reg <= next_block_chunk;
@@ -215,7 +223,7 @@ module lk_rxdefmt (
   lk_rxgearbox u_gearbox (
       .clk             (clk),
       .rst             (rst),
-      .clear           (!raw_active),
+      .clear           (!r0_active_reg),
       .cfg_fmt         (fmt_reg),
       .in_valid        (r0_valid_reg),
       .in_data         (r0_data_reg),
@@ -272,7 +280,7 @@ module lk_rxdefmt (
     if (rst) begin
       r1_valid_reg <= 1'b0;
     end else begin
-      r1_valid_reg <= unit_valid;
+      r1_valid_reg <= unit_valid && raw_active;
     end
   end
 
@@ -312,19 +320,34 @@ module lk_rxdefmt (
     end
   endgenerate
 
+  // Check the header types, which come from a flop
+  genvar lane;
+  generate
+    for (lane = 0; lane < `LK_LANES; lane = lane + 1) begin : g_type
+      wire [TYPE_W-1:0] hdr_type;
+
+      assign hdr_type = r1_hdr_reg[lane*`LK_HDR_W+:TYPE_W];
+      assign type_ok[lane] = (hdr_type == `LK_TYPE_PAYLOAD) || (hdr_type == `LK_TYPE_NOP);
+    end
+  endgenerate
+
   // Flag each checked CRC, leaving parts not carried as good
+  // A header of reserved type is flagged as a failed CRC, so the log and the
+  // retry stage treat both alike.
   always @* begin
     case (fmt_reg)
       `LK_FMT_STD: begin
-        crc_ok = {3'b111, &segment_ok[1:0]};
+        crc_ok = {3'b111, type_ok[0] && (&segment_ok[1:0])};
       end
       `LK_FMT_LAT, `LK_FMT_LATSPARE: begin
         crc_ok = {
-          2'b11, !r1_part_reg[1] || (&segment_ok[3:2]), !r1_part_reg[0] || (&segment_ok[1:0])
+          2'b11,
+          !r1_part_reg[1] || (&segment_ok[3:2]),
+          !r1_part_reg[0] || (type_ok[0] && (&segment_ok[1:0]))
         };
       end
       `LK_FMT_68B: begin
-        crc_ok = segment_ok;
+        crc_ok = type_ok & segment_ok;
       end
       default: begin
         crc_ok = {`LK_LANES{1'b1}};

@@ -22,6 +22,7 @@ module lk_rxretry (
     r3_data,
     r3_lane_deliver,
     r3_lane_stack,
+    r3_slot_present,
     r3_slot_valid,
     r3_slot_kind,
     r3_slot_stack,
@@ -48,6 +49,7 @@ module lk_rxretry (
   localparam PART_W = 2;
   localparam CREDIT_LOW_W = 3;
   localparam ACK_LANE = 3;
+  localparam ACK_SPARE_LANE = 1;
   localparam LANE_HDR0_LSB = 0;
   localparam NOP_CREDIT_LANE_LSB = 0;
 
@@ -60,6 +62,7 @@ module lk_rxretry (
   localparam [PART_W-1:0] PART_WHOLE = 2'b11;
   localparam [`LK_LANES-1:0] LANES_NONE = 4'b0000;
   localparam [`LK_LANES-1:0] LANES_ALL = 4'b1111;
+  localparam [`LK_LANES-1:0] LANE_HEAD = 4'b0001;
   localparam [`LK_SEQ_W-1:0] SEQ_ZERO = {`LK_SEQ_W{1'b0}};
   localparam [`LK_SEQ_W-1:0] SEQ_ONE = {{(`LK_SEQ_W - 1) {1'b0}}, 1'b1};
   localparam [`LK_SEQ_W-1:0] SEQ_LAST = {`LK_SEQ_W{1'b1}};
@@ -89,6 +92,7 @@ module lk_rxretry (
   output wire [`LK_DATA_W-1:0] r3_data;
   output wire [`LK_LANES-1:0] r3_lane_deliver;
   output wire [`LK_LANES-1:0] r3_lane_stack;
+  output wire [`LK_LANES-1:0] r3_slot_present;
   output wire [`LK_LANES-1:0] r3_slot_valid;
   output wire [KIND_VEC_W-1:0] r3_slot_kind;
   output wire [`LK_LANES-1:0] r3_slot_stack;
@@ -137,6 +141,7 @@ module lk_rxretry (
   reg [`LK_DATA_W-1:0] r3_data_reg;
   reg [`LK_LANES-1:0] r3_lane_deliver_reg;
   reg [`LK_LANES-1:0] r3_lane_stack_reg;
+  reg [`LK_LANES-1:0] r3_slot_present_reg;
   reg [`LK_LANES-1:0] r3_slot_valid_reg;
   reg [KIND_VEC_W-1:0] r3_slot_kind_reg;
   reg [`LK_LANES-1:0] r3_slot_stack_reg;
@@ -153,6 +158,7 @@ module lk_rxretry (
 
   reg [`LK_LANES-1:0] lane_deliver;
   reg [`LK_LANES-1:0] lane_stack_out;
+  reg [`LK_LANES-1:0] slot_present;
   reg [`LK_LANES-1:0] slot_valid;
   reg [KIND_VEC_W-1:0] slot_kind;
   reg [`LK_LANES-1:0] slot_stack;
@@ -179,6 +185,7 @@ module lk_rxretry (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`LK_HDR_W-1:0] ack_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire ack_good;
 
   wire open_tail;
   wire open_commit;
@@ -270,7 +277,12 @@ module lk_rxretry (
   endgenerate
 
   assign head_hdr = r2_hdr[LANE_HDR0_LSB+:`LK_HDR_W];
-  assign ack_hdr = fmt_68b ? r2_hdr[ACK_LANE*`LK_HDR_W+:`LK_HDR_W] : head_hdr;
+
+  // Take a group's ack from flit 3, or from flit 1 when flit 3 fails, whatever
+  // the other flits' CRCs. Both carry the ack, so a NAK survives one bad flit.
+  assign ack_hdr = !fmt_68b ? head_hdr : lane_good[ACK_LANE] ?
+      r2_hdr[ACK_LANE*`LK_HDR_W+:`LK_HDR_W] : r2_hdr[ACK_SPARE_LANE*`LK_HDR_W+:`LK_HDR_W];
+  assign ack_good = fmt_68b ? (lane_good[ACK_LANE] || lane_good[ACK_SPARE_LANE]) : lane_good[0];
 
   // Finish the open flit first when its tail leads the unit
   assign open_tail = retry_unit && fmt_lat && half_open_reg && r2_part[1];
@@ -334,9 +346,9 @@ module lk_rxretry (
   assign ack_dirty_next = advance ? (expected_reg != done_ack) : (ack_num_reg != done_ack);
 
   // Pass on the partner's ack and credits
-  assign partner_ack_valid = head && head_good && (ack_hdr[`LK_HDR_NUMKIND] == `LK_NUMKIND_ACK);
-  assign credit_valid = head && head_good;
-  assign credit_full_valid = credit_valid && (fmt_68b ? !(&lane_payload) : !lane_payload[0]);
+  assign partner_ack_valid = head && ack_good && (ack_hdr[`LK_HDR_NUMKIND] == `LK_NUMKIND_ACK);
+  assign credit_valid = head && ack_good;
+  assign credit_full_valid = head && head_good && (fmt_68b ? !(&lane_payload) : !lane_payload[0]);
 
   // Pick the last NOP lane of a group for the full credit count
   always @* begin
@@ -368,17 +380,20 @@ module lk_rxretry (
     end
   end
 
-  // Report slots for the partner checks, a bad slot as invalid. A tail that
-  // arrives alone has no header, so its position reads as a bad slot too.
+  // Report slots for the partner checks, a bad slot as present but invalid.
+  // A tail that arrives alone has no header and is no slot.
   always @* begin
+    slot_present = LANES_NONE;
     slot_valid = LANES_NONE;
-    slot_kind  = {KIND_VEC_W{1'b0}};
+    slot_kind = {KIND_VEC_W{1'b0}};
     slot_stack = LANES_NONE;
     if (raw_unit) begin
+      slot_present = LANE_HEAD;
       slot_valid[0] = 1'b1;
       slot_kind[`LK_KIND_W-1:0] = `LK_KIND_PAYLOAD;
       slot_stack[0] = raw_stack;
     end else if (fmt_68b) begin
+      slot_present = {`LK_LANES{head}};
       for (lane_index = 0; lane_index < `LK_LANES; lane_index = lane_index + 1) begin
         slot_valid[lane_index] = head && lane_good[lane_index];
         if (slot_valid[lane_index]) begin
@@ -387,10 +402,13 @@ module lk_rxretry (
           slot_stack[lane_index] = lane_payload[lane_index] && lane_stack[lane_index];
         end
       end
-    end else if (head && lane_good[0]) begin
-      slot_valid[0] = 1'b1;
-      slot_kind[`LK_KIND_W-1:0] = lane_payload[0] ? `LK_KIND_PAYLOAD : `LK_KIND_ACKNOP;
-      slot_stack[0] = lane_payload[0] && head_stack;
+    end else begin
+      slot_present = {{(`LK_LANES - 1) {1'b0}}, head};
+      if (head && lane_good[0]) begin
+        slot_valid[0] = 1'b1;
+        slot_kind[`LK_KIND_W-1:0] = lane_payload[0] ? `LK_KIND_PAYLOAD : `LK_KIND_ACKNOP;
+        slot_stack[0] = lane_payload[0] && head_stack;
+      end
     end
   end
 
@@ -467,6 +485,7 @@ module lk_rxretry (
       r3_valid_reg <= 1'b0;
       r3_lane_deliver_reg <= LANES_NONE;
       r3_lane_stack_reg <= LANES_NONE;
+      r3_slot_present_reg <= LANES_NONE;
       r3_slot_valid_reg <= LANES_NONE;
       r3_slot_kind_reg <= {KIND_VEC_W{1'b0}};
       r3_slot_stack_reg <= LANES_NONE;
@@ -480,6 +499,7 @@ module lk_rxretry (
       r3_valid_reg <= unit_valid;
       r3_lane_deliver_reg <= lane_deliver;
       r3_lane_stack_reg <= lane_stack_out;
+      r3_slot_present_reg <= slot_present;
       r3_slot_valid_reg <= slot_valid;
       r3_slot_kind_reg <= slot_kind;
       r3_slot_stack_reg <= slot_stack;
@@ -522,6 +542,7 @@ module lk_rxretry (
   assign r3_data = r3_data_reg;
   assign r3_lane_deliver = r3_lane_deliver_reg;
   assign r3_lane_stack = r3_lane_stack_reg;
+  assign r3_slot_present = r3_slot_present_reg;
   assign r3_slot_valid = r3_slot_valid_reg;
   assign r3_slot_kind = r3_slot_kind_reg;
   assign r3_slot_stack = r3_slot_stack_reg;

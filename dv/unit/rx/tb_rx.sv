@@ -160,6 +160,7 @@ module tb_rx;
   logic [2047:0] r3_data = '0;
   logic [3:0] r3_lane_deliver = '0;
   logic [3:0] r3_lane_stack = '0;
+  logic [3:0] r3_slot_present = '0;
   logic [3:0] r3_slot_valid = '0;
   logic [7:0] r3_slot_kind = '0;
   logic [3:0] r3_slot_stack = '0;
@@ -183,6 +184,7 @@ module tb_rx;
       .r3_data           (r3_data),
       .r3_lane_deliver   (r3_lane_deliver),
       .r3_lane_stack     (r3_lane_stack),
+      .r3_slot_present   (r3_slot_present),
       .r3_slot_valid     (r3_slot_valid),
       .r3_slot_kind      (r3_slot_kind),
       .r3_slot_stack     (r3_slot_stack),
@@ -330,18 +332,19 @@ module tb_rx;
           e.data[512*f+:512] = img[8*(68*f+2)+:512];
           e.hdr[16*f+:16] = img[8*(68*f)+:16];
           rx16 = {img[8*(68*f+66)+:8], img[8*(68*f+67)+:8]};
-          e.crc_ok[f] = (tb_crc16(img, 68 * f, 66) & 32'hFFFF) == {16'd0, rx16};
+          e.crc_ok[f] = ((tb_crc16(img, 68 * f, 66) & 32'hFFFF) == {16'd0, rx16}) &&
+              type_legal(img[8*(68*f)+:2]);
         end
       end
       `LK_FMT_STD: begin
         e.data = img[2047:0];
         e.hdr[15:0] = img[15:0];
-        e.crc_ok[0] = tb_crc32(img, 0, 252) == img[8*252+:32];
+        e.crc_ok[0] = (tb_crc32(img, 0, 252) == img[8*252+:32]) && type_legal(img[1:0]);
       end
       `LK_FMT_LAT, `LK_FMT_LATSPARE: begin
         e.data = img[2047:0];
         e.hdr[15:0] = img[15:0];
-        e.crc_ok[0] = tb_crc32(img, 0, 124) == img[8*124+:32];
+        e.crc_ok[0] = (tb_crc32(img, 0, 124) == img[8*124+:32]) && type_legal(img[1:0]);
         e.crc_ok[1] = tb_crc32(img, 128, 124) == img[8*252+:32];
       end
       default: begin
@@ -520,6 +523,11 @@ module tb_rx;
     return data_offset + 64 * n * (data_offset / (65536 * n));
   endfunction
 
+  // A header of reserved type is flagged as a failed CRC
+  function automatic bit type_legal(logic [1:0] typ);
+    return (typ == `LK_TYPE_PAYLOAD) || (typ == `LK_TYPE_NOP);
+  endfunction
+
   function automatic bit lat_half_ok(unit_image_t img, int half);
     return tb_crc32(img, 128 * half, 124) == img[8*(128*half+124)+:32];
   endfunction
@@ -696,7 +704,7 @@ module tb_rx;
           e.part[0] = 1'b1;
           e.data[1023:0] = imgs[first][1023:0];
           e.hdr[15:0] = imgs[first][15:0];
-          e.crc_ok[0] = lat_half_ok(imgs[first], 0);
+          e.crc_ok[0] = lat_half_ok(imgs[first], 0) && type_legal(imgs[first][1:0]);
           e.lat_beat[e.lat_count] = b;
           e.lat_limit[e.lat_count] = PORT_LIMIT_FIRST_HALF;
           e.lat_count++;
@@ -1076,9 +1084,13 @@ module tb_rx;
       if (codes[i] == S_NONE || codes[i] == S_BAD) r3_slot_stack[i] = 1'($urandom);
     end
 
+    // Mark slot positions; a 256B unit without a header code (a lone second
+    // half) holds no slot
+    r3_slot_present = (dm_fmt == `LK_FMT_68B) ? 4'b1111 : {3'b000, codes[0] != S_NONE};
+
     // Model the partner rule over the slot positions of this unit
     model_ue  = 1'b0;
-    positions = !valid ? 4'b0000 : (dm_fmt == `LK_FMT_68B) ? 4'b1111 : 4'b0001;
+    positions = valid ? r3_slot_present : 4'b0000;
     for (int i = 0; i < 4; i++) begin
       if (positions[i]) begin
         payload = (codes[i] == S_P0) || (codes[i] == S_P1);
@@ -1162,6 +1174,9 @@ module tb_rx;
     slot_beat(S_P0, S_NONE, S_NONE, S_NONE, 0);
     dm_raw_active = 1'b1;
     slot_beat(S_P0, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P1, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_NONE, S_NONE, S_NONE, S_NONE, 0);
+    slot_beat(S_P1, S_NONE, S_NONE, S_NONE, 1);
 
     $display("[%0d] demux: static two-stack, 68B groups", cycle);
     demux_config(`LK_FMT_68B, `LK_MUX_STATIC, 2'b00, 2'b11);
