@@ -33,6 +33,7 @@ class tb_monitor;
   bit           after_block;
   int           unit_phase;
   longint       unit_left;       // data bytes before the next block at the unit's first byte
+  longint       unit_start;      // data bytes before the unit's first byte
   longint       data_count;
   longint       block_data;      // data bytes between two blocks
   int           par_block_len;
@@ -64,9 +65,24 @@ class tb_monitor;
   int           alt_pending;     // slots left for a replay to explain an early explicit number
   bit [7:0]     alt_pending_num;
   bit           in_replay;
-  bit           entry_phase;     // first replay after Active entry may carry units never sent before
+  bit           entry_phase;     // replays after Active entry may carry units never sent before
   int           ack_due[$];
   bit [7:0]     ack_num_q[$];
+
+  // Replay ends in 68B, and the NOP groups that follow the last replayed unit
+  longint       trail_left;        // data bytes before a block at the first NOP group
+  longint       trail_at;          // data byte of that NOP group
+  int           trail_nops;        // NOP groups after it within 544 data bytes of a block
+  bit           trail_nak;
+  bit           trail_ack;
+  bit           trail_idle;
+  longint       replay_end_left[$];
+  longint       replay_end_at[$];
+  int           trail_repeats;     // replay ends whose NOP group was repeated near a block
+  int           trail_repeats_nak;
+  int           trail_naks;        // NAKs seen while the NOP groups behind a replay went out
+  int           trail_repeats_ack;
+  int           trail_repeats_idle;
 
   // Counters
   int           beats;
@@ -181,6 +197,11 @@ class tb_monitor;
           tb_log::error(name, $sformatf("ack %0d at edge %0d before the unit could arrive", num, edge_seen));
       end
     end
+    if (in_replay && nops_since_payload > 0) begin
+      if (nak) trail_naks++;
+      trail_nak |= nak;
+      trail_ack |= (d != 0 && d < 128);
+    end
     if (d < 128 || !have_ack) last_ack_num = num;
     have_ack = 1'b1;
     ack_due.push_back(edge_seen + ((rev != null) ? rev.latency : latency));
@@ -232,7 +253,6 @@ class tb_monitor;
                            bit [3:0] stacks, output bit [7:0] n);
     bit is_new;
     bit replay_start;
-    bit in_replay_before;
     if (explicit_num) n = num_field;
     else begin
       if (!have_prev) begin
@@ -251,6 +271,7 @@ class tb_monitor;
     if (replay_start && have_prev && in_replay && !is_new && 8'(n - prev_num) < 64 &&
         8'(ack_view - 8'(n - 1)) < 128)
       replay_start = 1'b0;
+    if (in_replay && nops_since_payload > 0 && (is_new || replay_start)) note_replay_end(is_new);
     // A replay start restarts the alternation before the units already in the pipeline have left, so an
     // early explicit number is accepted when a replay follows within a few slots
     if (explicit_num && expect_ack_kind && is_new && !nop_since_payload && alt_pending == 0) begin
@@ -276,18 +297,26 @@ class tb_monitor;
         tb_log::error(name, $sformatf("replayed unit %0d differs from the original", n));
       in_replay = 1'b1;
       alt_pending = 0;
-      if (replay_start && have_prev) entry_phase = 1'b0;
       replayed_units++;
     end else begin
       bit [7:0] outstanding;
+      bit       part_of_replay;
+      bit       sep_unknown;
       advance_acks();
       if (have_prev && prev_num != newest && ack_view != newest)
         tb_log::error(name, $sformatf("new unit %0d while replay stopped at %0d", n, prev_num));
-      if (in_replay && !nop_since_payload && !(entry_phase && n == 8'(prev_num + 1))) tb_log::error(name, $sformatf("no NOP slot between replay end and new unit %0d", n));
-      in_replay_before = in_replay;
-      // Units first sent by the replay after Active entry are part of that replay
-      in_replay = in_replay && entry_phase && !nop_since_payload && n == 8'(prev_num + 1);
-      if (nop_since_payload) entry_phase = 1'b0;
+
+      // Units lost in flight at a retrain are first sent by a replay after Active entry, also by one
+      // that a NAK restarted. They follow the previous unit directly, or a fill NOP where the replay
+      // skipped acknowledged entries. The entry phase ends with the first new unit behind a NOP.
+      part_of_replay = in_replay && entry_phase && (nop_since_payload ? prev_num != newest : n == 8'(prev_num + 1));
+      if (in_replay && !nop_since_payload && !part_of_replay)
+        tb_log::error(name, $sformatf("no NOP slot between replay end and new unit %0d", n));
+
+      // Leave the separator unchecked behind a NOP that may be a credit fill inside the replay
+      sep_unknown = in_replay && entry_phase && nop_since_payload && !part_of_replay && rev != null && rev.sender_retimer;
+      in_replay = part_of_replay;
+      if (nop_since_payload && !part_of_replay) entry_phase = 1'b0;
       advance_acks();
       outstanding = n - ack_view;
       if (outstanding > max_outstanding) max_outstanding = outstanding;
@@ -296,8 +325,9 @@ class tb_monitor;
       store_data[n] = image;
       store_kinds[n] = kinds;
       store_stacks[n] = stacks;
-      // The replay sequencer's own NOP after a replay is no separator of the next new unit
-      store_sep[n] = have_prev && (nops_since_payload > (in_replay_before ? 1 : 0));
+      // Set the separator for a unit issued behind NOP slots, the replay's trailing NOP included. A
+      // unit first sent inside a replay has none.
+      store_sep[n] = have_prev && nop_since_payload && !part_of_replay && !sep_unknown;
       sent_edge[n] = tb_log::cyc;
       newest = n;
       new_units++;
@@ -308,6 +338,35 @@ class tb_monitor;
     nop_since_payload = 1'b0;
     nops_since_payload = 0;
     return is_new;
+  endfunction
+
+  // Record the first NOP group after a replayed unit, and count the ones behind it near a block
+  function void note_trail_nop();
+    if (nops_since_payload == 0) begin
+      trail_left = unit_left;
+      trail_at = unit_start;
+      trail_nops = 0;
+      trail_nak = 1'b0;
+      trail_ack = 1'b0;
+      trail_idle = 1'b0;
+    end else if (parity_on && unit_left < 2 * `LK_68B_GROUP_BYTES) trail_nops++;
+  endfunction
+
+  // Close the NOP groups behind a replay at the next new unit or replay start
+  function void note_replay_end(bit is_new);
+    if (cfg.fmt != `LK_FMT_68B) return;
+    if (is_new) begin
+      replay_end_left.push_back(trail_left);
+      replay_end_at.push_back(trail_at);
+      if (trace)
+        tb_log::note(name, $sformatf("replay ended %0d chunks before a block, %0d NOP groups repeated", trail_left / 16,
+                                     trail_nops));
+    end
+    if (trail_nops == 0) return;
+    trail_repeats++;
+    if (trail_nak) trail_repeats_nak++;
+    if (trail_ack) trail_repeats_ack++;
+    if (trail_idle) trail_repeats_idle++;
   endfunction
 
   // Transmit latency counts to the beat with the last byte of the flit (of each 68B flit), receive
@@ -462,6 +521,7 @@ class tb_monitor;
       if (hdr[0].num != 8'(newest + 1) && !(entry_phase && 8'(hdr[0].num - newest - 1) < 64))
         tb_log::error(name, $sformatf("NOP group numbered %0d, next unassigned is %0d", hdr[0].num, 8'(newest + 1)));
       for (int f = 0; f < 4; f++) slot(-1);
+      if (in_replay) note_trail_nop();
       nop_since_payload = 1'b1;
       nops_since_payload++;
       return;
@@ -635,6 +695,7 @@ class tb_monitor;
       if (ub_len == 0) begin
         unit_phase = (offset - 1) % 256;
         unit_left = left_before_block();
+        unit_start = data_count;
       end
       if (ub_len % ((unit_len == 272) ? 68 : 256) == 0) begin
         first_edge[ub_len / 68] = tb_log::cyc;
@@ -724,6 +785,7 @@ class tb_monitor;
     if (!active || cfg.fmt == `LK_FMT_RAW) return;
     if (parity_blocks > 0 && stream_phase() != 0) idles_off_phase++;
     rest_phases[stream_phase() / 16]++;
+    if (in_replay && nops_since_payload > 0 && ub_len == 0) trail_idle = 1'b1;
 
     // In 68B with parity the stream never rests within two groups of a block. A retimer receiver
     // is exempt because credit pacing may hold the stream there.
