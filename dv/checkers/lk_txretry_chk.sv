@@ -153,6 +153,28 @@ module lk_txretry_chk (
       do_skip |-> replay_want_acked)
   else $error("lk_txretry: replay skipped an unacknowledged unit");
 
+  // Follow the trailing NOP of a replay. It is sent again in 68B with parity while the stream end
+  // is within two groups of a block, so a second one before the next unit is a repeat.
+  logic trail_reg;
+  logic repeat_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst || raw_reset_seen || !retry_on || emit_unit || replay_start || resume || take_unit) begin
+      trail_reg  <= 1'b0;
+      repeat_reg <= 1'b0;
+    end else if (emit_trail) begin
+      trail_reg  <= 1'b1;
+      repeat_reg <= trail_reg;
+    end
+  end
+
+  c_trail_repeat :
+  cover property (@(posedge clk) disable iff (rst) fmt_68b && emit_trail && trail_reg);
+  c_trail_repeat_replay_start :
+  cover property (@(posedge clk) disable iff (rst) fmt_68b && repeat_reg && replay_start);
+  c_trail_repeat_ack :
+  cover property (@(posedge clk) disable iff (rst) fmt_68b && repeat_reg && progress);
+
   c_window_full :
   cover property (@(posedge clk) disable iff (rst) win_used == 7'(WINDOW));
   c_replay_unit :
