@@ -1215,6 +1215,188 @@ class test_parity_raw extends test_parity;
 endclass
 
 // Build a parity test by name, or return null
+// Replays of the A to B stream that end a few chunks before a parity block, in 68B with N of 1, 2
+// and 4. A group boundary lies a fixed number of chunks modulo 17 before each block, so every block
+// allows one residue, and one corruption per block is timed from the running mean of the
+// distance between the corruption and the replay end. On the other blocks a second corruption
+// follows at a random delay, so that some NAKs arrive while a replay ends.
+class test_parity_replay_end extends test_parity;
+  int targets[10] = '{0, 1, 16, 17, 18, 33, 34, 35, 50, 51};
+  int block_budget[3] = '{200, 120, 70};
+  bit [1:0] codes[3] = '{`LK_PAR_N1, `LK_PAR_N2, `LK_PAR_N4};
+  int reached[int];
+  bit [9:0] reached_n[3];
+  int attempts;
+  int replay_ends;
+  longint distance;
+  int     samples;
+  int     end_cycles;      // running mean of the cycles from a corruption to its replay end
+  int     doubles;
+
+  function new(tb_env env, string name);
+    super.new(env, name);
+    stacks = 2'b01;
+    count = 0;
+    drain_limit = 60000;
+  endfunction
+
+  // Keep the A to B flit port busy
+  task automatic run_cycles(int n);
+    for (int i = 0; i < n; i++) begin
+      if (env.proto[0][0].to_send - env.proto[0][0].sent < 2000) env.start_traffic(0, 0, 4000, 100);
+      env.cycles(1);
+    end
+  endtask
+
+  // Chunks before a block at the group boundaries that lead to block k
+  function int block_residue(longint k);
+    return int'((k * env.mon[0].block_data) % `LK_68B_GROUP_BYTES) / 16;
+  endfunction
+
+  function bit useful(longint k);
+    foreach (targets[i])
+      if (targets[i] % 17 == block_residue(k)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Target for block k: an unreached position of its residue first, else a position for calibration
+  function int pick_target(longint k, int attempt);
+    int r;
+    int pick;
+    r = block_residue(k);
+    pick = -1;
+    foreach (targets[i])
+      if (targets[i] % 17 == r && (pick < 0 || (reached.exists(pick) && !reached.exists(targets[i])))) pick = targets[i];
+    if (pick < 0) pick = r + 17 * (attempt % 3);
+    return pick;
+  endfunction
+
+  // Corrupt a group so that its replay ends near the next suitable block, and record where it ended
+  task automatic one_block(int ni, ref longint blocks_left);
+    tb_monitor m;
+    longint    k;
+    longint    end_at;
+    longint    issue_at;
+    longint    left;
+    int        target;
+    int        ends_then;
+    int        hits_then;
+    int        n;
+    bit        second;
+    m = env.mon[0];
+    k = m.data_count / m.block_data + 1;
+    target = pick_target(k, attempts);
+    end_at = k * m.block_data - 16 * target;
+    issue_at = end_at - distance;
+
+    // Skip a block that is already too close
+    if (m.data_count > issue_at - 512) begin
+      run_cycles(1);
+      while (m.data_count / m.block_data + 1 == k) run_cycles(1);
+      blocks_left--;
+      return;
+    end
+    while (m.data_count < issue_at) run_cycles(1);
+    attempts++;
+    ends_then = m.replay_end_left.size();
+    hits_then = env.chan[0].corrupted;
+    env.chan[0].add_hit(HIT_STREAM, 3);
+    n = 0;
+    while (env.chan[0].corrupted == hits_then && n < 200) begin
+      run_cycles(1);
+      n++;
+    end
+    if (env.chan[0].corrupted == hits_then) begin
+      env.chan[0].hits.delete();
+      tb_log::error(name, "no payload group to corrupt within 200 cycles");
+      return;
+    end
+    issue_at = m.data_count;
+    n = 0;
+
+    // Corrupt a replayed group, or one sent after the replay
+    second = !useful(k) && samples > 0;
+    if (second) begin
+      int delay;
+      delay = $urandom_range(end_cycles, end_cycles / 4);
+      run_cycles(delay);
+      n = delay;
+      hits_then = env.chan[0].corrupted;
+      env.chan[0].add_hit(HIT_STREAM, 3);
+      while (env.chan[0].corrupted == hits_then && n < delay + 200) begin
+        run_cycles(1);
+        n++;
+      end
+      if (env.chan[0].corrupted == hits_then) env.chan[0].hits.delete();
+      else doubles++;
+    end
+    while (m.replay_end_left.size() == ends_then && n < 4000) begin
+      run_cycles(1);
+      n++;
+    end
+    if (m.replay_end_left.size() == ends_then) begin
+      tb_log::error(name, $sformatf("no replay ended within 4000 cycles of the corruption at data byte %0d", issue_at));
+      return;
+    end
+    replay_ends++;
+    left = m.replay_end_left[$];
+    if (!second) begin
+      distance = (samples == 0) ? m.replay_end_at[$] - issue_at : (3 * distance + m.replay_end_at[$] - issue_at) / 4;
+      end_cycles = (samples == 0) ? n : (3 * end_cycles + n) / 4;
+      samples++;
+    end
+    tb_log::note(name, $sformatf("N=%0d block %0d: aimed at %0d chunks, replay ended %0d bytes (%0d chunks) before a block",
+                                 m.parity_n, k, target, left, left / 16));
+    foreach (targets[i])
+      if (left == 16 * targets[i]) begin
+        if (!reached.exists(targets[i])) reached[targets[i]] = 0;
+        reached[targets[i]]++;
+        reached_n[ni][i] = 1'b1;
+      end
+
+    // Let the replay and its NOP groups settle before the next block
+    while (m.data_count / m.block_data + 1 == k) run_cycles(1);
+    blocks_left--;
+  endtask
+
+  virtual task body();
+    string list;
+    start_reset();
+    bring_up();
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) env.proto[s][k].enabled = 1'b1;
+    distance = 40 * `LK_68B_GROUP_BYTES;
+    corrupting = 1'b1;
+    for (int ni = 0; ni < 3; ni++) begin
+      longint blocks_left;
+      for (int s = 0; s < 2; s++) program_parity(s, 1'b1, codes[ni]);
+      negotiate();
+      run_cycles(200);
+      blocks_left = block_budget[ni];
+      while (blocks_left > 0) one_block(ni, blocks_left);
+      tb_log::note(name, $sformatf("N=%0d: %0d of the 10 positions reached", parity_code_n(codes[ni]),
+                                   $countones(reached_n[ni])));
+    end
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+    require_blocks();
+    check_parity_log();
+
+    // Report the positions and the repeated NOP groups
+    list = "";
+    foreach (targets[i]) list = {list, $sformatf(" %0d:%0d", targets[i], reached.exists(targets[i]) ? reached[targets[i]] : 0)};
+    tb_log::note(name, $sformatf("%0d corruptions (%0d with a second one), %0d replay ends, %0d of 10 positions reached (chunks:hits)%s",
+                                 attempts, doubles, replay_ends, reached.num(), list));
+    tb_log::note(name, $sformatf("%s: %0d replay ends with a repeated NOP group, %0d with a NAK, %0d with an ack, %0d with an empty cycle, %0d NAKs behind a replay",
+                                 env.mon[0].name, env.mon[0].trail_repeats, env.mon[0].trail_repeats_nak,
+                                 env.mon[0].trail_repeats_ack, env.mon[0].trail_repeats_idle, env.mon[0].trail_naks));
+    expect_true(reached.num() >= 6, $sformatf("only %0d of the 10 replay end positions were reached", reached.num()));
+    if (reached.exists(17) || reached.exists(18) || reached.exists(33) || reached.exists(34) || reached.exists(35) ||
+        reached.exists(50))
+      expect_true(env.mon[0].trail_repeats > 0, "a replay ended within two groups of a block and no NOP group was repeated");
+  endtask
+endclass
+
 function automatic tb_test make_parity_test(tb_env env, string name);
   test_parity t;
   case (name)
@@ -1292,6 +1474,14 @@ function automatic tb_test make_parity_test(tb_env env, string name);
       t.block_hits = 3;
       t.need_inside = 1'b1;
       return t;
+    end
+    "parity_68b_replay_end": begin
+      test_parity_replay_end q;
+      q = new(env, name);
+      for (int d = 0; d < 2; d++) env.mon[d].ready_rule = 1'b1;
+      set_caps(env, 12'h130);
+      set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
+      return q;
     end
     "latency_parity": begin
       test_parity_latency q;
