@@ -1219,7 +1219,9 @@ endclass
 // and 4. A group boundary lies a fixed number of chunks modulo 17 before each block, so every block
 // allows one residue, and one corruption per block is timed from the running mean of the
 // distance between the corruption and the replay end. On the other blocks a second corruption
-// follows at a random delay, so that some NAKs arrive while a replay ends.
+// follows at a random delay, so that some NAKs arrive while a replay ends. With a retimer as B,
+// only N=1 is run over fewer blocks. Credit pacing moves the replay ends too far to aim them, so
+// that test needs a repeated NOP group with the stream held for credit instead.
 class test_parity_replay_end extends test_parity;
   int targets[10] = '{0, 1, 16, 17, 18, 33, 34, 35, 50, 51};
   int block_budget[3] = '{200, 120, 70};
@@ -1232,6 +1234,9 @@ class test_parity_replay_end extends test_parity;
   int     samples;
   int     end_cycles;      // running mean of the cycles from a corruption to its replay end
   int     doubles;
+  bit     retimer;
+  int     min_reached = 6;
+  int     modes = 3;
 
   function new(tb_env env, string name);
     super.new(env, name);
@@ -1361,13 +1366,22 @@ class test_parity_replay_end extends test_parity;
 
   virtual task body();
     string list;
+    if (retimer) begin
+      env.set_partner(1, 1'b1);
+      env.partner[1].retimer = 1'b1;
+      env.partner[1].credits = 24;
+      env.partner[1].drain_period = 3;
+      modes = 1;
+      block_budget[0] = 40;
+      min_reached = 0;
+    end
     start_reset();
     bring_up();
     for (int s = 0; s < 2; s++)
       for (int k = 0; k < 2; k++) env.proto[s][k].enabled = 1'b1;
     distance = 40 * `LK_68B_GROUP_BYTES;
     corrupting = 1'b1;
-    for (int ni = 0; ni < 3; ni++) begin
+    for (int ni = 0; ni < modes; ni++) begin
       longint blocks_left;
       for (int s = 0; s < 2; s++) program_parity(s, 1'b1, codes[ni]);
       negotiate();
@@ -1377,6 +1391,8 @@ class test_parity_replay_end extends test_parity;
       tb_log::note(name, $sformatf("N=%0d: %0d of the 10 positions reached", parity_code_n(codes[ni]),
                                    $countones(reached_n[ni])));
     end
+    // Stop offering flits, then drain
+    env.proto[0][0].to_send = env.proto[0][0].sent;
     env.wait_delivered(drain_limit);
     env.cycles(200);
     require_blocks();
@@ -1390,7 +1406,10 @@ class test_parity_replay_end extends test_parity;
     tb_log::note(name, $sformatf("%s: %0d replay ends with a repeated NOP group, %0d with a NAK, %0d with an ack, %0d with an empty cycle, %0d NAKs behind a replay",
                                  env.mon[0].name, env.mon[0].trail_repeats, env.mon[0].trail_repeats_nak,
                                  env.mon[0].trail_repeats_ack, env.mon[0].trail_repeats_idle, env.mon[0].trail_naks));
-    expect_true(reached.num() >= 6, $sformatf("only %0d of the 10 replay end positions were reached", reached.num()));
+    if (retimer)
+      expect_true(env.mon[0].trail_repeats_idle > 0, "no repeated NOP group behind a replay with the stream held for credit");
+    expect_true(reached.num() >= min_reached, $sformatf("%0d of the 10 replay end positions reached, the test needs %0d",
+                                                        reached.num(), min_reached));
     if (reached.exists(17) || reached.exists(18) || reached.exists(33) || reached.exists(34) || reached.exists(35) ||
         reached.exists(50))
       expect_true(env.mon[0].trail_repeats > 0, "a replay ended within two groups of a block and no NOP group was repeated");
@@ -1475,10 +1494,11 @@ function automatic tb_test make_parity_test(tb_env env, string name);
       t.need_inside = 1'b1;
       return t;
     end
-    "parity_68b_replay_end": begin
+    "parity_68b_replay_end", "retimer_parity_68b_replay_end": begin
       test_parity_replay_end q;
       q = new(env, name);
-      for (int d = 0; d < 2; d++) env.mon[d].ready_rule = 1'b1;
+      q.retimer = (name == "retimer_parity_68b_replay_end");
+      for (int d = 0; d < 2; d++) env.mon[d].ready_rule = !q.retimer;
       set_caps(env, 12'h130);
       set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
       return q;
