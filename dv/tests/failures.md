@@ -7,40 +7,28 @@ print every unit that the stream monitor decodes. Cycle numbers are from runs wi
 simulator. Under Verilator the random sequence differs, and the same kinds of errors appear at
 other cycles.
 
-## Replayed 68B group left incomplete, and the stream rests near a block
+## New payload group left incomplete when a NAK arrives, against a retimer
 
-Test: `parity_68b_random 1`.
+Test: `retimer_parity_68b_replay_end 1`.
 
-Stimulus: 68B format with retry, dynamic two-stack mode and both stacks loaded at 100%, parity
-with N=2 in both directions. The PHY takes A's beats in 80% of cycles at random and B's in 15 of 16
-cycles. Random bit errors at 2000 ppm and two corruptions next to a block in each direction start
-NAK replays.
+Stimulus: 68B format with retry, one stack loaded at 100% from A, parity with N=1 in both
+directions, and B is a retimer partner with 24 credits that frees one every third cycle. Once per
+block the test corrupts flit 0 of an A>B payload group, and on most blocks a second group at a
+random delay, so that B's NAKs start replays in A.
 
-Expected: a payload unit is completed before the transmitter leaves a raw cycle empty. In 68B
-format with parity on, the stream never rests while fewer than 544 data bytes remain before a
-block (Parity, transmit latency with parity).
+Expected: a payload unit is completed before the transmitter leaves a raw cycle empty (Stream,
+phase and idle). With a retimer partner, a replayed unit whose tail would wait for credit is
+completed by a fill NOP from the credit reserve (Retry, Replay), and a new unit is only started
+with credit for all of it.
 
-Seen: the first two errors happen during replays. At cycle 950 B drops `m_raw_valid` for three cycles
-with 240 bytes of replayed group 243 on the wire, the rest of the group following later. At cycles
-962 and 963 A leaves two raw cycles empty 512 data bytes before a parity block while it replays
-units 160 to 169. The run stops with 13 errors of these two kinds (B at 950, 1493 and 1512, A at
-962 and 1055).
-
-## Replayed 68B group left incomplete after a retrain
-
-Test: `parity_68b_retrain 1`.
-
-Stimulus: 68B format with retry, one stack loaded at 100%, parity with N=1 in both directions
-negotiated in a first retrain, random bit errors at 2000 ppm and three corruptions next to a
-block in each direction. Three more retrains are placed a few beats before or just after a
-block.
-
-Expected: as above, no raw cycle is left empty while a payload group is partly sent.
-
-Seen: after the first of the three retrains, NAKs at cycles 968 to 972 start replays in both directions. At
-cycle 1028 B, and at cycle 1030 A, leaves a raw cycle empty with 240 bytes of a replayed group on
-the wire. An earlier version of the test, with other retrain positions, also saw a replayed unit
-without its separator NOP.
+Seen: B's NAK 64 is on the B>A wire at cycle 2522, while A goes on sending new groups 65 to 73.
+At cycle 2555 A leaves a raw cycle empty with 192 bytes of new group 74 on the wire, completes it
+at 2556, and replays from 65 at 2560. At 5704 and 5705 the same happens with 96 bytes of the
+group after 219 (NAK 210 at 5671). The monitor reports "raw cycle left empty with a payload
+unit N bytes sent" 16 times up to cycle 30818, always in the last new group before a replay. The
+run's own checks pass: 7 replay ends had a repeated NOP group, 2 of them with an empty raw cycle
+among their NOP groups. Its replays reached none of the 10 positions, which this test does not
+require. The Verilator build shows the same kind of error.
 
 ## No stack is slow to reach RETRAIN
 
@@ -85,6 +73,16 @@ The tests that found them stay in the list and passed in the last run.
   `retrain_register`, `retrain_outstanding`), a flit port ready left high after the stack left
   ACTIVE (`sb_corrupt_lm`), a NAK sent twice in one episode (`lost_nak`), and goodput measured
   over too short a window (`std_goodput_single`).
+- Replayed 68B groups left incomplete and empty cycles near a block during replays
+  (`parity_68b_random 1`, `parity_68b_retrain 1`), and empty cycles inside units that a replay
+  reached by skipping acknowledged units at a nonzero phase, with two stack 1 units in adjacent
+  static slots (`parity_latspare_random 2` and `3`, `parity_std_errors 6` and `8`,
+  `parity_lat_random 6`). These passed with both simulators after the replay skip NOP and the
+  repeated trailing NOP were added. `parity_std_errors 3`, which failed only in the Verilator
+  build and has no row of its own, was not run again.
+- A burst of 13 units that took 45 cycles against a retimer (`retimer_retrain_drain_68b 1`) and
+  empty raw cycles inside a latency-optimized unit with parity (`parity_lat_random 1`), both only
+  in the Verilator build. Both pass with both simulators.
 - A burst of 13 groups that took 37 cycles against a retimer partner in 68B format
   (`retimer_credit_steps_68b`). The test assumed that two credits cover everything held back at
   rest, which the credit rules of the specification do not give in 68B format, and now sizes the
@@ -102,43 +100,7 @@ implicit numbers).
 
 ## Failures on further seeds
 
-These come from runs of the listed tests on seeds other than the listed ones. Each failing seed
-is now a row of the test list and of the known failures.
-
-### Replay that skips acknowledged units at a nonzero phase
-
-Tests: `parity_latspare_random 2`, `parity_latspare_random 3`, `parity_std_errors 6`,
-`parity_std_errors 8`, `parity_lat_random 6`.
-
-Stimulus: latency-optimized format with spare bytes, static two-stack mode, parity N=1 from B to
-A, random bit errors at 2,000 ppm. After 13 parity blocks every B>A flit starts at phase 64. A
-random error hits the second half of a B>A NOP, so A starts an error episode and sends NAK 42,
-while the explicit unit 42 ends the episode at once and A goes on acknowledging 44, 46 and so on,
-two units every two cycles.
-
-Expected: B replays from unit 43 and skips the units that the acks free, as the specification
-allows. A unit that is started is completed before the transmitter idles (Stream, phase and
-idle), and in static mode no two adjacent slots carry the same stack (Multiplexing and slot
-rules), so a NOP slot must separate two stack 1 units that the skip brings together.
-
-Seen (seed 2): from cycle 3821 B sends only the odd units 45, 47, ... 63, each with its explicit
-number, and leaves the raw cycle after each unit's first 192 bytes empty before sending its last
-64 bytes. Units 45 and 47 (both stack 1) sit in adjacent slots. The monitor reports "raw cycle
-left empty with a payload unit 192 bytes sent" and "static mode: stack 1 in adjacent slots" from
-cycle 3822 until the error limit. Seed 3 shows the same from cycle 3870.
-
-The same gap appears in other formats and modes whenever units start at a nonzero phase. In
-`parity_std_errors 6` (standard 256B, single stack, parity N=2 both ways, units at phase 128) a
-B>A replay that skips acknowledged units (164, 166, 167, 169, 172 ...) leaves the raw cycle
-after the first 128 bytes of a unit empty six times from cycle 3425. In `parity_lat_random 6`
-(latency-optimized, dynamic two-stack, parity N=1) an A>B replay that skips units 240, 245, 250
-and 252 does the same five times from cycle 2983. `parity_std_errors 8` shows it from cycle 1137
-in a B>A replay that skips unit 32. Neither breaks a slot rule, because neither
-mode has one that applies, and both scoreboards see every flit delivered in order.
-
-With the Verilator build, `parity_std_errors` seed 3 shows the same gap from cycle 1142 (A>B,
-128 bytes of a unit sent). That seed passes with the default simulator, whose random stimulus
-differs, so it has no row of its own.
+These come from runs of the listed tests on seeds other than the listed ones.
 
 ### Receive gearbox assertion at a retrain (not decided)
 
