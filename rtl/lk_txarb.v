@@ -96,7 +96,6 @@ module lk_txarb (
   localparam [COUNT_W-1:0] GROUP_ROOM = `LK_68B_GROUP_CHUNKS;
   localparam [COUNT_W-1:0] PORT_ROOM = 2 * `LK_68B_GROUP_CHUNKS;
   localparam [COUNT_W-1:0] ONE_PAST_ROOM = 3 * `LK_68B_GROUP_CHUNKS;
-  localparam [COUNT_W-1:0] TWO_PAST_ROOM = 4 * `LK_68B_GROUP_CHUNKS;
 
   input wire clk;
   input wire rst;
@@ -183,8 +182,6 @@ module lk_txarb (
   reg [COUNT_W-1:0] end_count_reg;
   reg group_fits_reg;
   reg port_room_reg;
-  reg room_one_reg;
-  reg room_two_reg;
   reg [COUNT_W-1:0] block_data_next;
   reg [PHASE_W-1:0] block_size_next;
 
@@ -249,8 +246,7 @@ module lk_txarb (
   wire [COUNT_W-1:0] room_after;
   wire group_fits_after;
   wire port_room_after;
-  wire room_one_after;
-  wire room_two_after;
+  wire near_two;
   wire parity_68b;
   wire block_nop_due;
   wire port_pause;
@@ -709,37 +705,30 @@ module lk_txarb (
   assign group_fits_after = !parity_68b || (room_after >= GROUP_ROOM);
   assign port_room_after = !parity_68b || (room_after >= PORT_ROOM);
 
-  // Look one and two words past the stream end for the replay sequencer
-  // A replay that ends within 34 chunks of a block goes on with NOP words until the stream is past
-  // the block, because the arbiter takes over two cycles later and the stream must not rest there.
-  // room_one_reg holds whether the port room is kept one word past the end, room_two_reg two
-  // words past it. A word of 17 chunks that starts fewer than 17 chunks before the block takes it,
-  // which leaves a whole block's room behind.
-  assign room_one_after = !parity_68b || (room_after < GROUP_ROOM) || (room_after >= ONE_PAST_ROOM);
-  assign room_two_after = !parity_68b || (room_after < PORT_ROOM) || (room_after >= TWO_PAST_ROOM);
-
   always @(posedge clk) begin
     if (rst || !raw_active) begin
       end_phase_reg  <= {PHASE_W{1'b0}};
       end_count_reg  <= {COUNT_W{1'b0}};
       group_fits_reg <= 1'b1;
       port_room_reg  <= 1'b1;
-      room_one_reg   <= 1'b1;
-      room_two_reg   <= 1'b1;
     end else if (end_advance) begin
       end_phase_reg  <= phase_after;
       end_count_reg  <= count_after;
       group_fits_reg <= group_fits_after;
       port_room_reg  <= port_room_after;
-      room_one_reg   <= room_one_after;
-      room_two_reg   <= room_two_after;
     end
   end
 
   // Tell the replay sequencer whether one more word leaves the stream near a block
+  // A replay that ends within 34 chunks of a block goes on with NOP words until the stream is past
+  // the block, because the arbiter takes over two cycles later and the stream must not rest there.
   // While the replay runs the arbiter issues nothing, so the stream end in the registers lacks at
-  // most the replayed word that is charged in this cycle. The answer comes from flops.
-  assign trail_near = foreign_charge ? !room_two_reg : !room_one_reg;
+  // most the replayed word charged in this cycle, and the answer looks one or two words past it.
+  // The room one word past the end is already at hand. Two words past it the stream is near the
+  // block when one word leaves 17 to 50 chunks, since a word that starts fewer than 17 chunks
+  // before the block takes it and leaves a whole block's room behind. Only registers feed it.
+  assign near_two   = parity_68b && group_fits_after && (room_after < ONE_PAST_ROOM);
+  assign trail_near = foreign_charge ? near_two : !port_room_after;
 
   // Note whether the stream ends in an open tail
   always @(posedge clk) begin

@@ -582,7 +582,7 @@ module lk_txretry (
     if (rst || !raw_active) begin
       t2_nop_seen_reg <= 1'b0;
     end else if (load_t2) begin
-      t2_nop_seen_reg <= !((take && t1_is_unit) || emit_unit);
+      t2_nop_seen_reg <= emit_nop || (take && !t1_is_unit);
     end
   end
 
