@@ -431,12 +431,15 @@ module lk_txretry (
     end
   end
 
-  // Note a replayed unit at the stream end
+  // Note a unit at the stream end
+  // A new unit counts as well as a replayed one. A replay that starts behind a new unit with
+  // only the reserve left sends its leading NOP from the reserve, because the arbiter is stopped
+  // and the unit's tail would otherwise wait.
   always @(posedge clk) begin
     if (rst || !raw_active) begin
       rp_tail_reg <= 1'b0;
     end else if (!hold && load_t2) begin
-      rp_tail_reg <= emit_unit;
+      rp_tail_reg <= emit_unit || take_unit;
     end
   end
 

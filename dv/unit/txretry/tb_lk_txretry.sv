@@ -442,6 +442,7 @@ module tb_lk_txretry;
         offered[offered_count++] = r.t1_data;
         m_units.push_back(unit);
         if (r.active) begin
+          m_unit_sent = 1'b1;
           if (!loaded) fail("new unit not loaded into T2");
           else
             expect_word("new unit", 1'b1, m_next, fmt_68b() || m_explicit, r.t1_data, r.t1_kind,

@@ -7,29 +7,6 @@ print every unit that the stream monitor decodes. Cycle numbers are from runs wi
 simulator. Under Verilator the random sequence differs, and the same kinds of errors appear at
 other cycles.
 
-## New payload group left incomplete when a NAK arrives, against a retimer
-
-Test: `retimer_parity_68b_replay_end 1`.
-
-Stimulus: 68B format with retry, one stack loaded at 100% from A, parity with N=1 in both
-directions, and B is a retimer partner with 24 credits that frees one every third cycle. Once per
-block the test corrupts flit 0 of an A>B payload group, and on most blocks a second group at a
-random delay, so that B's NAKs start replays in A.
-
-Expected: a payload unit is completed before the transmitter leaves a raw cycle empty (Stream,
-phase and idle). With a retimer partner, a replayed unit whose tail would wait for credit is
-completed by a fill NOP from the credit reserve (Retry, Replay), and a new unit is only started
-with credit for all of it.
-
-Seen: B's NAK 64 is on the B>A wire at cycle 2522, while A goes on sending new groups 65 to 73.
-At cycle 2555 A leaves a raw cycle empty with 192 bytes of new group 74 on the wire, completes it
-at 2556, and replays from 65 at 2560. At 5704 and 5705 the same happens with 96 bytes of the
-group after 219 (NAK 210 at 5671). The monitor reports "raw cycle left empty with a payload
-unit N bytes sent" 16 times up to cycle 30818, always in the last new group before a replay. The
-run's own checks pass: 7 replay ends had a repeated NOP group, 2 of them with an empty raw cycle
-among their NOP groups. Its replays reached none of the 10 positions, which this test does not
-require. The Verilator build shows the same kind of error.
-
 ## No stack is slow to reach RETRAIN
 
 Test: `retrain_slow_stack 1`.
@@ -88,6 +65,16 @@ The tests that found them stay in the list and passed in the last run.
   rest, which the credit rules of the specification do not give in 68B format, and now sizes the
   burst from the charged bytes and the partner's returns. The same change found a credit reserve
   one chunk too large in the 256-byte formats, which was fixed.
+- A new 68B group left incomplete for a cycle when a NAK arrived against a retimer partner with
+  only the credit reserve left (`retimer_parity_68b_replay_end`). The replay's leading NOP waited
+  for a full credit while the arbiter was stopped. It may now use the reserve behind a new unit,
+  as it already could behind a replayed one.
+- Empty raw cycles while a replay skipped acknowledged units, the stream resting near a parity
+  block after a replay, and a replayed unit without its separator NOP (`parity_68b_random`,
+  `parity_68b_retrain`, `parity_latspare_random` 2 and 3, `parity_std_errors` 6 and 8,
+  `parity_lat_random` 1 and 6).
+- The four receive path faults shown by `rx_68b_nak_flit1`, `rx_reserved_type`,
+  `rx_lat_slot_block` and `rx_parity_beat_after_active`.
 
 ## Notes on the model cases
 
