@@ -126,6 +126,7 @@ module lk_regs (
   localparam CTRL_RETRAIN = 4;
 
   localparam CNT_W = 32;
+  localparam CNT_BYTE_W = 8;
 
   // Every writable field sits in bits 11:0
   localparam WRITE_W = 12;
@@ -249,6 +250,25 @@ module lk_regs (
     end
   end
 
+  // Increment the counters byte by byte
+  // A byte takes the carry when every byte below it is all ones. Synthesis built the plain
+  // 32-bit increment as one ripple chain that missed the clock, and the byte form keeps the
+  // chain within a byte.
+  function [CNT_W-1:0] count_up;
+    input [CNT_W-1:0] value;
+    integer index;
+    reg carry;
+    reg [CNT_W-1:0] result;
+    begin
+      carry = 1'b1;
+      for (index = 0; index < CNT_W; index = index + CNT_BYTE_W) begin
+        result[index+:CNT_BYTE_W] = value[index+:CNT_BYTE_W] + {{(CNT_BYTE_W - 1) {1'b0}}, carry};
+        carry = carry && (&value[index+:CNT_BYTE_W]);
+      end
+      count_up = result;
+    end
+  endfunction
+
   // Count events, a write and an increment in one cycle leaving 1
   always @(posedge clk) begin
     if (rst) begin
@@ -258,13 +278,13 @@ module lk_regs (
       if (wr_replay_cnt) begin
         replay_cnt_reg <= {{(CNT_W - 1) {1'b0}}, ev_replay};
       end else if (ev_replay && !(&replay_cnt_reg)) begin
-        replay_cnt_reg <= replay_cnt_reg + 1'b1;
+        replay_cnt_reg <= count_up(replay_cnt_reg);
       end
 
       if (wr_nak_cnt) begin
         nak_cnt_reg <= {{(CNT_W - 1) {1'b0}}, ev_nak_sent};
       end else if (ev_nak_sent && !(&nak_cnt_reg)) begin
-        nak_cnt_reg <= nak_cnt_reg + 1'b1;
+        nak_cnt_reg <= count_up(nak_cnt_reg);
       end
     end
   end
