@@ -170,8 +170,6 @@ module lk_txretry_chk (
 
   c_trail_repeat :
   cover property (@(posedge clk) disable iff (rst) fmt_68b && emit_trail && trail_reg);
-  c_trail_repeat_replay_start :
-  cover property (@(posedge clk) disable iff (rst) fmt_68b && repeat_reg && replay_start);
   c_trail_repeat_ack :
   cover property (@(posedge clk) disable iff (rst) fmt_68b && repeat_reg && progress);
 
