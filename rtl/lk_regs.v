@@ -127,6 +127,7 @@ module lk_regs (
 
   localparam CNT_W = 32;
   localparam CNT_BYTE_W = 8;
+  localparam CNT_BYTES = CNT_W / CNT_BYTE_W;
 
   // Every writable field sits in bits 11:0
   localparam WRITE_W = 12;
@@ -149,6 +150,8 @@ module lk_regs (
   reg  [  `LK_ERR_W-1:0] ue_irq_en_reg;
   reg  [      CNT_W-1:0] replay_cnt_reg;
   reg  [      CNT_W-1:0] nak_cnt_reg;
+  reg  [  CNT_BYTES-1:0] replay_full_reg;
+  reg  [  CNT_BYTES-1:0] nak_full_reg;
   reg                    irq_reg;
 
   // Decode the access phase
@@ -251,41 +254,66 @@ module lk_regs (
   end
 
   // Increment the counters byte by byte
-  // A byte takes the carry when every byte below it is all ones. Synthesis built the plain
-  // 32-bit increment as one ripple chain that missed the clock, and the byte form keeps the
-  // chain within a byte.
+  // Each byte keeps a flag that it is all ones, so the carry into a byte and the saturation test
+  // read flops. Synthesis otherwise folds the 32-bit test and carry into one chain of gates that
+  // missed the clock.
   function [CNT_W-1:0] count_up;
     input [CNT_W-1:0] value;
+    input [CNT_BYTES-1:0] full;
     integer index;
     reg carry;
     reg [CNT_W-1:0] result;
     begin
       carry = 1'b1;
-      for (index = 0; index < CNT_W; index = index + CNT_BYTE_W) begin
-        result[index+:CNT_BYTE_W] = value[index+:CNT_BYTE_W] + {{(CNT_BYTE_W - 1) {1'b0}}, carry};
-        carry = carry && (&value[index+:CNT_BYTE_W]);
+      for (index = 0; index < CNT_BYTES; index = index + 1) begin
+        result[index*CNT_BYTE_W+:CNT_BYTE_W] =
+            value[index*CNT_BYTE_W+:CNT_BYTE_W] + {{(CNT_BYTE_W - 1) {1'b0}}, carry};
+        carry = carry && full[index];
       end
       count_up = result;
     end
   endfunction
 
+  function [CNT_BYTES-1:0] bytes_full;
+    input [CNT_W-1:0] value;
+    integer index;
+    reg [CNT_BYTES-1:0] result;
+    begin
+      for (index = 0; index < CNT_BYTES; index = index + 1) begin
+        result[index] = &value[index*CNT_BYTE_W+:CNT_BYTE_W];
+      end
+      bytes_full = result;
+    end
+  endfunction
+
   // Count events, a write and an increment in one cycle leaving 1
+  wire [CNT_W-1:0] replay_cnt_up;
+  wire [CNT_W-1:0] nak_cnt_up;
+  wire replay_cnt_step;
+  wire nak_cnt_step;
+  wire [CNT_W-1:0] replay_cnt_next;
+  wire [CNT_W-1:0] nak_cnt_next;
+
+  assign replay_cnt_up = count_up(replay_cnt_reg, replay_full_reg);
+  assign nak_cnt_up = count_up(nak_cnt_reg, nak_full_reg);
+  assign replay_cnt_step = ev_replay && !(&replay_full_reg);
+  assign nak_cnt_step = ev_nak_sent && !(&nak_full_reg);
+  assign replay_cnt_next = wr_replay_cnt ? {{(CNT_W - 1) {1'b0}}, ev_replay} :
+      replay_cnt_step ? replay_cnt_up : replay_cnt_reg;
+  assign nak_cnt_next = wr_nak_cnt ? {{(CNT_W - 1) {1'b0}}, ev_nak_sent} :
+      nak_cnt_step ? nak_cnt_up : nak_cnt_reg;
+
   always @(posedge clk) begin
     if (rst) begin
-      replay_cnt_reg <= {CNT_W{1'b0}};
-      nak_cnt_reg    <= {CNT_W{1'b0}};
+      replay_cnt_reg  <= {CNT_W{1'b0}};
+      nak_cnt_reg     <= {CNT_W{1'b0}};
+      replay_full_reg <= {CNT_BYTES{1'b0}};
+      nak_full_reg    <= {CNT_BYTES{1'b0}};
     end else begin
-      if (wr_replay_cnt) begin
-        replay_cnt_reg <= {{(CNT_W - 1) {1'b0}}, ev_replay};
-      end else if (ev_replay && !(&replay_cnt_reg)) begin
-        replay_cnt_reg <= count_up(replay_cnt_reg);
-      end
-
-      if (wr_nak_cnt) begin
-        nak_cnt_reg <= {{(CNT_W - 1) {1'b0}}, ev_nak_sent};
-      end else if (ev_nak_sent && !(&nak_cnt_reg)) begin
-        nak_cnt_reg <= count_up(nak_cnt_reg);
-      end
+      replay_cnt_reg  <= replay_cnt_next;
+      nak_cnt_reg     <= nak_cnt_next;
+      replay_full_reg <= bytes_full(replay_cnt_next);
+      nak_full_reg    <= bytes_full(nak_cnt_next);
     end
   end
 

@@ -23,7 +23,9 @@ module lk_regs_chk (
     ue_log_reg,
     ue_irq_en_reg,
     replay_cnt_reg,
-    nak_cnt_reg
+    nak_cnt_reg,
+    replay_full_reg,
+    nak_full_reg
 );
   `include "lk_defs.vh"
 
@@ -50,6 +52,8 @@ module lk_regs_chk (
   input logic [`LK_ERR_W-1:0] ue_irq_en_reg;
   input logic [31:0] replay_cnt_reg;
   input logic [31:0] nak_cnt_reg;
+  input logic [3:0] replay_full_reg;
+  input logic [3:0] nak_full_reg;
 
   logic setup;
   logic access;
@@ -192,6 +196,16 @@ module lk_regs_chk (
   c_irq :
   cover property (@(posedge clk) disable iff (rst) irq);
 
+  // Byte flags of the counters
+  function automatic logic [3:0] bytes_full(logic [31:0] value);
+    for (int index = 0; index < 4; index++) bytes_full[index] = &value[index*8+:8];
+  endfunction
+
+  a_replay_full_flags :
+  assert property (@(posedge clk) disable iff (rst) replay_full_reg == bytes_full(replay_cnt_reg));
+  a_nak_full_flags :
+  assert property (@(posedge clk) disable iff (rst) nak_full_reg == bytes_full(nak_cnt_reg));
+
 endmodule
 
 bind lk_regs lk_regs_chk u_lk_regs_chk (
@@ -217,5 +231,7 @@ bind lk_regs lk_regs_chk u_lk_regs_chk (
     .ue_log_reg(ue_log_reg),
     .ue_irq_en_reg(ue_irq_en_reg),
     .replay_cnt_reg(replay_cnt_reg),
-    .nak_cnt_reg(nak_cnt_reg)
+    .nak_cnt_reg(nak_cnt_reg),
+    .replay_full_reg(replay_full_reg),
+    .nak_full_reg(nak_full_reg)
 );
