@@ -185,19 +185,8 @@ module lk_txgearbox (
   wire [GAP_W-1:0] par_left_next = (flush || !par_on) ? start_gap :
       (consume ? par_left_after : par_left_reg);
 
-  // Count the data left after the next unit a cycle ahead
-  // The count feeds the block decode of the next step, so it comes from a
-  // flop that is loaded from the next values of its inputs. That keeps the
-  // three-operand add off the path into the block selects.
   wire [GAP_W-1:0] unit_gap_next = (cfg_fmt == `LK_FMT_68B) ? {{GAP_W - RES_W{1'b0}}, RES_68B_UNIT} :
       {{GAP_W - RES_W{1'b0}}, RES_256B_UNIT};
-  wire block_now_next;
-  wire [GAP_W-1:0] par_after_next = block_now_next ?
-      (start_gap - unit_gap_next + par_left_next) : (par_left_next - unit_gap_next);
-
-  always @(posedge clk) begin
-    par_after_reg <= par_after_next;
-  end
 
   // Mark a stream that has not placed a unit yet
   reg stream_start_reg;
@@ -221,7 +210,24 @@ module lk_txgearbox (
   wire geo_start = flush || (stream_start_reg && !consume);
   wire geo_load = geo_start || consume;
   wire after_block = par_on && (par_left_after < unit_gap);
-  assign block_now_next = geo_load ? (!geo_start && after_block) : block_now_reg;
+
+  // Count the data left after the next unit a cycle ahead
+  // The count feeds the block decode of the next step, so it comes from a
+  // flop that is loaded from the next values of its inputs. That keeps the
+  // three-operand add off the path into the block selects.
+  // The flush carries the reset input, so it is kept out of the add and
+  // selected last. A flush starts a stream with no block.
+  wire [GAP_W-1:0] par_left_run = !par_on ? start_gap : (consume ? par_left_after : par_left_reg);
+  wire geo_start_run = stream_start_reg && !consume;
+  wire block_now_run = (geo_start_run || consume) ? (!geo_start_run && after_block) : block_now_reg;
+  wire [GAP_W-1:0] par_after_run = block_now_run ?
+      (start_gap - unit_gap_next + par_left_run) : (par_left_run - unit_gap_next);
+  wire [GAP_W-1:0] par_after_next = flush ? (start_gap - unit_gap_next) : par_after_run;
+
+  always @(posedge clk) begin
+    par_after_reg <= par_after_next;
+  end
+
   wire [RES_W-1:0] after_cut = after_block ? {1'b0, par_left_after[BLOCK_W-1:0]} : unit_chunks;
   wire [RES_W-1:0] after_shift = {2'b00, res_chunks_after[3:0]};
   wire [RES_W-1:0] after_far_shift = after_shift + {1'b0, block_chunks};
