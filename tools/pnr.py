@@ -6,26 +6,47 @@ import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 INSTANCE = re.compile(r"^\s*(lk_\w+)\s+(?:#\s*\(|\w+\s*\()", re.M)
 CORNERS = ("WC", "BC")
 
+# Cells that a unit of instances and wiring may keep
+# A constant on a port needs a tie cell, and a net that drives two output
+# ports, or an input port that drives an output port, needs a buffer.
+TIE_CELL = re.compile(r"^TIE(HI|LO)\w*_ASAP7\w*$")
+BUFFER_CELL = re.compile(r"^(BUF|HB)\w*_ASAP7\w*$")
+
+# Memory plan
+# The flow was seen to take up to 9 GB for 20,000 cells, so a layout with its
+# proof is planned at that rate, and a synthesis run at the least amount.
+GB_PER_CELL = 9.0 / 20000
+LEAST_GB = 1.0
+
+PRINT = threading.Lock()
+STOP = threading.Event()
+
 
 def say(text):
-    print(f"pnr: {text}", flush=True)
+    with PRINT:
+        print(f"pnr: {text}", flush=True)
 
 
 def read_list(path):
     sources = []
+    includes = []
     with open(path) as handle:
         for line in handle:
             for word in line.split("//")[0].split():
-                if word.endswith(".v") or word.endswith(".sv"):
+                if word.startswith("+incdir+"):
+                    includes += [folder for folder in word[len("+incdir+"):].split("+") if folder]
+                elif word.endswith(".v") or word.endswith(".sv"):
                     sources.append(word)
-    return sources
+    return sources, includes
 
 
 def module_file(sources, name):
@@ -46,17 +67,64 @@ def children(sources, name):
     return found
 
 
-def run(command, log, timeout, cwd=None, env=None):
-    """Run a command into a log; return its exit code, or None on a time-out."""
+def ended(code, args):
+    if code is None:
+        return "was ended by an interrupt" if STOP.is_set() else f"ran past the unit's {args.timeout} s"
+    return f"exit code {code}"
+
+
+def stop_group(process):
+    """End the command's process group, politely first; return the usage of its leader."""
+    try:
+        os.killpg(process.pid, signal.SIGTERM)
+    except ProcessLookupError:
+        pass
+    limit = time.monotonic() + 10
+    reaped = (0, 0, None)
+    while time.monotonic() < limit:
+        reaped = os.wait4(process.pid, os.WNOHANG)
+        if reaped[0]:
+            break
+        time.sleep(0.2)
+    try:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+    if not reaped[0]:
+        reaped = os.wait4(process.pid, 0)
+    process.returncode = -signal.SIGKILL
+    return reaped[2]
+
+
+def run(command, log, unit, args, cwd=None, env=None):
+    """Run a command into a log within the unit's time; return its exit code, or None past it."""
     with open(log, "w") as handle:
         handle.write("$ " + " ".join(command) + "\n")
         handle.flush()
-        try:
-            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                                    cwd=cwd, env=env, timeout=timeout)
-        except subprocess.TimeoutExpired:
+        if unit.left(args) <= 0:
             return None
-    return result.returncode
+        started = time.monotonic()
+        limit = started + unit.left(args)
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
+                                   cwd=cwd, env=env, start_new_session=True)
+        code = None
+        try:
+            while True:
+                pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+                if pid:
+                    code = process.returncode = os.waitstatus_to_exitcode(status)
+                    unit.peak_kb = max(unit.peak_kb, usage.ru_maxrss)
+                    break
+                if STOP.is_set() or time.monotonic() > limit:
+                    usage = stop_group(process)
+                    unit.peak_kb = max(unit.peak_kb, usage.ru_maxrss)
+                    break
+                time.sleep(0.5)
+        finally:
+            if process.returncode is None:
+                stop_group(process)
+            unit.seconds += time.monotonic() - started
+    return code
 
 
 def read_summary(path):
@@ -75,7 +143,9 @@ class Unit:
     def __init__(self, name):
         self.name = name
         self.cells = None
+        self.own = None
         self.slack = {}
+        self.latency = {}
         self.drc = None
         self.routed = None
         self.equal = None
@@ -83,6 +153,12 @@ class Unit:
         self.faults = []
         self.paths = []
         self.seconds = 0.0
+        self.peak_kb = 0
+        self.need_gb = LEAST_GB
+        self.below = []
+
+    def left(self, args):
+        return args.timeout - self.seconds
 
     def fail(self, text):
         self.faults.append(text)
@@ -98,10 +174,10 @@ def synthesize(unit, args, folder):
     env = dict(os.environ, SYNTH_STAGES=stages, TMPDIR="/tmp")
     command = ["gatesyn", "tools/synth.tcl", unit.name, args.list, args.sdc, synth, "unit",
                str(args.cores), args.dont_use] + args.libs
-    code = run(command, os.path.join(synth, "synth.log"), args.timeout, env=env)
+    code = run(command, os.path.join(synth, "synth.log"), unit, args, env=env)
     summary = read_summary(os.path.join(synth, "summary.txt"))
     if code != 0:
-        unit.fail(f"synthesis ended with {'a time-out' if code is None else f'exit code {code}'}")
+        unit.fail(f"synthesis {ended(code, args)}")
         return False
     if not re.fullmatch(r"[0-9]+", summary.get("cells", "")):
         unit.fail("synthesis summary has no cell count")
@@ -109,6 +185,66 @@ def synthesize(unit, args, folder):
     unit.cells = int(summary["cells"])
     say(f"{unit.name}: {unit.cells} cells")
     return True
+
+
+def check_split(unit, args, folder, sources, includes, below, reason):
+    """Synthesize a unit that is replaced with its units as black boxes and count what is left."""
+    say(f"{unit.name}: {reason}, synthesis with {' '.join(below)} as black boxes")
+    split = os.path.join(folder, "split")
+    os.makedirs(split)
+    command = ["gatesyn", "--top", unit.name, "--sdc", args.sdc, "--same-polarity", "--no-loops",
+               "--threads", str(args.cores), "--stat", os.path.join(split, "cell_usage.txt"),
+               "-o", os.path.join(split, "netlist.v")]
+    for folder_name in includes:
+        command += ["-I", folder_name]
+    for folder_name in dict.fromkeys(os.path.dirname(file) for file in sources):
+        command += ["-y", folder_name]
+    for lib in args.libs:
+        command += ["--lib", lib]
+    for pattern in args.dont_use.split():
+        command += ["--dont-use", pattern]
+    for child in below:
+        command += ["--blackbox", child]
+    command.append(module_file(sources, unit.name))
+    code = run(command, os.path.join(split, "synth.log"), unit, args, env=dict(os.environ, TMPDIR="/tmp"))
+    if code != 0:
+        unit.fail(f"synthesis with black boxes {ended(code, args)}")
+        return
+
+    # Sort the cells of the statistics into boxes, wiring and logic
+    counts = {"box": 0, "tie": 0, "buffer": 0, "logic": 0}
+    logic = {}
+    total = None
+    rows = False
+    with open(os.path.join(split, "cell_usage.txt")) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) == 3 and words[2] == "cells" and words[0].isdigit():
+                total = int(words[0])
+                rows = True
+            elif rows and len(words) == 3 and words[0].isdigit():
+                count, name = int(words[0]), words[2]
+                if name in below or name == args.macro:
+                    counts["box"] += count
+                elif TIE_CELL.match(name):
+                    counts["tie"] += count
+                elif BUFFER_CELL.match(name):
+                    counts["buffer"] += count
+                else:
+                    counts["logic"] += count
+                    logic[name] = count
+            elif rows and words:
+                rows = False
+    if total is None or total != sum(counts.values()):
+        unit.fail("cell statistics of the black-box synthesis unreadable")
+        return
+    unit.own = counts["logic"]
+    say(f"{unit.name}: {counts['box']} instances, {counts['tie']} tie cells, {counts['buffer']} buffers, "
+        f"{counts['logic']} logic cells of its own")
+    if unit.own:
+        largest = sorted(logic.items(), key=lambda item: -item[1])[:5]
+        unit.fail(f"{reason} with {unit.own} logic cells of its own "
+                  f"({', '.join(f'{count} {name}' for name, count in largest)})")
 
 
 def lay_out(unit, args, folder):
@@ -127,10 +263,11 @@ def lay_out(unit, args, folder):
                f"NUM_CORES={args.cores}",
                f"WORK_HOME={work}",
                "finish"]
-    code = run(command, os.path.join(folder, "flow.log"), args.timeout)
+    code = run(command, os.path.join(folder, "flow.log"), unit, args)
     if code is None:
-        unit.fail(f"layout ran past {args.timeout} s")
-    elif code != 0:
+        unit.fail(f"layout {ended(code, args)}")
+        return None
+    if code != 0:
         unit.fail(f"layout ended with exit code {code}")
     return os.path.join(work, "{}", "asap7", unit.name, "base")
 
@@ -155,12 +292,17 @@ def judge_layout(unit, flow):
                     unit.fail(f"{words[0]} at {words[1]} is '{words[2]}'")
             elif len(words) == 2 and words[0] == "routed" and words[1] in ("0", "1"):
                 unit.routed = words[1] == "1"
+            elif len(words) >= 2 and words[0] == "latency" and words[1] in CORNERS:
+                read_latency(unit, words[1], words[2:])
         for check in ("setup", "hold"):
             for corner in CORNERS:
                 if (check, corner) not in unit.slack:
                     unit.fail(f"no {check} slack at {corner}")
                 elif unit.slack[(check, corner)] < 0:
                     unit.fail(f"{check} slack {unit.slack[(check, corner)]} ps at {corner}")
+        for corner in CORNERS:
+            if corner not in unit.latency:
+                unit.fail(f"no clock latency at {corner}")
         if unit.routed is None:
             unit.fail("routing state missing")
         elif not unit.routed:
@@ -199,6 +341,19 @@ def judge_layout(unit, flow):
         unit.fail(f"{unit.drc} router violations")
 
 
+def read_latency(unit, corner, values):
+    """Smallest and largest clock latency at a register clock pin, or None without a register."""
+    if values == ["none"]:
+        unit.latency[corner] = None
+        return
+    if len(values) == 2 and all(re.fullmatch(r"-?[0-9]+(\.[0-9]+)?", value) for value in values):
+        smallest, largest = float(values[0]), float(values[1])
+        if smallest <= largest:
+            unit.latency[corner] = (smallest, largest)
+            return
+    unit.fail(f"clock latency at {corner} is '{' '.join(values)}'")
+
+
 def failing_paths(text):
     """Start, end and corner of each failing path in the appended reports."""
     paths = []
@@ -228,9 +383,9 @@ def prove(unit, args, folder, flow):
     ref = ["gatesyn", "ref", "--top", unit.name, "--blackbox", args.macro,
            "-o", os.path.join(inputs, "ref.v"), "--findings", os.path.join(job, "ref.found"),
            "-f", args.list, args.macro_model]
-    code = run(ref, os.path.join(job, "ref.log"), args.timeout)
+    code = run(ref, os.path.join(job, "ref.log"), unit, args)
     if code != 0:
-        unit.fail(f"reference not written ({'time-out' if code is None else f'exit code {code}'})")
+        unit.fail(f"reference not written ({ended(code, args)})")
         unit.equal = False
         return
     # The macro is a box of the reference in both designs, not a library cell
@@ -251,11 +406,11 @@ golden_x: free
 coarse_cells: true
 {clock}hints: ['in/stages']
 threads: {args.cores}
-budget_wall_s: {args.timeout}
+budget_wall_s: {max(1, int(unit.left(args)) - 60)}
 report_json: 'report.json'
 """)
     code = run(["eqcheck", "--config", "job.yaml"], os.path.join(job, "eqcheck.log"),
-               args.timeout + 60, cwd=job)
+               unit, args, cwd=job)
     verdict = ""
     with open(os.path.join(job, "eqcheck.log")) as handle:
         for line in handle:
@@ -263,55 +418,206 @@ report_json: 'report.json'
                 verdict = line.split("Verdict:", 1)[1].strip()
     unit.equal = code == 0 and verdict.startswith("EQUIVALENT")
     if not unit.equal:
-        meaning = {None: "time-out", 1: "not equivalent", 2: "no answer"}.get(code, f"exit code {code}")
+        meaning = {1: "not equivalent", 2: "no answer"}.get(code) or ended(code, args)
         unit.fail(f"equivalence: {meaning}, {verdict or 'no verdict line'}")
 
 
-def run_unit(unit, args):
+def first_steps(unit, args, sources, includes):
+    """Synthesis, and the split check of a unit over the limit; return the units to add."""
     folder = os.path.abspath(os.path.join(args.out, unit.name))
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
-    started = time.time()
-    if not synthesize(unit, args, folder):
+    if unit.name == args.top:
+        reason = "top of the design"
+    else:
+        if not synthesize(unit, args, folder):
+            unit.state = "FAIL"
+            return []
+        if unit.cells <= args.max_cells:
+            unit.need_gb = max(LEAST_GB, unit.cells * GB_PER_CELL)
+            unit.state = "waiting"
+            return []
+        reason = f"over {args.max_cells} cells"
+    below = children(sources, unit.name)
+    if not below:
+        unit.fail("over the cell limit and has no units of its own")
         unit.state = "FAIL"
-        return
-    if unit.cells > args.max_cells:
-        unit.state = "too large"
-        say(f"{unit.name}: over {args.max_cells} cells, not laid out")
-        return
+        return []
+    unit.below = below
+    check_split(unit, args, folder, sources, includes, below, reason)
+    unit.state = "FAIL" if unit.faults else "split"
+    say(f"{unit.name}: laying out its units instead: {' '.join(below)}")
+    return below
+
+
+def last_steps(unit, args):
+    """Layout, its reports and the proof of a unit within the limit."""
+    folder = os.path.abspath(os.path.join(args.out, unit.name))
     flow = lay_out(unit, args, folder)
     if flow is not None:
         judge_layout(unit, flow)
         prove(unit, args, folder, flow)
-    unit.seconds = time.time() - started
     unit.state = "FAIL" if unit.faults else "PASS"
-    say(f"{unit.name}: {unit.state} after {unit.seconds / 60:.1f} min")
+
+
+class Plan:
+    """Units and their steps, run side by side within the jobs and the memory."""
+
+    def __init__(self, args, sources, includes, names):
+        self.args = args
+        self.sources = sources
+        self.includes = includes
+        self.ready = threading.Condition()
+        self.units = {}
+        self.steps = []
+        self.busy = 0
+        self.used_gb = 0.0
+        self.add(names)
+
+    def add(self, names):
+        for name in names:
+            if name not in self.units:
+                self.units[name] = Unit(name)
+                self.steps.append(("first", self.units[name]))
+
+    def in_order(self, names):
+        """Each unit followed by the units that replace it, as a serial run would list them."""
+        found = []
+
+        def visit(names):
+            for name in names:
+                if name in self.units and self.units[name] not in found:
+                    found.append(self.units[name])
+                    visit(self.units[name].below)
+
+        visit(names)
+        return found + [unit for unit in self.units.values() if unit not in found]
+
+    def pick(self):
+        """Synthesis first, then the largest layout that fits in the memory left."""
+        firsts = [step for step in self.steps if step[0] == "first"]
+        if firsts:
+            return firsts[0], LEAST_GB
+        for step in sorted(self.steps, key=lambda step: -step[1].cells):
+            need = step[1].need_gb
+            if self.busy == 0 or self.used_gb + need <= self.args.memory:
+                return step, need
+        return None, 0.0
+
+    def take(self):
+        with self.ready:
+            while not STOP.is_set():
+                step, need = self.pick()
+                if step:
+                    self.steps.remove(step)
+                    self.busy += 1
+                    self.used_gb += need
+                    return step, need
+                if self.busy == 0:
+                    return None
+                self.ready.wait(1.0)
+            return None
+
+    def give_back(self, step, need, names):
+        with self.ready:
+            self.busy -= 1
+            self.used_gb -= need
+            kind, unit = step
+            if kind == "first" and unit.state == "waiting":
+                self.steps.append(("last", unit))
+            self.add(names)
+            self.ready.notify_all()
+
+    def work(self):
+        while True:
+            taken = self.take()
+            if taken is None:
+                with self.ready:
+                    self.ready.notify_all()
+                return
+            (kind, unit), need = taken
+            names = []
+            try:
+                if kind == "first":
+                    names = first_steps(unit, self.args, self.sources, self.includes)
+                else:
+                    say(f"{unit.name}: {self.busy} steps running, {self.used_gb:.1f} of "
+                        f"{self.args.memory} GB planned")
+                    last_steps(unit, self.args)
+            except Exception as error:
+                unit.fail(f"script error in its {kind} steps: {error!r}")
+                unit.state = "FAIL"
+            if STOP.is_set() and unit.state not in ("PASS", "FAIL", "split"):
+                unit.fail("stopped before its end")
+                unit.state = "FAIL"
+            if kind == "last" or unit.state != "waiting":
+                say(f"{unit.name}: {unit.state} after {unit.seconds / 60:.1f} min, "
+                    f"peak {unit.peak_kb / 1048576:.1f} GB")
+            self.give_back((kind, unit), need, names)
 
 
 def number(value):
     return "-" if value is None else f"{value:.1f}"
 
 
+def latency(unit, corner, end):
+    if corner not in unit.latency:
+        return "-"
+    if unit.latency[corner] is None:
+        return "none"
+    return number(unit.latency[corner][end])
+
+
 def table(units):
-    head = ("unit", "cells", "setup WC", "setup BC", "hold WC", "hold BC", "DRC", "routed",
+    head = ("unit", "cells", "own logic", "setup WC", "setup BC", "hold WC", "hold BC",
+            "latency WC min", "latency WC max", "latency BC min", "latency BC max", "DRC", "routed",
             "equivalent", "minutes", "result")
     rows = [head]
     for unit in units:
         rows.append((unit.name,
                      "-" if unit.cells is None else str(unit.cells),
+                     "-" if unit.own is None else str(unit.own),
                      number(unit.slack.get(("setup", "WC"))),
                      number(unit.slack.get(("setup", "BC"))),
                      number(unit.slack.get(("hold", "WC"))),
                      number(unit.slack.get(("hold", "BC"))),
+                     latency(unit, "WC", 0),
+                     latency(unit, "WC", 1),
+                     latency(unit, "BC", 0),
+                     latency(unit, "BC", 1),
                      "-" if unit.drc is None else str(unit.drc),
                      "-" if unit.routed is None else ("yes" if unit.routed else "no"),
                      "-" if unit.equal is None else ("yes" if unit.equal else "no"),
                      f"{unit.seconds / 60:.1f}" if unit.seconds else "-",
                      unit.state))
     widths = [max(len(row[i]) for row in rows) for i in range(len(head))]
-    for row in rows:
-        print("  " + "  ".join(cell.rjust(width) if 0 < i < len(head) - 1 else cell.ljust(width)
-                               for i, (cell, width) in enumerate(zip(row, widths))), flush=True)
+    with PRINT:
+        for row in rows:
+            print("  " + "  ".join(cell.rjust(width) if 0 < i < len(head) - 1 else cell.ljust(width)
+                                   for i, (cell, width) in enumerate(zip(row, widths))), flush=True)
+
+
+def spread(units):
+    """Largest clock latency of any unit less the smallest, at each corner."""
+    laid_out = [unit for unit in units if unit.state != "split"]
+    for corner in CORNERS:
+        known = [unit for unit in laid_out if unit.latency.get(corner)]
+        if not known:
+            say(f"clock latency spread at {corner}: no unit has latency figures")
+            continue
+        early = min(known, key=lambda unit: unit.latency[corner][0])
+        late = max(known, key=lambda unit: unit.latency[corner][1])
+        smallest, largest = early.latency[corner][0], late.latency[corner][1]
+        say(f"clock latency spread at {corner}: {largest - smallest:.1f} ps, from {smallest:.1f} ps "
+            f"in {early.name} to {largest:.1f} ps in {late.name}, over {len(known)} units")
+    no_register = [unit.name for unit in laid_out if any(
+        corner in unit.latency and unit.latency[corner] is None for corner in CORNERS)]
+    unknown = [unit.name for unit in laid_out if unit.name not in no_register
+               and not all(unit.latency.get(corner) for corner in CORNERS)]
+    if no_register:
+        say(f"clock latency spread leaves out units without a register: {' '.join(no_register)}")
+    if unknown:
+        say(f"clock latency spread leaves out units without latency figures: {' '.join(unknown)}")
 
 
 def main():
@@ -322,59 +628,70 @@ def main():
     parser.add_argument("--config", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--cores", type=int, default=3)
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--memory", type=float, default=20.0)
     parser.add_argument("--max-cells", type=int, default=40000)
-    parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--timeout", type=int, default=10800)
     parser.add_argument("--dont-use", required=True)
     parser.add_argument("--macro", required=True)
     parser.add_argument("--macro-model", required=True)
     parser.add_argument("--lib", dest="libs", action="append", required=True)
     parser.add_argument("units", nargs="*")
     args = parser.parse_args()
+    if args.jobs < 1 or args.cores < 1 or args.memory <= 0 or args.timeout < 1:
+        say("jobs, cores, memory and time-out must be positive")
+        return 1
 
-    # Pick the units: those the top instantiates, unless named
-    sources = read_list(args.list)
-    names = args.units or children(sources, args.top)
+    # Pick the units: the top, which its units replace, unless units are named
+    sources, includes = read_list(args.list)
+    names = args.units or [args.top]
     unknown = [name for name in names if not module_file(sources, name)]
     if unknown:
         say(f"not in {args.list}: {' '.join(unknown)}")
         return 1
     say(f"units: {' '.join(names)}")
+    say(f"{args.jobs} jobs of {args.cores} cores, layouts planned within {args.memory} GB, "
+        f"{args.timeout} s for each unit")
 
-    # Lay out each unit, and the units below one that is too large
-    units = []
-    queue = list(names)
-    while queue:
-        name = queue.pop(0)
-        if any(unit.name == name for unit in units):
-            continue
-        unit = Unit(name)
-        units.append(unit)
-        run_unit(unit, args)
-        if unit.state == "too large":
-            below = children(sources, name)
-            if below:
-                say(f"{name}: laying out its units instead: {' '.join(below)}")
-            else:
-                unit.fail("over the cell limit and has no units of its own")
-                unit.state = "FAIL"
-            queue[0:0] = [child for child in below if child not in queue]
+    # End the running steps on an interrupt or a termination
+    def stop(number, frame):
+        STOP.set()
+    signal.signal(signal.SIGINT, stop)
+    signal.signal(signal.SIGTERM, stop)
+
+    # Run the units side by side, and the units below one that is too large
+    plan = Plan(args, sources, includes, names)
+    workers = [threading.Thread(target=plan.work, daemon=True) for _ in range(args.jobs)]
+    for worker in workers:
+        worker.start()
+    for worker in workers:
+        while worker.is_alive():
+            worker.join(0.5)
+    if STOP.is_set():
+        say("interrupted, the running steps were ended")
+    units = plan.in_order(names)
+    for unit in units:
+        if unit.state not in ("PASS", "FAIL", "split"):
+            unit.fail("never finished")
+            unit.state = "FAIL"
 
     # Print the table, the failures and the paths that miss
-    say("results (slack in ps)")
+    say("results (slack and clock latency in ps, own logic in cells)")
     table(units)
+    spread(units)
     for unit in units:
         for fault in unit.faults:
             say(f"{unit.name}: {fault}")
         for path in unit.paths:
             say(f"{unit.name}: failing path at {path}")
-    too_large = [u.name for u in units if u.state == "too large"]
-    if too_large:
-        say(f"not laid out, over {args.max_cells} cells: {' '.join(too_large)} "
-            "(their own units are laid out; their top-level logic is not)")
-    failed = [u.name for u in units if u.state not in ("PASS", "too large")]
+    split = [u.name for u in units if u.state == "split"]
+    if split:
+        say(f"not laid out, the top or over {args.max_cells} cells, with only instances and wiring: "
+            f"{' '.join(split)} (their units are laid out in their place)")
+    failed = [u.name for u in units if u.state != "PASS" and u.state != "split"]
     passed = sum(1 for u in units if u.state == "PASS")
     say(f"{passed} passed, {len(failed)} failed{': ' + ' '.join(failed) if failed else ''}")
-    return 1 if failed else 0
+    return 1 if failed or STOP.is_set() else 0
 
 
 if __name__ == "__main__":

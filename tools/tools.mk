@@ -102,8 +102,10 @@ synth_judge = \
 # Layout unit by unit (gatesyn, laypnr under OpenROAD-flow-scripts, eqcheck)
 # tools/pnr.py synthesizes each unit with its inner stages, runs the flow
 # with laypnr in place of openroad, reads the flow's reports and proves the
-# routed netlist against the RTL. Units over PNR_MAX_CELLS are replaced by
-# the units they instantiate.
+# routed netlist against the RTL, for PNR_JOBS units at a time. A unit over
+# PNR_MAX_CELLS is synthesized again with its units as gatesyn black boxes,
+# fails if it keeps logic of its own, and is replaced by those units. The
+# table gives each unit's clock latency, and the spread across units follows.
 define pnr_run
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@for tool in gatesyn laypnr eqcheck python3; do \
@@ -111,7 +113,8 @@ define pnr_run
 	@for lib in $(SYNTH_LIBS); do test -f $$lib || { echo "pnr: $$lib missing"; exit 1; }; done
 	@mkdir -p $(PNR_DIR)
 	@python3 tools/pnr.py --list $(RTL_LIST) --top $(TOP) --sdc $(SYNTH_SDC) --config $(PNR_CONFIG) \
-	  --out $(PNR_DIR) --cores $(PNR_CORES) --max-cells $(PNR_MAX_CELLS) --timeout $(PNR_TIMEOUT) \
+	  --out $(PNR_DIR) --cores $(PNR_CORES) --jobs $(PNR_JOBS) --memory $(PNR_MEMORY) \
+	  --max-cells $(PNR_MAX_CELLS) --timeout $(PNR_TIMEOUT) \
 	  --dont-use '$(SYNTH_DONT_USE)' --macro fakeram7_64x256 --macro-model $(MACRO_MODEL) $(addprefix --lib ,$(SYNTH_LIBS)) $(PNR_UNITS)
 endef
 
