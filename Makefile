@@ -237,13 +237,18 @@ coverage:
 
 # Layout of each unit at the slow and fast corners, outside CI
 # Without PNR_UNITS every unit that the top instantiates is laid out, and a
-# unit over PNR_MAX_CELLS is replaced by its own units.
+# unit over PNR_MAX_CELLS is replaced by its own units. PNR_JOBS units run
+# side by side on PNR_CORES cores each, and the largest layouts wait until
+# their planned memory fits in PNR_MEMORY (GB). PNR_TIMEOUT (s) holds for
+# each unit from its synthesis to its proof.
 PNR_UNITS     ?=
 PNR_DIR       := $(BUILD)/pnr
 PNR_CONFIG    := syn/config.mk
 PNR_CORES     ?= 3
+PNR_JOBS      ?= 3
+PNR_MEMORY    ?= 20
 PNR_MAX_CELLS := 40000
-PNR_TIMEOUT   ?= 3600
+PNR_TIMEOUT   ?= 10800
 
 # Gate-level test of the whole netlist, started from X
 GATE_TEST    ?= std_random

@@ -39,6 +39,9 @@ export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Hold repair and reports
+# Input launch, timing repair and reports
+# The post-CTS hook counts min input delays from the clock tree and then
+# repairs setup and hold itself, so the flow's repair at that step is off.
+export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL          = $(PROJECT_DIR)/syn/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/corner_report.tcl

@@ -17,6 +17,9 @@ set data_inputs [delete_from_list [all_inputs] $clk_port]
 # Earliest arrival and hold at every port
 # Every partner launches from a flop on clk, whose clock-to-output at the
 # fast corner is about 35 ps. The min input delay takes that with no wire.
+# That flop sits on the same clock tree, so once the tree is built the
+# layout's post-CTS hook counts the min input delay from the clock pin of the
+# unit's earliest flop instead of the ideal edge.
 # Every partner captures in a flop whose hold time at the fast corner is
 # about 20 ps, which the negative min output delay asks this side to cover.
 set launch_min 40

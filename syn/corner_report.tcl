@@ -15,6 +15,45 @@ foreach corner $::env(CORNERS) {
   }
 }
 puts $handle "routed [expr {[design_is_routed] ? 1 : 0}]"
+
+# Write the smallest and largest clock latency at each corner
+# Each unit is laid out with a clock tree of its own, so the top level must
+# balance these latencies across units. Every register takes the rising edge,
+# so only the rise to rise latency counts. The line reads "unread" when the
+# report has no such latency, and "none" when the unit has no register.
+set registers [llength [all_registers -clock_pins]]
+set latency_reports {}
+foreach corner $::env(CORNERS) {
+  if {$registers == 0} {
+    puts $handle "latency $corner none"
+    continue
+  }
+  sta::redirect_string_begin
+  report_clock_latency -corner $corner -digits 2
+  set text [sta::redirect_string_end]
+  lappend latency_reports $corner $text
+  set found {}
+  set edge ""
+  foreach line [split $text "\n"] {
+    if {[regexp {^(rise|fall) -> (rise|fall)$} [string trim $line] -> from to]} {
+      set edge "$from $to"
+    } elseif {$edge eq "rise rise"
+              && [regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency$} $line -> smallest largest]} {
+      lappend found [list $smallest $largest]
+    }
+  }
+  if {[llength $found] == 1} {
+    puts $handle "latency $corner [join [lindex $found 0]]"
+  } else {
+    puts $handle "latency $corner unread"
+  }
+}
+
+# Append the latency report of each corner
+foreach {corner text} $latency_reports {
+  puts $handle "\nClock latency at $corner"
+  puts $handle $text
+}
 close $handle
 
 # Append the worst path of each check at each corner
