@@ -13,6 +13,13 @@
 `define LK_CHUNKS        16
 `define LK_PHASE_W       4
 
+// Data slices of the transmit arbiter, each holding the same bits of every lane
+`define LK_TXARB_SLICES  8
+
+// Transmit gearbox slices, each of the same byte columns of every chunk
+`define LK_GB_SLICES     4
+`define LK_GB_SLICE_W    2
+
 // Retry sizes
 `define LK_SEQ_W         8
 `define LK_WIN_UNITS     64
@@ -104,6 +111,7 @@
 `define LK_OPC_FIN_CAP   6'h02
 `define LK_OPC_ADV_STALL 6'h03
 `define LK_OPC_FIN_STALL 6'h04
+`define LK_OPC_CAP_RESTART 6'h05
 `define LK_OPC_LM_REQ    6'h08
 `define LK_OPC_LM_RSP    6'h09
 `define LK_OPC_LM_PMNAK  6'h0A
@@ -144,6 +152,10 @@
 `define LK_PAR_N1        2'd0
 `define LK_PAR_N2        2'd1
 `define LK_PAR_N4        2'd2
+
+// Parity request number, payload bits 9:2 of PAR_REQ, PAR_ACK and PAR_NAK
+`define LK_PAR_TAG_W     8
+`define LK_PAR_TAG_LSB   2
 
 // Error log bits
 `define LK_ERR_W             8
