@@ -41,13 +41,10 @@ module lk_txarb (
     rx_credit_low,
     rx_credit_full_valid,
     rx_credit_full,
-    refund_valid,
-    refund_chunks,
     t1_valid,
     t1_data,
     t1_kind,
     t1_stack,
-    t1_sep,
     t1_unit_stack,
     credit_ok,
     fill_ok,
@@ -59,43 +56,13 @@ module lk_txarb (
   localparam LANES = `LK_LANES;
   localparam LANE_W = `LK_LANE_W;
   localparam LANE_COUNT_W = 3;
-  localparam LANE_SEL_W = 2;
   localparam KIND_BITS = `LK_LANES * `LK_KIND_W;
-  localparam [`LK_WIN_W-1:0] WIN_FULL = `LK_WIN_UNITS;
-  localparam [`LK_WIN_W-1:0] WIN_LAST = `LK_WIN_UNITS - 1;
-  localparam [LANE_COUNT_W-1:0] BEAT_LANES = `LK_LANES;
-  localparam PHASE_W = `LK_PHASE_W;
   localparam CHARGE_W = 5;
-  localparam [CHARGE_W-1:0] FLIT_CHUNKS = `LK_CHUNKS;
-  localparam [CHARGE_W-1:0] GROUP_CHUNKS = `LK_68B_GROUP_CHUNKS;
   localparam COUNTS = `LK_LANES + 1;
-  localparam SELECT_W = LANES * LANES;
-
-  // Fields of a placement
-  localparam PLACE_TAKE0 = 0;
-  localparam PLACE_TAKE1 = PLACE_TAKE0 + LANES;
-  localparam PLACE_POP0 = PLACE_TAKE1 + LANES;
-  localparam PLACE_POP1 = PLACE_POP0 + LANE_COUNT_W;
-  localparam PLACE_PAYLOAD = PLACE_POP1 + LANE_COUNT_W;
-  localparam PLACE_STACK = PLACE_PAYLOAD + 1;
-  localparam PLACE_GRANT = PLACE_STACK + 1;
-  localparam PLACE_READY = PLACE_GRANT + 1;
-  localparam PLACE_SELECT0 = PLACE_READY + 1;
-  localparam PLACE_SELECT1 = PLACE_SELECT0 + SELECT_W;
-  localparam PLACE_W = PLACE_SELECT1 + SELECT_W;
-
-  // Parity blocks in chunks
-  // The block sizes are taken modulo a beat, since only the phase they add is needed.
-  localparam COUNT_W = 15;
-  localparam [COUNT_W-1:0] BLOCK_DATA_N1 = 4096;
-  localparam [COUNT_W-1:0] BLOCK_DATA_N2 = 8192;
-  localparam [COUNT_W-1:0] BLOCK_DATA_N4 = 16384;
-  localparam [PHASE_W-1:0] BLOCK_SIZE_N1 = 4;
-  localparam [PHASE_W-1:0] BLOCK_SIZE_N2 = 8;
-  localparam [PHASE_W-1:0] BLOCK_SIZE_N4 = 0;
-  localparam [COUNT_W-1:0] GROUP_ROOM = `LK_68B_GROUP_CHUNKS;
-  localparam [COUNT_W-1:0] PORT_ROOM = 2 * `LK_68B_GROUP_CHUNKS;
-  localparam [COUNT_W-1:0] ONE_PAST_ROOM = 3 * `LK_68B_GROUP_CHUNKS;
+  localparam SLICES = `LK_TXARB_SLICES;
+  localparam SLICE_W = `LK_LANE_W / `LK_TXARB_SLICES;
+  localparam SELECT_W = LANES * (LANES + 1) / 2;
+  localparam TABLE_W = COUNTS * COUNTS * 2 * SELECT_W;
 
   input wire clk;
   input wire rst;
@@ -137,176 +104,31 @@ module lk_txarb (
   input wire [2:0] rx_credit_low;
   input wire rx_credit_full_valid;
   input wire [`LK_NOP_CREDIT_W-1:0] rx_credit_full;
-  input wire refund_valid;
-  input wire [8:0] refund_chunks;
   output wire t1_valid;
   output wire [`LK_DATA_W-1:0] t1_data;
   output wire [KIND_BITS-1:0] t1_kind;
   output wire [LANES-1:0] t1_stack;
-  output wire t1_sep;
   output wire [1:0] t1_unit_stack;
   output wire credit_ok;
   output wire fill_ok;
   output wire [1:0] stack_queue_empty;
 
-  reg t1_valid_reg;
-  reg t1_payload_reg;
-  reg [`LK_DATA_W-1:0] t1_data_reg;
-  reg [KIND_BITS-1:0] t1_kind_reg;
-  reg [LANES-1:0] t1_stack_reg;
-  reg t1_sep_reg;
-  reg [1:0] t1_unit_stack_reg;
-  reg prev_payload_reg;
-  reg prev_stack_reg;
-  reg grant_stack_reg;
-  reg unit_payload_reg;
-  reg unit_stack_reg;
-  reg sep_pending_reg;
-  reg ack_inflight_reg;
-  reg t1_moved_reg;
-  reg tail_open_reg;
-  reg fmt_68b_reg;
-  reg fmt_raw_reg;
-  reg allow0_reg;
-  reg allow1_reg;
-  reg restrict0_reg;
-  reg restrict1_reg;
-  reg parity_reg;
-  reg parity_68b_reg;
-  reg [1:0] open_prev_reg;
-  reg [1:0] drain_prev_reg;
-  reg replay_busy_prev_reg;
-  reg [COUNT_W-1:0] block_data_reg;
-  reg [PHASE_W-1:0] block_size_reg;
-  reg [PHASE_W-1:0] end_phase_reg;
-  reg [COUNT_W-1:0] end_count_reg;
-  reg group_fits_reg;
-  reg port_room_reg;
-  reg [COUNT_W-1:0] block_data_next;
-  reg [PHASE_W-1:0] block_size_next;
-
-  reg [PLACE_W-1:0] placed;
-  reg [LANE_COUNT_W-1:0] pop_count0;
-  reg [LANE_COUNT_W-1:0] pop_count1;
-  reg [KIND_BITS-1:0] word_kind;
-  reg [LANES-1:0] word_stack;
-  integer pos;
-  integer index0;
-  integer index1;
-
-  wire fmt_68b_cfg;
-  wire fmt_raw_cfg;
-  wire mode_static;
-  wire mode_dynamic;
-  wire mode_single;
-  wire single_stack1;
   wire fmt_68b;
-  wire fmt_raw;
-  wire allow0;
-  wire allow1;
-  wire restrict0;
-  wire restrict1;
+  wire port_pause;
   wire [`LK_DATA_W-1:0] head_data0;
   wire [`LK_DATA_W-1:0] head_data1;
   wire [LANE_COUNT_W-1:0] head_count0;
   wire [LANE_COUNT_W-1:0] head_count1;
   wire [COUNTS-1:0] head_onehot0;
   wire [COUNTS-1:0] head_onehot1;
+  wire [COUNTS-1:0] pop_onehot0;
+  wire [COUNTS-1:0] pop_onehot1;
   wire [1:0] queue_empty;
-  wire [COUNTS*COUNTS*PLACE_W-1:0] place_table;
-  wire chain_payload;
-  wire chain_stack;
-  wire chain_grant;
-  wire [LANES-1:0] take0;
-  wire [LANES-1:0] take1;
-  wire [SELECT_W-1:0] select0;
-  wire [SELECT_W-1:0] select1;
+  wire [TABLE_W-1:0] select_table;
   wire payload_gate;
-  wire send_ok;
-  wire port_change;
-  wire payload_ready;
-  wire window_ok;
-  wire may_issue;
-  wire credit_ok_int;
-  wire fill_ok_int;
-  wire issue_payload;
-  wire issue_acknop;
-  wire issue_fill;
-  wire blocked0;
-  wire blocked1;
-  wire separator_due;
-  wire fill_due;
-  wire [CHARGE_W-1:0] word_step;
-  wire end_advance;
-  wire [COUNT_W-1:0] count_sum;
-  wire block_cross;
-  wire [COUNT_W-1:0] count_after;
-  wire [PHASE_W-1:0] data_phase;
-  wire [PHASE_W-1:0] phase_after;
-  wire [COUNT_W-1:0] room_after;
-  wire group_fits_after;
-  wire port_room_after;
-  wire near_two;
-  wire parity_68b;
-  wire block_nop_due;
-  wire port_pause;
-  wire foreign_charge;
-  wire tail_due;
-  wire issue_any;
-  wire nop_wanted;
+  wire word_to_t2;
   wire t1_valid_next;
   wire word_aligned;
-  wire word_to_t2;
-  wire [`LK_DATA_W-1:0] word_data;
-
-  // Decode the negotiated mode into flops
-  // The configuration and the parity setting only change while nothing is sent, before the
-  // stacks open or while the raw interface is down, so the decode follows them a cycle late and
-  // needs no reset.
-  assign fmt_68b_cfg   = (cfg_fmt == `LK_FMT_68B);
-  assign fmt_raw_cfg   = (cfg_fmt == `LK_FMT_RAW);
-  assign mode_static   = (cfg_mux == `LK_MUX_STATIC) && !fmt_raw_cfg;
-  assign mode_dynamic  = (cfg_mux == `LK_MUX_DYNAMIC) && !fmt_raw_cfg;
-  assign mode_single   = !mode_static && !mode_dynamic;
-  assign single_stack1 = !cfg_stack_en[0];
-
-  always @* begin
-    case (par_tx_n)
-      `LK_PAR_N1: begin
-        block_data_next = BLOCK_DATA_N1;
-        block_size_next = BLOCK_SIZE_N1;
-      end
-      `LK_PAR_N2: begin
-        block_data_next = BLOCK_DATA_N2;
-        block_size_next = BLOCK_SIZE_N2;
-      end
-      default: begin
-        block_data_next = BLOCK_DATA_N4;
-        block_size_next = BLOCK_SIZE_N4;
-      end
-    endcase
-  end
-
-  always @(posedge clk) begin
-    fmt_68b_reg    <= fmt_68b_cfg;
-    fmt_raw_reg    <= fmt_raw_cfg;
-    allow0_reg     <= mode_single ? !single_stack1 : cfg_stack_en[0];
-    allow1_reg     <= mode_single ? single_stack1 : cfg_stack_en[1];
-    restrict0_reg  <= mode_static || (mode_dynamic && cfg_partner_limit[0]);
-    restrict1_reg  <= mode_static || (mode_dynamic && cfg_partner_limit[1]);
-    parity_reg     <= par_tx_en && !fmt_raw_cfg;
-    parity_68b_reg <= par_tx_en && fmt_68b_cfg;
-    block_data_reg <= block_data_next;
-    block_size_reg <= block_size_next;
-  end
-
-  assign fmt_68b = fmt_68b_reg;
-  assign fmt_raw = fmt_raw_reg;
-  assign allow0 = allow0_reg;
-  assign allow1 = allow1_reg;
-  assign restrict0 = restrict0_reg;
-  assign restrict1 = restrict1_reg;
-  assign parity_68b = parity_68b_reg;
 
   // Queue each stack's lanes
   lk_txqueue u_queue0 (
@@ -321,7 +143,7 @@ module lk_txarb (
       .s_ready          (s_flit0_ready),
       .s_data           (s_flit0_data),
       .s_lane_valid     (s_flit0_lane_valid),
-      .pop_count        (pop_count0),
+      .pop_onehot       (pop_onehot0),
       .head_data        (head_data0),
       .head_count       (head_count0),
       .head_count_onehot(head_onehot0),
@@ -340,424 +162,93 @@ module lk_txarb (
       .s_ready          (s_flit1_ready),
       .s_data           (s_flit1_data),
       .s_lane_valid     (s_flit1_lane_valid),
-      .pop_count        (pop_count1),
+      .pop_onehot       (pop_onehot1),
       .head_data        (head_data1),
       .head_count       (head_count1),
       .head_count_onehot(head_onehot1),
       .empty            (queue_empty[1])
   );
 
-  // Place lanes slot by slot
-  // A 256-byte flit is one slot, so only position 0 is decided and the other lanes follow it.
-  function [PLACE_W-1:0] place_word;
-    input [LANE_COUNT_W-1:0] lanes0;
-    input [LANE_COUNT_W-1:0] lanes1;
-    input prev_payload;
-    input prev_stack;
-    input grant_stack;
-    input fmt_68b_word;
-    input allow0_word;
-    input allow1_word;
-    input restrict0_word;
-    input restrict1_word;
-    reg chain_payload_word;
-    reg chain_stack_word;
-    reg chain_grant_word;
-    reg [LANE_COUNT_W-1:0] used0;
-    reg [LANE_COUNT_W-1:0] used1;
-    reg eligible0;
-    reg eligible1;
-    reg pick1;
-    reg [LANES-1:0] take0_word;
-    reg [LANES-1:0] take1_word;
-    reg [LANE_SEL_W-1:0] take_index;
-    reg [SELECT_W-1:0] select0_word;
-    reg [SELECT_W-1:0] select1_word;
-    integer lane;
-    integer source_lane;
-    begin
-      chain_payload_word = prev_payload;
-      chain_stack_word = prev_stack;
-      chain_grant_word = grant_stack;
-      used0 = {LANE_COUNT_W{1'b0}};
-      used1 = {LANE_COUNT_W{1'b0}};
-      take0_word = {LANES{1'b0}};
-      take1_word = {LANES{1'b0}};
-      select0_word = {SELECT_W{1'b0}};
-      select1_word = {SELECT_W{1'b0}};
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        take_index = lane[LANE_SEL_W-1:0];
-        if (lane == 0 || fmt_68b_word) begin
-          eligible0 = allow0_word && (lanes0 > used0) &&
-              !(restrict0_word && chain_payload_word && !chain_stack_word);
-          eligible1 = allow1_word && (lanes1 > used1) &&
-              !(restrict1_word && chain_payload_word && chain_stack_word);
-          pick1 = eligible1 && (!eligible0 || !chain_grant_word);
-          if (eligible0 && !pick1) begin
-            take0_word[lane] = 1'b1;
-            take_index = used0[LANE_SEL_W-1:0];
-            used0 = used0 + 3'd1;
-            chain_payload_word = 1'b1;
-            chain_stack_word = 1'b0;
-            chain_grant_word = 1'b0;
-          end else if (pick1) begin
-            take1_word[lane] = 1'b1;
-            take_index = used1[LANE_SEL_W-1:0];
-            used1 = used1 + 3'd1;
-            chain_payload_word = 1'b1;
-            chain_stack_word = 1'b1;
-            chain_grant_word = 1'b1;
-          end else begin
-            chain_payload_word = 1'b0;
-          end
-        end else begin
-          take0_word[lane] = take0_word[0];
-          take1_word[lane] = take1_word[0];
-        end
-        for (source_lane = 0; source_lane < LANES; source_lane = source_lane + 1) begin
-          if (take_index == source_lane[LANE_SEL_W-1:0]) begin
-            select0_word[lane*LANES+source_lane] = take0_word[lane];
-            select1_word[lane*LANES+source_lane] = take1_word[lane];
-          end
-        end
-      end
+  // Decide what T1 issues
+  lk_txarb_ctl u_ctl (
+      .clk              (clk),
+      .rst              (rst),
+      .cfg_fmt          (cfg_fmt),
+      .cfg_mux          (cfg_mux),
+      .cfg_stack_en     (cfg_stack_en),
+      .cfg_partner_limit(cfg_partner_limit),
+      .par_tx_en        (par_tx_en),
+      .par_tx_n         (par_tx_n),
+      .tx_may_send      (tx_may_send),
+      .stack_tx_open    (stack_tx_open),
+      .stack_tx_drain   (stack_tx_drain),
+      .stack_flush      (stack_flush),
+      .raw_active       (raw_active),
+      .hold             (hold),
+      .win_used         (win_used),
+      .replay_busy      (replay_busy),
+      .replay_tail      (replay_tail),
+      .trail_near       (trail_near),
+      .ack_req          (ack_req),
+      .tx_ack_done      (tx_ack_done),
+      .gb_need_fill     (gb_need_fill),
+      .t2_valid         (t2_valid),
+      .t3_valid         (t3_valid),
+      .charge_valid     (charge_valid),
+      .head_count0      (head_count0),
+      .head_count1      (head_count1),
+      .head_onehot0     (head_onehot0),
+      .head_onehot1     (head_onehot1),
+      .queue_empty      (queue_empty),
+      .credit_ok        (credit_ok),
+      .fill_ok          (fill_ok),
+      .fmt_68b          (fmt_68b),
+      .port_pause       (port_pause),
+      .pop_onehot0      (pop_onehot0),
+      .pop_onehot1      (pop_onehot1),
+      .select_table     (select_table),
+      .payload_gate     (payload_gate),
+      .word_to_t2       (word_to_t2),
+      .t1_valid_next    (t1_valid_next),
+      .word_aligned     (word_aligned),
+      .t1_valid         (t1_valid),
+      .t1_kind          (t1_kind),
+      .t1_stack         (t1_stack),
+      .t1_unit_stack    (t1_unit_stack),
+      .stack_queue_empty(stack_queue_empty)
+  );
 
-      // Pop what was placed
-      if (!fmt_68b_word) begin
-        used0 = take0_word[0] ? BEAT_LANES : {LANE_COUNT_W{1'b0}};
-        used1 = take1_word[0] ? BEAT_LANES : {LANE_COUNT_W{1'b0}};
-      end
-
-      place_word = {
-        select1_word,
-        select0_word,
-        (|take0_word) || (|take1_word),
-        chain_grant_word,
-        chain_stack_word,
-        chain_payload_word,
-        used1,
-        used0,
-        take1_word,
-        take0_word
-      };
-    end
-  endfunction
-
-  // Place every pair of head counts from registered state
-  // The head counts of an empty queue follow the flit port's valid late in the cycle, so every
-  // outcome is placed ahead of them and the counts only pick one.
-  assign send_ok = tx_may_send && !replay_busy && !replay_busy_prev_reg;
-  assign port_change = (|stack_flush) || (|(open_prev_reg & ~stack_tx_open)) ||
-      (|(drain_prev_reg & ~stack_tx_drain));
-  assign payload_gate = send_ok && window_ok && credit_ok_int && group_fits_reg && !port_change;
-
-  genvar count0;
-  genvar count1;
+  // Steer the T1 data slice by slice
+  // Slice k holds bits k * SLICE_W to k * SLICE_W + SLICE_W - 1 of every lane.
+  genvar slice;
+  genvar lane;
   generate
-    for (count0 = 0; count0 < COUNTS; count0 = count0 + 1) begin : g_count0
-      for (count1 = 0; count1 < COUNTS; count1 = count1 + 1) begin : g_count1
-        localparam [LANE_COUNT_W-1:0] COUNT0 = count0;
-        localparam [LANE_COUNT_W-1:0] COUNT1 = count1;
-        localparam BASE = (count0 * COUNTS + count1) * PLACE_W;
-        wire [PLACE_W-1:0] outcome;
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      wire [LANES*SLICE_W-1:0] slice_head0;
+      wire [LANES*SLICE_W-1:0] slice_head1;
+      wire [LANES*SLICE_W-1:0] slice_data;
 
-        assign outcome = place_word(
-            COUNT0,
-            COUNT1,
-            prev_payload_reg,
-            prev_stack_reg,
-            grant_stack_reg,
-            fmt_68b,
-            allow0,
-            allow1,
-            restrict0,
-            restrict1
-        );
-        assign place_table[BASE+:PLACE_W] = outcome;
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        assign slice_head0[lane*SLICE_W+:SLICE_W] = head_data0[lane*LANE_W+slice*SLICE_W+:SLICE_W];
+        assign slice_head1[lane*SLICE_W+:SLICE_W] = head_data1[lane*LANE_W+slice*SLICE_W+:SLICE_W];
+        assign t1_data[lane*LANE_W+slice*SLICE_W+:SLICE_W] = slice_data[lane*SLICE_W+:SLICE_W];
       end
+
+      lk_txarb_slice u_slice (
+          .clk         (clk),
+          .hold        (hold),
+          .payload_gate(payload_gate),
+          .head_onehot0(head_onehot0),
+          .head_onehot1(head_onehot1),
+          .select_table(select_table),
+          .head_data0  (slice_head0),
+          .head_data1  (slice_head1),
+          .t1_data     (slice_data)
+      );
     end
   endgenerate
-
-  // Pick the outcome of the head counts
-  always @* begin
-    placed = {PLACE_W{1'b0}};
-    for (index0 = 0; index0 < COUNTS; index0 = index0 + 1) begin
-      for (index1 = 0; index1 < COUNTS; index1 = index1 + 1) begin
-        placed = placed | ({PLACE_W{head_onehot0[index0] && head_onehot1[index1]}} &
-            place_table[(index0*COUNTS+index1)*PLACE_W+:PLACE_W]);
-      end
-    end
-  end
-
-  assign take0 = placed[PLACE_TAKE0+:LANES];
-  assign take1 = placed[PLACE_TAKE1+:LANES];
-  assign chain_payload = placed[PLACE_PAYLOAD];
-  assign chain_stack = placed[PLACE_STACK];
-  assign chain_grant = placed[PLACE_GRANT];
-  assign payload_ready = placed[PLACE_READY];
-  assign select0 = placed[PLACE_SELECT0+:SELECT_W];
-  assign select1 = placed[PLACE_SELECT1+:SELECT_W];
-
-  // Pick the word to issue
-  assign window_ok = fmt_raw || (t1_payload_reg ? (win_used < WIN_LAST) : (win_used < WIN_FULL));
-  assign may_issue = !hold && send_ok;
-  assign issue_payload = may_issue && payload_ready && window_ok && credit_ok_int &&
-      group_fits_reg && !port_change;
-
-  // Separate a flit that only the adjacency rule holds back
-  // In 256-byte formats a blocked stack needs one NOP slot before it can go again, so a FILL word
-  // is issued for it. A 68B group places its own FILL lanes instead.
-  assign blocked0 = allow0 && (head_count0 != {LANE_COUNT_W{1'b0}}) && restrict0 &&
-      prev_payload_reg && !prev_stack_reg;
-  assign blocked1 = allow1 && (head_count1 != {LANE_COUNT_W{1'b0}}) && restrict1 &&
-      prev_payload_reg && prev_stack_reg;
-  assign separator_due = !fmt_68b && (blocked0 || blocked1) && credit_ok_int;
-
-  // Keep payload groups clear of parity blocks
-  // In 68B format with parity a group placed with a block can need a third beat. With fewer than
-  // 17 data chunks left before the block only a NOP group is issued, and below 34 a NOP group
-  // goes whenever no payload does, so the stream never rests there. The NOP group carries the
-  // block. Meanwhile the flit ports stay closed, so a beat taken later never waits for it.
-  assign block_nop_due = !port_room_reg && credit_ok_int;
-  assign port_pause = !port_room_reg;
-
-  // Complete the last word's tail
-  // A payload or ACKNOP word whose last byte sits in an unfinished beat gets one FILL word
-  // straight behind it, which may use the credit reserve. A word that enters T2 from the replay
-  // sequencer ends the rule, because the stream then ends with words the arbiter did not issue,
-  // and the gearbox request completes any tail they leave. Both kinds of FILL need fill_ok, so
-  // the reserve pays for one word at most and the count never goes below zero.
-  assign tail_due = tail_open_reg && (end_phase_reg != {PHASE_W{1'b0}}) && fill_ok_int;
-  assign fill_due = gb_need_fill && !t1_valid_reg && !t2_valid && !t3_valid && fill_ok_int;
-
-  assign issue_acknop = may_issue && !issue_payload && !fmt_raw && ack_req && !ack_inflight_reg &&
-      credit_ok_int;
-  assign issue_fill = may_issue && !issue_payload && !issue_acknop && !fmt_raw &&
-      (separator_due || tail_due || fill_due || block_nop_due);
-  assign nop_wanted = !fmt_raw && ((ack_req && !ack_inflight_reg && credit_ok_int) ||
-      separator_due || tail_due || fill_due || block_nop_due);
-  assign issue_any = issue_payload || (may_issue && nop_wanted);
-
-  // Pop the lanes that were placed
-  always @* begin
-    pop_count0 = {LANE_COUNT_W{1'b0}};
-    pop_count1 = {LANE_COUNT_W{1'b0}};
-    if (issue_payload) begin
-      pop_count0 = placed[PLACE_POP0+:LANE_COUNT_W];
-      pop_count1 = placed[PLACE_POP1+:LANE_COUNT_W];
-    end
-  end
-
-  // Steer head lanes into word positions
-  // Every lane has its own selects, and a word that does not issue loads only while T1 is invalid.
-  genvar word_lane;
-  genvar source;
-  generate
-    for (word_lane = 0; word_lane < LANES; word_lane = word_lane + 1) begin : g_word
-      wire [LANE_W-1:0] source_data[0:word_lane];
-
-      for (source = 0; source <= word_lane; source = source + 1) begin : g_source
-        wire select_lane0;
-        wire select_lane1;
-        wire [LANE_W-1:0] previous;
-
-        assign select_lane0 = select0[word_lane*LANES+source];
-        assign select_lane1 = select1[word_lane*LANES+source];
-        if (source == 0) begin : g_first
-          assign previous = {LANE_W{1'b0}};
-        end else begin : g_next
-          assign previous = source_data[source-1];
-        end
-        assign source_data[source] = previous |
-            ({LANE_W{select_lane0}} & head_data0[source*LANE_W+:LANE_W]) |
-            ({LANE_W{select_lane1}} & head_data1[source*LANE_W+:LANE_W]);
-      end
-
-      assign word_data[word_lane*LANE_W+:LANE_W] = source_data[word_lane];
-    end
-  endgenerate
-
-  // Label each lane of the word
-  always @* begin
-    word_kind  = {KIND_BITS{1'b0}};
-    word_stack = {LANES{1'b0}};
-    for (pos = 0; pos < LANES; pos = pos + 1) begin
-      if (issue_payload) begin
-        word_kind[pos*`LK_KIND_W+:`LK_KIND_W] = (take0[pos] || take1[pos]) ?
-            `LK_KIND_PAYLOAD : `LK_KIND_FILL;
-        word_stack[pos] = take1[pos];
-      end else if (issue_acknop) begin
-        word_kind[pos*`LK_KIND_W+:`LK_KIND_W] = `LK_KIND_ACKNOP;
-      end
-    end
-  end
-
-  // Load T1 unless held
-  always @(posedge clk) begin
-    if (rst) begin
-      t1_valid_reg      <= 1'b0;
-      t1_payload_reg    <= 1'b0;
-      t1_kind_reg       <= {KIND_BITS{1'b0}};
-      t1_stack_reg      <= {LANES{1'b0}};
-      t1_sep_reg        <= 1'b0;
-      t1_unit_stack_reg <= 2'b00;
-    end else if (!hold) begin
-      t1_valid_reg      <= issue_any;
-      t1_payload_reg    <= issue_payload;
-      t1_kind_reg       <= word_kind;
-      t1_stack_reg      <= word_stack;
-      t1_sep_reg        <= issue_payload && sep_pending_reg;
-      t1_unit_stack_reg <= {issue_payload && (|take1), issue_payload && (|take0)};
-    end
-  end
-
-  // Load the T1 data whenever T1 is not held
-  // The data is gated by everything but hold that can stop a payload word, except the placement,
-  // so it is zero for a NOP word and for a cycle that issues nothing, where T1 turns invalid. The
-  // gate meets the data at the flops rather than the selects, so its fan-out runs beside the
-  // placement, and only the early hold input reaches the enable of the 2048 data flops.
-  always @(posedge clk) begin
-    if (!hold) begin
-      t1_data_reg <= word_data & {`LK_DATA_W{payload_gate}};
-    end
-  end
-
-  // Track slot adjacency and separators
-  // Only whole NOP words set the separator flag. FILL lanes inside a 68B group do not, because a
-  // replay resends the group whole with its lane kinds, so the adjacency across them is kept.
-  // When the raw interface drops, NOP words issued since the last unit may have been flushed
-  // before reaching the link, so adjacency falls back to the last unit's final slot.
-  always @(posedge clk) begin
-    if (rst) begin
-      prev_payload_reg <= 1'b0;
-      prev_stack_reg   <= 1'b0;
-      grant_stack_reg  <= 1'b1;
-      unit_payload_reg <= 1'b0;
-      unit_stack_reg   <= 1'b0;
-      sep_pending_reg  <= 1'b0;
-    end else if (issue_payload) begin
-      prev_payload_reg <= chain_payload;
-      prev_stack_reg   <= chain_stack;
-      grant_stack_reg  <= chain_grant;
-      unit_payload_reg <= chain_payload;
-      unit_stack_reg   <= chain_stack;
-      sep_pending_reg  <= 1'b0;
-    end else if (issue_acknop || issue_fill) begin
-      prev_payload_reg <= 1'b0;
-      sep_pending_reg  <= 1'b1;
-    end else if (!raw_active) begin
-      prev_payload_reg <= unit_payload_reg;
-      prev_stack_reg   <= unit_stack_reg;
-    end
-  end
-
-  // Note the stack and replay state of the last cycle
-  // The placement follows the lane queues' open flags of the last cycle, so no payload word
-  // issues in a cycle that closes a stack or flushes a queue. A replayed word is charged in the
-  // cycle after the sequencer sends it, always while the replay is still busy, so no word issues
-  // in the cycle after a busy one and the stream end never takes two words at once.
-  always @(posedge clk) begin
-    if (rst) begin
-      open_prev_reg        <= 2'b00;
-      drain_prev_reg       <= 2'b00;
-      replay_busy_prev_reg <= 1'b0;
-    end else begin
-      open_prev_reg        <= stack_tx_open;
-      drain_prev_reg       <= stack_tx_drain;
-      replay_busy_prev_reg <= replay_busy;
-    end
-  end
-
-  // Track the ack-carrying NOP in flight
-  always @(posedge clk) begin
-    if (rst) begin
-      ack_inflight_reg <= 1'b0;
-    end else if (issue_acknop) begin
-      ack_inflight_reg <= 1'b1;
-    end else if (tx_ack_done || !raw_active) begin
-      ack_inflight_reg <= 1'b0;
-    end
-  end
-
-  // Follow the stream end in chunks
-  // The end moves by one word when the arbiter issues one, and when a replayed word is charged.
-  // No word issues in the cycle of such a charge, so the end is always that of the last word in
-  // line and comes from flops. Every word of a format has the same size. The flush restarts the
-  // stream at zero, because no word issues while the raw interface is down.
-  assign word_step = fmt_68b ? GROUP_CHUNKS : FLIT_CHUNKS;
-  assign foreign_charge = charge_valid && !t1_moved_reg;
-  assign end_advance = issue_any || foreign_charge;
-
-  // Place the parity block that the next word reaches
-  // end_count_reg counts data chunks since the last block and reaches block_data_reg when the
-  // block is owed. The block then goes in front of the next word, or inside it where the count
-  // passes the boundary, so the phase takes the block and the word together.
-  assign count_sum = end_count_reg + {{(COUNT_W - CHARGE_W) {1'b0}}, word_step};
-  assign block_cross = parity_reg && (count_sum > block_data_reg);
-  assign count_after = block_cross ? (count_sum - block_data_reg) : count_sum;
-  assign data_phase = end_phase_reg + word_step[PHASE_W-1:0];
-  assign phase_after = block_cross ? (data_phase + block_size_reg) : data_phase;
-
-  // Note the room before the next block
-  // In 68B format with parity a payload group needs 17 data chunks before the block, and the
-  // flit port closes while fewer than 34 are left.
-  assign room_after = block_data_reg - count_after;
-  assign group_fits_after = !parity_68b || (room_after >= GROUP_ROOM);
-  assign port_room_after = !parity_68b || (room_after >= PORT_ROOM);
-
-  always @(posedge clk) begin
-    if (rst || !raw_active) begin
-      end_phase_reg  <= {PHASE_W{1'b0}};
-      end_count_reg  <= {COUNT_W{1'b0}};
-      group_fits_reg <= 1'b1;
-      port_room_reg  <= 1'b1;
-    end else if (end_advance) begin
-      end_phase_reg  <= phase_after;
-      end_count_reg  <= count_after;
-      group_fits_reg <= group_fits_after;
-      port_room_reg  <= port_room_after;
-    end
-  end
-
-  // Tell the replay sequencer whether one more word leaves the stream near a block
-  // A replay that ends within 34 chunks of a block goes on with NOP words until the stream is past
-  // the block, because the arbiter takes over two cycles later and the stream must not rest there.
-  // While the replay runs the arbiter issues nothing, so the stream end in the registers lacks at
-  // most the replayed word charged in this cycle, and the answer looks one or two words past it.
-  // The room one word past the end is already at hand. Two words past it the stream is near the
-  // block when one word leaves 17 to 50 chunks, since a word that starts fewer than 17 chunks
-  // before the block takes it and leaves a whole block's room behind. Only registers feed it.
-  assign near_two   = parity_68b && group_fits_after && (room_after < ONE_PAST_ROOM);
-  assign trail_near = foreign_charge ? near_two : !port_room_after;
-
-  // Note whether the stream ends in an open tail
-  always @(posedge clk) begin
-    if (rst) begin
-      t1_moved_reg  <= 1'b0;
-      tail_open_reg <= 1'b0;
-    end else begin
-      t1_moved_reg <= !hold && t1_valid_reg;
-      if (issue_payload || issue_acknop) begin
-        tail_open_reg <= 1'b1;
-      end else if (issue_fill || foreign_charge) begin
-        tail_open_reg <= 1'b0;
-      end
-    end
-  end
 
   // Count retimer credits
-  // A word is assumed to enter T2 next cycle whenever T1 or a replay could supply one, so the
-  // registered credit_ok never admits two words on one credit. The replay sequencer sends on
-  // credit_ok, and on fill_ok only for the word behind a replayed unit.
-  assign t1_valid_next = hold ? t1_valid_reg : issue_any;
-
-  // Tell the counter whether the next word ends on a beat boundary
-  // It counts only while nothing is on the way, and then the stream end does not move before the
-  // next word, whether the arbiter or the replay sequencer sends it.
-  assign word_aligned = raw_active && (phase_after == {PHASE_W{1'b0}});
-  assign word_to_t2 = !hold &&
-      (t1_valid_reg || (replay_busy && (credit_ok_int || (fill_ok_int && replay_tail))));
-
   lk_txcredit u_credit (
       .clk                 (clk),
       .rst                 (rst),
@@ -775,24 +266,8 @@ module lk_txarb (
       .rx_credit_low       (rx_credit_low),
       .rx_credit_full_valid(rx_credit_full_valid),
       .rx_credit_full      (rx_credit_full),
-      .refund_valid        (refund_valid),
-      .refund_chunks       (refund_chunks),
-      .credit_ok           (credit_ok_int),
-      .fill_ok             (fill_ok_int)
+      .credit_ok           (credit_ok),
+      .fill_ok             (fill_ok)
   );
-
-  assign t1_valid = t1_valid_reg;
-  assign t1_data = t1_data_reg;
-  assign t1_kind = t1_kind_reg;
-  assign t1_stack = t1_stack_reg;
-  assign t1_sep = t1_sep_reg;
-  assign t1_unit_stack = t1_unit_stack_reg;
-  assign credit_ok = credit_ok_int;
-  assign fill_ok = fill_ok_int;
-
-  // Report a stack's queue empty only once T1 holds no unit of it
-  // The retry unit flags a stack's unit as unacknowledged in the cycle after it leaves T1, so the
-  // two flags together never show a stack idle while one of its units is on the way.
-  assign stack_queue_empty = queue_empty & ~t1_unit_stack_reg;
 
 endmodule

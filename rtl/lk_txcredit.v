@@ -17,8 +17,6 @@ module lk_txcredit (
     rx_credit_low,
     rx_credit_full_valid,
     rx_credit_full,
-    refund_valid,
-    refund_chunks,
     credit_ok,
     fill_ok
 );
@@ -30,7 +28,6 @@ module lk_txcredit (
   localparam FULL_W = `LK_NOP_CREDIT_W;
   localparam LOW_W = 3;
   localparam CHARGE_W = 5;
-  localparam REFUND_W = 9;
   localparam CHUNK_SHIFT_W = 4;
   localparam AHEAD_W = 2;
   localparam [SUM_W-1:0] FLIT_COST = `LK_CHUNKS;
@@ -54,8 +51,6 @@ module lk_txcredit (
   input wire [LOW_W-1:0] rx_credit_low;
   input wire rx_credit_full_valid;
   input wire [FULL_W-1:0] rx_credit_full;
-  input wire refund_valid;
-  input wire [REFUND_W-1:0] refund_chunks;
   output wire credit_ok;
   output wire fill_ok;
 
@@ -68,7 +63,6 @@ module lk_txcredit (
   reg [FULL_W-1:0] returned_next;
   reg [`LK_CREDIT_W-1:0] return_delta;
   reg [UNIT_W-1:0] return_units_reg;
-  reg [REFUND_W-1:0] refund_units_reg;
   reg [UNIT_W-1:0] units_reg;
   reg [UNIT_W-1:0] units_next;
   reg credit_ok_reg;
@@ -142,19 +136,16 @@ module lk_txcredit (
     if (rst || !cfg_valid || !raw_active) begin
       returned_reg     <= {FULL_W{1'b0}};
       return_units_reg <= {UNIT_W{1'b0}};
-      refund_units_reg <= {REFUND_W{1'b0}};
     end else begin
       returned_reg     <= returned_next;
       return_units_reg <= {return_delta, {CHUNK_SHIFT_W{1'b0}}};
-      refund_units_reg <= refund_valid ? refund_chunks : {REFUND_W{1'b0}};
     end
   end
 
-  // Add returns and refunds, subtract the charge
+  // Add returns, subtract the charge
   // The count cannot go negative, because every word issues only against credit_ok or fill_ok.
   assign cost = fmt_68b ? GROUP_COST : FLIT_COST;
-  assign base = {3'b000, units_reg} + {3'b000, return_units_reg} +
-      {{(SUM_W - REFUND_W) {1'b0}}, refund_units_reg};
+  assign base = {3'b000, units_reg} + {3'b000, return_units_reg};
   assign sum = charge_valid ? base - {{(SUM_W - CHARGE_W) {1'b0}}, charge_chunks} : base;
   assign sum_over = !sum[SUM_W-1] && (|sum[SUM_W-2:UNIT_W]);
 

@@ -12,7 +12,7 @@ module lk_txqueue (
     s_ready,
     s_data,
     s_lane_valid,
-    pop_count,
+    pop_onehot,
     head_data,
     head_count,
     head_count_onehot,
@@ -43,7 +43,7 @@ module lk_txqueue (
   output wire s_ready;
   input wire [`LK_DATA_W-1:0] s_data;
   input wire [`LK_LANES-1:0] s_lane_valid;
-  input wire [LANE_COUNT_W-1:0] pop_count;
+  input wire [ONEHOT_W-1:0] pop_onehot;
   output wire [`LK_DATA_W-1:0] head_data;
   output wire [LANE_COUNT_W-1:0] head_count;
   output wire [ONEHOT_W-1:0] head_count_onehot;
@@ -73,8 +73,9 @@ module lk_txqueue (
   wire [COUNT_W-1:0] count_pushed;
   wire [ONEHOT_W*COUNT_W-1:0] count_popped;
   wire [ONEHOT_W-1:0] room_popped;
-  wire [ONEHOT_W-1:0] pop_onehot;
+  wire [ONEHOT_W*PTR_W-1:0] ptr_popped;
   reg [COUNT_W-1:0] count_selected;
+  reg [PTR_W-1:0] ptr_selected;
   integer pop_index;
 
   assign accept = s_valid && s_ready;
@@ -161,28 +162,30 @@ module lk_txqueue (
   assign head_count_onehot = port_take ? port_onehot :
       ((open_reg && !queue_empty) ? queued_onehot : ONEHOT_NONE);
 
-  // Work out occupancy and room for every pop count
-  // The pop count comes from the arbiter's issue decision late in the cycle, so it only picks
-  // one of the results.
+  // Work out occupancy, room and read pointer for every pop count
+  // The pop count comes from the arbiter's issue decision late in the cycle, as a one-hot that
+  // only picks one of the results.
   assign count_pushed = count_reg + {1'b0, push_count};
 
   genvar pops;
   generate
     for (pops = 0; pops <= `LK_LANES; pops = pops + 1) begin : g_pops
       localparam [COUNT_W-1:0] POPS = pops;
-      localparam [LANE_COUNT_W-1:0] POP_CODE = pops;
-      assign pop_onehot[pops] = (pop_count == POP_CODE);
+      localparam [PTR_W-1:0] POP_STEP = pops;
       assign count_popped[pops*COUNT_W+:COUNT_W] =
           (count_pushed - POPS) & {COUNT_W{pop_onehot[pops]}};
       assign room_popped[pops] = (count_pushed <= (READY_LIMIT + POPS)) && pop_onehot[pops];
+      assign ptr_popped[pops*PTR_W+:PTR_W] = (rd_ptr_reg + POP_STEP) & {PTR_W{pop_onehot[pops]}};
     end
   endgenerate
 
   // Merge the results of the pop count that was issued
   always @* begin
     count_selected = {COUNT_W{1'b0}};
+    ptr_selected   = {PTR_W{1'b0}};
     for (pop_index = 0; pop_index <= `LK_LANES; pop_index = pop_index + 1) begin
       count_selected = count_selected | count_popped[pop_index*COUNT_W+:COUNT_W];
+      ptr_selected   = ptr_selected | ptr_popped[pop_index*PTR_W+:PTR_W];
     end
   end
 
@@ -194,7 +197,7 @@ module lk_txqueue (
       wr_ptr_next = {PTR_W{1'b0}};
     end else begin
       count_next  = count_selected;
-      rd_ptr_next = rd_ptr_reg + pop_count;
+      rd_ptr_next = ptr_selected;
       wr_ptr_next = wr_ptr_reg + push_count;
     end
     ready_next = stack_open && !pause && (flush || (|room_popped));

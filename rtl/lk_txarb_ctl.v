@@ -1,0 +1,754 @@
+// Transmit arbiter control
+
+module lk_txarb_ctl (
+    clk,
+    rst,
+    cfg_fmt,
+    cfg_mux,
+    cfg_stack_en,
+    cfg_partner_limit,
+    par_tx_en,
+    par_tx_n,
+    tx_may_send,
+    stack_tx_open,
+    stack_tx_drain,
+    stack_flush,
+    raw_active,
+    hold,
+    win_used,
+    replay_busy,
+    replay_tail,
+    trail_near,
+    ack_req,
+    tx_ack_done,
+    gb_need_fill,
+    t2_valid,
+    t3_valid,
+    charge_valid,
+    head_count0,
+    head_count1,
+    head_onehot0,
+    head_onehot1,
+    queue_empty,
+    credit_ok,
+    fill_ok,
+    fmt_68b,
+    port_pause,
+    pop_onehot0,
+    pop_onehot1,
+    select_table,
+    payload_gate,
+    word_to_t2,
+    t1_valid_next,
+    word_aligned,
+    t1_valid,
+    t1_kind,
+    t1_stack,
+    t1_unit_stack,
+    stack_queue_empty
+);
+
+  `include "lk_defs.vh"
+
+  localparam LANES = `LK_LANES;
+  localparam LANE_COUNT_W = 3;
+  localparam LANE_SEL_W = 2;
+  localparam KIND_BITS = `LK_LANES * `LK_KIND_W;
+  localparam [`LK_WIN_W-1:0] WIN_FULL = `LK_WIN_UNITS;
+  localparam [`LK_WIN_W-1:0] WIN_LAST = `LK_WIN_UNITS - 1;
+  localparam [LANE_COUNT_W-1:0] BEAT_LANES = `LK_LANES;
+  localparam PHASE_W = `LK_PHASE_W;
+  localparam CHARGE_W = 5;
+  localparam [CHARGE_W-1:0] FLIT_CHUNKS = `LK_CHUNKS;
+  localparam [CHARGE_W-1:0] GROUP_CHUNKS = `LK_68B_GROUP_CHUNKS;
+  localparam COUNTS = `LK_LANES + 1;
+  localparam KINDS = 4;
+  localparam [COUNTS-1:0] POP_NONE = 1;
+
+  // Modes of the placement: bit 0 68B format, bits 1 and 2 stacks allowed, bits 3 and 4 stacks
+  // limited to 50% of the slots
+  localparam MODE_W = 5;
+  localparam MODES = 1 << MODE_W;
+
+  // First slot of a word
+  localparam FIRST_W = 2;
+  localparam [FIRST_W-1:0] FIRST_NONE = 0;
+  localparam [FIRST_W-1:0] FIRST_STACK0 = 1;
+  localparam [FIRST_W-1:0] FIRST_STACK1 = 2;
+
+  // Selects of one placement
+  // Word lane w can only take source lanes 0 to w of a queue, so the selects of a placement are
+  // kept as a triangle: lane w, source s is bit w * (w + 1) / 2 + s.
+  localparam SELECT_W = LANES * (LANES + 1) / 2;
+  localparam ENTRY_W = 2 * SELECT_W;
+  localparam TABLE_W = COUNTS * COUNTS * ENTRY_W;
+
+  // Fields of a placement
+  localparam PLACE_TAKE0 = 0;
+  localparam PLACE_TAKE1 = PLACE_TAKE0 + LANES;
+  localparam PLACE_POP0 = PLACE_TAKE1 + LANES;
+  localparam PLACE_POP1 = PLACE_POP0 + COUNTS;
+  localparam PLACE_PAYLOAD = PLACE_POP1 + COUNTS;
+  localparam PLACE_STACK = PLACE_PAYLOAD + 1;
+  localparam PLACE_GRANT = PLACE_STACK + 1;
+  localparam PLACE_READY = PLACE_GRANT + 1;
+  localparam PLACE_SELECT = PLACE_READY + 1;
+  localparam PLACE_W = PLACE_SELECT + ENTRY_W;
+
+  // Parity blocks in chunks
+  // The block sizes are taken modulo a beat, since only the phase they add is needed.
+  localparam COUNT_W = 15;
+  localparam [COUNT_W-1:0] BLOCK_DATA_N1 = 4096;
+  localparam [COUNT_W-1:0] BLOCK_DATA_N2 = 8192;
+  localparam [COUNT_W-1:0] BLOCK_DATA_N4 = 16384;
+  localparam [PHASE_W-1:0] BLOCK_SIZE_N1 = 4;
+  localparam [PHASE_W-1:0] BLOCK_SIZE_N2 = 8;
+  localparam [PHASE_W-1:0] BLOCK_SIZE_N4 = 0;
+
+  // Room before a group that leaves 17, 34 or 51 data chunks before the block
+  localparam [COUNT_W-1:0] GROUP_ROOM_BEFORE = 2 * `LK_68B_GROUP_CHUNKS;
+  localparam [COUNT_W-1:0] PORT_ROOM_BEFORE = 3 * `LK_68B_GROUP_CHUNKS;
+  localparam [COUNT_W-1:0] ONE_PAST_ROOM_BEFORE = 4 * `LK_68B_GROUP_CHUNKS;
+
+  input wire clk;
+  input wire rst;
+  input wire [`LK_FMT_W-1:0] cfg_fmt;
+  input wire [`LK_MUX_W-1:0] cfg_mux;
+  input wire [1:0] cfg_stack_en;
+  input wire [1:0] cfg_partner_limit;
+  input wire par_tx_en;
+  input wire [`LK_PAR_N_W-1:0] par_tx_n;
+  input wire tx_may_send;
+  input wire [1:0] stack_tx_open;
+  input wire [1:0] stack_tx_drain;
+  input wire [1:0] stack_flush;
+  input wire raw_active;
+  input wire hold;
+  input wire [`LK_WIN_W-1:0] win_used;
+  input wire replay_busy;
+  input wire replay_tail;
+  output wire trail_near;
+  input wire ack_req;
+  input wire tx_ack_done;
+  input wire gb_need_fill;
+  input wire t2_valid;
+  input wire t3_valid;
+  input wire charge_valid;
+  input wire [LANE_COUNT_W-1:0] head_count0;
+  input wire [LANE_COUNT_W-1:0] head_count1;
+  input wire [COUNTS-1:0] head_onehot0;
+  input wire [COUNTS-1:0] head_onehot1;
+  input wire [1:0] queue_empty;
+  input wire credit_ok;
+  input wire fill_ok;
+  output wire fmt_68b;
+  output wire port_pause;
+  output wire [COUNTS-1:0] pop_onehot0;
+  output wire [COUNTS-1:0] pop_onehot1;
+  output wire [TABLE_W-1:0] select_table;
+  output wire payload_gate;
+  output wire word_to_t2;
+  output wire t1_valid_next;
+  output wire word_aligned;
+  output wire t1_valid;
+  output wire [KIND_BITS-1:0] t1_kind;
+  output wire [LANES-1:0] t1_stack;
+  output wire [1:0] t1_unit_stack;
+  output wire [1:0] stack_queue_empty;
+
+  reg t1_valid_reg;
+  reg t1_payload_reg;
+  reg [KIND_BITS-1:0] t1_kind_reg;
+  reg [LANES-1:0] t1_stack_reg;
+  reg [1:0] t1_unit_stack_reg;
+  reg prev_payload_reg;
+  reg prev_stack_reg;
+  reg grant_stack_reg;
+  reg unit_payload_reg;
+  reg unit_stack_reg;
+  reg ack_inflight_reg;
+  reg t1_moved_reg;
+  reg tail_open_reg;
+  reg fmt_68b_reg;
+  reg fmt_raw_reg;
+  reg allow0_reg;
+  reg allow1_reg;
+  reg restrict0_reg;
+  reg restrict1_reg;
+  reg parity_reg;
+  reg parity_68b_reg;
+  reg [1:0] open_prev_reg;
+  reg [1:0] drain_prev_reg;
+  reg replay_busy_prev_reg;
+  reg [COUNT_W-1:0] block_data_reg;
+  reg [PHASE_W-1:0] block_size_reg;
+  reg [PHASE_W-1:0] end_phase_reg;
+  reg [COUNT_W-1:0] end_room_reg;
+  reg group_fits_reg;
+  reg port_room_reg;
+  reg [COUNT_W-1:0] block_data_next;
+  reg [MODES-1:0] mode_onehot_reg;
+  reg [PHASE_W-1:0] block_size_next;
+
+  reg [PLACE_W-1:0] placed;
+  reg [KIND_BITS-1:0] word_kind;
+  reg [LANES-1:0] word_stack;
+  integer pos;
+  integer index0;
+  integer index1;
+
+  wire fmt_68b_cfg;
+  wire fmt_raw_cfg;
+  wire mode_static;
+  wire mode_dynamic;
+  wire mode_single;
+  wire single_stack1;
+  wire fmt_raw;
+  wire allow0;
+  wire allow1;
+  wire restrict0;
+  wire restrict1;
+  wire [MODE_W-1:0] mode_next;
+  wire [KINDS-1:0] first_none;
+  wire [KINDS-1:0] first_stack0;
+  wire [KINDS-1:0] first_stack1;
+  wire [COUNTS*COUNTS*PLACE_W-1:0] place_table;
+  (* dont_touch = "true" *)
+  wire [COUNTS-1:0] onehot0;
+  (* dont_touch = "true" *)
+  wire [COUNTS-1:0] onehot1;
+  wire chain_payload;
+  wire chain_stack;
+  wire chain_grant;
+  wire [LANES-1:0] take0;
+  wire [LANES-1:0] take1;
+  wire send_ok;
+  wire port_change;
+  wire payload_ready;
+  wire window_ok;
+  wire may_issue;
+  wire issue_gate;
+  wire issue_payload;
+  wire issue_acknop;
+  wire issue_fill;
+  wire blocked0;
+  wire blocked1;
+  wire separator_due;
+  wire fill_due;
+  wire [CHARGE_W-1:0] word_step;
+  wire end_advance;
+  wire [COUNT_W-1:0] room_less;
+  wire block_cross;
+  wire [PHASE_W-1:0] data_phase;
+  wire [PHASE_W-1:0] phase_after;
+  wire [COUNT_W-1:0] room_after;
+  wire group_fits_after;
+  wire port_room_after;
+  wire near_two;
+  wire parity_68b;
+  wire block_nop_due;
+  wire foreign_charge;
+  wire tail_due;
+  wire issue_any;
+  wire nop_wanted;
+
+  // Decode the negotiated mode into flops
+  // The configuration and the parity setting only change while nothing is sent, before the
+  // stacks open or while the raw interface is down, so the decode follows them a cycle late and
+  // needs no reset.
+  assign fmt_68b_cfg   = (cfg_fmt == `LK_FMT_68B);
+  assign fmt_raw_cfg   = (cfg_fmt == `LK_FMT_RAW);
+  assign mode_static   = (cfg_mux == `LK_MUX_STATIC) && !fmt_raw_cfg;
+  assign mode_dynamic  = (cfg_mux == `LK_MUX_DYNAMIC) && !fmt_raw_cfg;
+  assign mode_single   = !mode_static && !mode_dynamic;
+  assign single_stack1 = !cfg_stack_en[0];
+
+  always @* begin
+    case (par_tx_n)
+      `LK_PAR_N1: begin
+        block_data_next = BLOCK_DATA_N1;
+        block_size_next = BLOCK_SIZE_N1;
+      end
+      `LK_PAR_N2: begin
+        block_data_next = BLOCK_DATA_N2;
+        block_size_next = BLOCK_SIZE_N2;
+      end
+      default: begin
+        block_data_next = BLOCK_DATA_N4;
+        block_size_next = BLOCK_SIZE_N4;
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    fmt_68b_reg    <= fmt_68b_cfg;
+    fmt_raw_reg    <= fmt_raw_cfg;
+    allow0_reg     <= mode_single ? !single_stack1 : cfg_stack_en[0];
+    allow1_reg     <= mode_single ? single_stack1 : cfg_stack_en[1];
+    restrict0_reg  <= mode_static || (mode_dynamic && cfg_partner_limit[0]);
+    restrict1_reg  <= mode_static || (mode_dynamic && cfg_partner_limit[1]);
+    parity_reg     <= par_tx_en && !fmt_raw_cfg;
+    parity_68b_reg <= par_tx_en && fmt_68b_cfg;
+    block_data_reg <= block_data_next;
+    block_size_reg <= block_size_next;
+  end
+
+  assign fmt_68b = fmt_68b_reg;
+  assign fmt_raw = fmt_raw_reg;
+  assign allow0 = allow0_reg;
+  assign allow1 = allow1_reg;
+  assign restrict0 = restrict0_reg;
+  assign restrict1 = restrict1_reg;
+  assign parity_68b = parity_68b_reg;
+
+  // Place lanes slot by slot
+  // The first slot of the word is decided outside, from the slot state, and given as first.
+  // After it the placement depends only on the mode and the head counts. The round robin is not
+  // needed there, because when the first slot stays empty, the rules block at most one stack, and
+  // a stack that has lanes left takes the next slot alone. A 256-byte flit is one slot, so the
+  // other lanes follow the first.
+  function [PLACE_W-1:0] place_word;
+    input [LANE_COUNT_W-1:0] lanes0;
+    input [LANE_COUNT_W-1:0] lanes1;
+    input [FIRST_W-1:0] first;
+    input fmt_68b_word;
+    input allow0_word;
+    input allow1_word;
+    input restrict0_word;
+    input restrict1_word;
+    reg chain_payload_word;
+    reg chain_stack_word;
+    reg chain_grant_word;
+    reg [LANE_COUNT_W-1:0] used0;
+    reg [LANE_COUNT_W-1:0] used1;
+    reg eligible0;
+    reg eligible1;
+    reg pick0;
+    reg pick1;
+    reg [LANES-1:0] take0_word;
+    reg [LANES-1:0] take1_word;
+    reg [LANE_SEL_W-1:0] take_index;
+    reg [SELECT_W-1:0] select0_word;
+    reg [SELECT_W-1:0] select1_word;
+    integer lane;
+    integer source_lane;
+    integer lane_base;
+    begin
+      chain_payload_word = 1'b0;
+      chain_stack_word = 1'b0;
+      chain_grant_word = 1'b0;
+      used0 = {LANE_COUNT_W{1'b0}};
+      used1 = {LANE_COUNT_W{1'b0}};
+      take0_word = {LANES{1'b0}};
+      take1_word = {LANES{1'b0}};
+      select0_word = {SELECT_W{1'b0}};
+      select1_word = {SELECT_W{1'b0}};
+      lane_base = 0;
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        take_index = lane[LANE_SEL_W-1:0];
+        if (lane == 0 || fmt_68b_word) begin
+          eligible0 = allow0_word && (lanes0 > used0) &&
+              !(restrict0_word && chain_payload_word && !chain_stack_word);
+          eligible1 = allow1_word && (lanes1 > used1) &&
+              !(restrict1_word && chain_payload_word && chain_stack_word);
+          if (lane == 0) begin
+            pick0 = (first == FIRST_STACK0);
+            pick1 = (first == FIRST_STACK1);
+          end else begin
+            pick1 = eligible1 && (!eligible0 || !chain_grant_word);
+            pick0 = eligible0 && !pick1;
+          end
+          if (pick0) begin
+            take0_word[lane] = 1'b1;
+            take_index = used0[LANE_SEL_W-1:0];
+            used0 = used0 + 3'd1;
+            chain_payload_word = 1'b1;
+            chain_stack_word = 1'b0;
+            chain_grant_word = 1'b0;
+          end else if (pick1) begin
+            take1_word[lane] = 1'b1;
+            take_index = used1[LANE_SEL_W-1:0];
+            used1 = used1 + 3'd1;
+            chain_payload_word = 1'b1;
+            chain_stack_word = 1'b1;
+            chain_grant_word = 1'b1;
+          end else begin
+            chain_payload_word = 1'b0;
+          end
+        end else begin
+          take0_word[lane] = take0_word[0];
+          take1_word[lane] = take1_word[0];
+        end
+        for (source_lane = 0; source_lane <= lane; source_lane = source_lane + 1) begin
+          if (take_index == source_lane[LANE_SEL_W-1:0]) begin
+            select0_word[lane_base+source_lane] = take0_word[lane];
+            select1_word[lane_base+source_lane] = take1_word[lane];
+          end
+        end
+        lane_base = lane_base + lane + 1;
+      end
+
+      // Pop what was placed
+      if (!fmt_68b_word) begin
+        used0 = take0_word[0] ? BEAT_LANES : {LANE_COUNT_W{1'b0}};
+        used1 = take1_word[0] ? BEAT_LANES : {LANE_COUNT_W{1'b0}};
+      end
+
+      place_word = {
+        select1_word,
+        select0_word,
+        (|take0_word) || (|take1_word),
+        chain_grant_word,
+        chain_stack_word,
+        chain_payload_word,
+        {{(COUNTS - 1) {1'b0}}, 1'b1} << used1,
+        {{(COUNTS - 1) {1'b0}}, 1'b1} << used0,
+        take1_word,
+        take0_word
+      };
+    end
+  endfunction
+
+  // Decode the mode into a one-hot
+  // Every outcome of the placement is a constant for a given mode, first slot and pair of head
+  // counts, so each bit of the table is an OR of mode flops.
+  assign mode_next = {
+    mode_static || (mode_dynamic && cfg_partner_limit[1]),
+    mode_static || (mode_dynamic && cfg_partner_limit[0]),
+    mode_single ? single_stack1 : cfg_stack_en[1],
+    mode_single ? !single_stack1 : cfg_stack_en[0],
+    fmt_68b_cfg
+  };
+
+  always @(posedge clk) begin
+    mode_onehot_reg <= {{(MODES - 1) {1'b0}}, 1'b1} << mode_next;
+  end
+
+  // Decide the first slot for every kind of head counts
+  // Kind k has lanes of stack 0 when bit 0 is set and of stack 1 when bit 1 is set. A stack that
+  // is limited and had the last slot is passed over, and when both may go, the one that did not
+  // have the last grant goes.
+  genvar kind;
+  generate
+    for (kind = 0; kind < KINDS; kind = kind + 1) begin : g_kind
+      wire eligible0;
+      wire eligible1;
+      wire pick1;
+
+      assign eligible0 = (kind % 2 == 1) && allow0 &&
+          !(restrict0 && prev_payload_reg && !prev_stack_reg);
+      assign eligible1 = (kind >= 2) && allow1 &&
+          !(restrict1 && prev_payload_reg && prev_stack_reg);
+      assign pick1 = eligible1 && (!eligible0 || !grant_stack_reg);
+      assign first_none[kind] = !eligible0 && !eligible1;
+      assign first_stack0[kind] = eligible0 && !pick1;
+      assign first_stack1[kind] = pick1;
+    end
+  endgenerate
+
+  // Place every pair of head counts from registered state
+  // The head counts of an empty queue follow the flit port's valid late in the cycle, so every
+  // outcome is placed ahead of them and the counts only pick one. The data slices pick their own
+  // selects from the same table.
+  assign send_ok = tx_may_send && !replay_busy && !replay_busy_prev_reg;
+  assign port_change = (|stack_flush) || (|(open_prev_reg & ~stack_tx_open)) ||
+      (|(drain_prev_reg & ~stack_tx_drain));
+  assign payload_gate = send_ok && window_ok && credit_ok && group_fits_reg && !port_change;
+
+  genvar count0;
+  genvar count1;
+  genvar mode;
+  generate
+    for (count0 = 0; count0 < COUNTS; count0 = count0 + 1) begin : g_count0
+      for (count1 = 0; count1 < COUNTS; count1 = count1 + 1) begin : g_count1
+        localparam [LANE_COUNT_W-1:0] COUNT0 = count0;
+        localparam [LANE_COUNT_W-1:0] COUNT1 = count1;
+        localparam ENTRY = count0 * COUNTS + count1;
+        localparam KIND = (count0 > 0 ? 1 : 0) + (count1 > 0 ? 2 : 0);
+        wire [PLACE_W-1:0] after_none  [0:MODES];
+        wire [PLACE_W-1:0] after_stack0[0:MODES];
+        wire [PLACE_W-1:0] after_stack1[0:MODES];
+        wire [PLACE_W-1:0] outcome;
+
+        // Look the outcome of each first slot up by the mode
+        assign after_none[0]   = {PLACE_W{1'b0}};
+        assign after_stack0[0] = {PLACE_W{1'b0}};
+        assign after_stack1[0] = {PLACE_W{1'b0}};
+        for (mode = 0; mode < MODES; mode = mode + 1) begin : g_mode
+          localparam [MODE_W-1:0] MODE = mode;
+          localparam [PLACE_W-1:0] NONE = place_word(
+              COUNT0, COUNT1, FIRST_NONE, MODE[0], MODE[1], MODE[2], MODE[3], MODE[4]
+          );
+          localparam [PLACE_W-1:0] STACK0 = place_word(
+              COUNT0, COUNT1, FIRST_STACK0, MODE[0], MODE[1], MODE[2], MODE[3], MODE[4]
+          );
+          localparam [PLACE_W-1:0] STACK1 = place_word(
+              COUNT0, COUNT1, FIRST_STACK1, MODE[0], MODE[1], MODE[2], MODE[3], MODE[4]
+          );
+
+          assign after_none[mode+1] = after_none[mode] | ({PLACE_W{mode_onehot_reg[mode]}} & NONE);
+          assign after_stack0[mode+1] = after_stack0[mode] |
+              ({PLACE_W{mode_onehot_reg[mode]}} & STACK0);
+          assign after_stack1[mode+1] = after_stack1[mode] |
+              ({PLACE_W{mode_onehot_reg[mode]}} & STACK1);
+        end
+
+        // Take the outcome of the first slot
+        assign outcome = ({PLACE_W{first_none[KIND]}} & after_none[MODES]) |
+            ({PLACE_W{first_stack0[KIND]}} & after_stack0[MODES]) |
+            ({PLACE_W{first_stack1[KIND]}} & after_stack1[MODES]);
+        assign place_table[ENTRY*PLACE_W+:PLACE_W] = outcome;
+        assign select_table[ENTRY*ENTRY_W+:ENTRY_W] = outcome[PLACE_SELECT+:ENTRY_W];
+      end
+    end
+  endgenerate
+
+  // Pick the outcome of the head counts
+  // Control picks from its own copy of the head counts, apart from the lane queues' own use of
+  // the port's lane valids, for the same reason as the data slices.
+  assign onehot0 = head_onehot0;
+  assign onehot1 = head_onehot1;
+
+  always @* begin
+    placed = {PLACE_W{1'b0}};
+    for (index0 = 0; index0 < COUNTS; index0 = index0 + 1) begin
+      for (index1 = 0; index1 < COUNTS; index1 = index1 + 1) begin
+        placed = placed | ({PLACE_W{onehot0[index0] && onehot1[index1]}} &
+            place_table[(index0*COUNTS+index1)*PLACE_W+:PLACE_W]);
+      end
+    end
+  end
+
+  assign take0 = placed[PLACE_TAKE0+:LANES];
+  assign take1 = placed[PLACE_TAKE1+:LANES];
+  assign chain_payload = placed[PLACE_PAYLOAD];
+  assign chain_stack = placed[PLACE_STACK];
+  assign chain_grant = placed[PLACE_GRANT];
+  assign payload_ready = placed[PLACE_READY];
+
+  // Pick the word to issue
+  assign window_ok = fmt_raw || (t1_payload_reg ? (win_used < WIN_LAST) : (win_used < WIN_FULL));
+  assign may_issue = !hold && send_ok;
+  assign issue_gate = may_issue && window_ok && credit_ok && group_fits_reg && !port_change;
+  assign issue_payload = issue_gate && payload_ready;
+
+  // Separate a flit that only the adjacency rule holds back
+  // In 256-byte formats a blocked stack needs one NOP slot before it can go again, so a FILL word
+  // is issued for it. A 68B group places its own FILL lanes instead.
+  assign blocked0 = allow0 && (head_count0 != {LANE_COUNT_W{1'b0}}) && restrict0 &&
+      prev_payload_reg && !prev_stack_reg;
+  assign blocked1 = allow1 && (head_count1 != {LANE_COUNT_W{1'b0}}) && restrict1 &&
+      prev_payload_reg && prev_stack_reg;
+  assign separator_due = !fmt_68b && (blocked0 || blocked1) && credit_ok;
+
+  // Keep payload groups clear of parity blocks
+  // In 68B format with parity a group placed with a block can need a third beat. With fewer than
+  // 17 data chunks left before the block only a NOP group is issued, and below 34 a NOP group
+  // goes whenever no payload does, so the stream never rests there. The NOP group carries the
+  // block. Meanwhile the flit ports stay closed, so a beat taken later never waits for it.
+  assign block_nop_due = !port_room_reg && credit_ok;
+  assign port_pause = !port_room_reg;
+
+  // Complete the last word's tail
+  // A payload or ACKNOP word whose last byte sits in an unfinished beat gets one FILL word
+  // straight behind it, which may use the credit reserve. A word that enters T2 from the replay
+  // sequencer ends the rule, because the stream then ends with words the arbiter did not issue,
+  // and the gearbox request completes any tail they leave. Both kinds of FILL need fill_ok, so
+  // the reserve pays for one word at most and the count never goes below zero.
+  assign tail_due = tail_open_reg && (end_phase_reg != {PHASE_W{1'b0}}) && fill_ok;
+  assign fill_due = gb_need_fill && !t1_valid_reg && !t2_valid && !t3_valid && fill_ok;
+
+  assign issue_acknop = may_issue && !issue_payload && !fmt_raw && ack_req && !ack_inflight_reg &&
+      credit_ok;
+  assign issue_fill = may_issue && !issue_payload && !issue_acknop && !fmt_raw &&
+      (separator_due || tail_due || fill_due || block_nop_due);
+  assign nop_wanted = !fmt_raw && ((ack_req && !ack_inflight_reg && credit_ok) ||
+      separator_due || tail_due || fill_due || block_nop_due);
+  assign issue_any = issue_payload || (may_issue && nop_wanted);
+
+  // Pop the lanes that were placed
+  // A placement that takes nothing pops nothing, so the pop counts follow the issue gate alone and
+  // not the placement's ready, which comes later.
+  assign pop_onehot0 = issue_gate ? placed[PLACE_POP0+:COUNTS] : POP_NONE;
+  assign pop_onehot1 = issue_gate ? placed[PLACE_POP1+:COUNTS] : POP_NONE;
+
+  // Label each lane of the word
+  always @* begin
+    word_kind  = {KIND_BITS{1'b0}};
+    word_stack = {LANES{1'b0}};
+    for (pos = 0; pos < LANES; pos = pos + 1) begin
+      if (issue_payload) begin
+        word_kind[pos*`LK_KIND_W+:`LK_KIND_W] = (take0[pos] || take1[pos]) ?
+            `LK_KIND_PAYLOAD : `LK_KIND_FILL;
+        word_stack[pos] = take1[pos];
+      end else if (issue_acknop) begin
+        word_kind[pos*`LK_KIND_W+:`LK_KIND_W] = `LK_KIND_ACKNOP;
+      end
+    end
+  end
+
+  // Load T1 unless held
+  // The data slices load the word's data under the same hold, gated by payload_gate, so a NOP
+  // word and a cycle that issues nothing leave zero data.
+  always @(posedge clk) begin
+    if (rst) begin
+      t1_valid_reg      <= 1'b0;
+      t1_payload_reg    <= 1'b0;
+      t1_kind_reg       <= {KIND_BITS{1'b0}};
+      t1_stack_reg      <= {LANES{1'b0}};
+      t1_unit_stack_reg <= 2'b00;
+    end else if (!hold) begin
+      t1_valid_reg      <= issue_any;
+      t1_payload_reg    <= issue_payload;
+      t1_kind_reg       <= word_kind;
+      t1_stack_reg      <= word_stack;
+      t1_unit_stack_reg <= {issue_payload && (|take1), issue_payload && (|take0)};
+    end
+  end
+
+  // Track slot adjacency
+  // FILL lanes inside a 68B group are part of the group, and a replay resends the group whole
+  // with its lane kinds, so the adjacency across them is kept. When the raw interface drops, NOP
+  // words issued since the last unit may have been flushed before reaching the link, so
+  // adjacency falls back to the last unit's final slot.
+  always @(posedge clk) begin
+    if (rst) begin
+      prev_payload_reg <= 1'b0;
+      prev_stack_reg   <= 1'b0;
+      grant_stack_reg  <= 1'b1;
+      unit_payload_reg <= 1'b0;
+      unit_stack_reg   <= 1'b0;
+    end else if (issue_payload) begin
+      prev_payload_reg <= chain_payload;
+      prev_stack_reg   <= chain_stack;
+      grant_stack_reg  <= chain_grant;
+      unit_payload_reg <= chain_payload;
+      unit_stack_reg   <= chain_stack;
+    end else if (issue_acknop || issue_fill) begin
+      prev_payload_reg <= 1'b0;
+    end else if (!raw_active) begin
+      prev_payload_reg <= unit_payload_reg;
+      prev_stack_reg   <= unit_stack_reg;
+    end
+  end
+
+  // Note the stack and replay state of the last cycle
+  // The placement follows the lane queues' open flags of the last cycle, so no payload word
+  // issues in a cycle that closes a stack or flushes a queue. A replayed word is charged in the
+  // cycle after the sequencer sends it, always while the replay is still busy, so no word issues
+  // in the cycle after a busy one and the stream end never takes two words at once.
+  always @(posedge clk) begin
+    if (rst) begin
+      open_prev_reg        <= 2'b00;
+      drain_prev_reg       <= 2'b00;
+      replay_busy_prev_reg <= 1'b0;
+    end else begin
+      open_prev_reg        <= stack_tx_open;
+      drain_prev_reg       <= stack_tx_drain;
+      replay_busy_prev_reg <= replay_busy;
+    end
+  end
+
+  // Track the ack-carrying NOP in flight
+  always @(posedge clk) begin
+    if (rst) begin
+      ack_inflight_reg <= 1'b0;
+    end else if (issue_acknop) begin
+      ack_inflight_reg <= 1'b1;
+    end else if (tx_ack_done || !raw_active) begin
+      ack_inflight_reg <= 1'b0;
+    end
+  end
+
+  // Follow the stream end in chunks
+  // The end moves by one word when the arbiter issues one, and when a replayed word is charged.
+  // No word issues in the cycle of such a charge, so the end is always that of the last word in
+  // line and comes from flops. Every word of a format has the same size. The flush restarts the
+  // stream at zero, because no word issues while the raw interface is down.
+  assign word_step = fmt_68b ? GROUP_CHUNKS : FLIT_CHUNKS;
+  assign foreign_charge = charge_valid && !t1_moved_reg;
+  assign end_advance = (issue_gate && payload_ready) || (may_issue && nop_wanted) || foreign_charge;
+
+  // Place the parity block that the next word reaches
+  // end_room_reg counts the data chunks left before the next block and is zero when the block is
+  // owed. The block then goes in front of the next word, or inside it where the word passes the
+  // boundary, so the phase takes the block and the word together.
+  assign room_less = end_room_reg - {{(COUNT_W - CHARGE_W) {1'b0}}, word_step};
+  assign block_cross = parity_reg && (end_room_reg < {{(COUNT_W - CHARGE_W) {1'b0}}, word_step});
+  assign room_after = block_cross ? (room_less + block_data_reg) : room_less;
+  assign data_phase = end_phase_reg + word_step[PHASE_W-1:0];
+  assign phase_after = block_cross ? (data_phase + block_size_reg) : data_phase;
+
+  // Note the room before the next block
+  // In 68B format with parity a payload group needs 17 data chunks before the block, and the
+  // flit port closes while fewer than 34 are left. A group that passes a block leaves nearly a
+  // whole block behind it, and one that does not leaves 17 chunks less than were left before it,
+  // so the room before the group is compared, which keeps the subtraction out of the compare.
+  assign group_fits_after = !parity_68b || block_cross || (end_room_reg >= GROUP_ROOM_BEFORE);
+  assign port_room_after = !parity_68b || block_cross || (end_room_reg >= PORT_ROOM_BEFORE);
+
+  always @(posedge clk) begin
+    if (rst || !raw_active) begin
+      end_phase_reg  <= {PHASE_W{1'b0}};
+      end_room_reg   <= block_data_next;
+      group_fits_reg <= 1'b1;
+      port_room_reg  <= 1'b1;
+    end else if (end_advance) begin
+      end_phase_reg  <= phase_after;
+      end_room_reg   <= room_after;
+      group_fits_reg <= group_fits_after;
+      port_room_reg  <= port_room_after;
+    end
+  end
+
+  // Tell the replay sequencer whether one more word leaves the stream near a block
+  // A replay that ends within 34 chunks of a block goes on with NOP words until the stream is past
+  // the block, because the arbiter takes over two cycles later and the stream must not rest there.
+  // While the replay runs the arbiter issues nothing, so the stream end in the registers lacks at
+  // most the replayed word charged in this cycle, and the answer looks one or two words past it.
+  // The room one word past the end is already at hand. Two words past it the stream is near the
+  // block when one word leaves 17 to 50 chunks, since a word that starts fewer than 17 chunks
+  // before the block takes it and leaves a whole block's room behind. Only registers feed it.
+  assign near_two = parity_68b && group_fits_after && !block_cross &&
+      (end_room_reg < ONE_PAST_ROOM_BEFORE);
+  assign trail_near = foreign_charge ? near_two : !port_room_after;
+
+  // Note whether the stream ends in an open tail
+  always @(posedge clk) begin
+    if (rst) begin
+      t1_moved_reg  <= 1'b0;
+      tail_open_reg <= 1'b0;
+    end else begin
+      t1_moved_reg <= !hold && t1_valid_reg;
+      if (issue_payload || issue_acknop) begin
+        tail_open_reg <= 1'b1;
+      end else if (issue_fill || foreign_charge) begin
+        tail_open_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Tell the credit counter what is on the way
+  // A word is assumed to enter T2 next cycle whenever T1 or a replay could supply one, so the
+  // registered credit_ok never admits two words on one credit. The replay sequencer sends on
+  // credit_ok, and on fill_ok only for the word behind a replayed unit.
+  assign t1_valid_next = hold ? t1_valid_reg : issue_any;
+
+  // Tell the counter whether the next word ends on a beat boundary
+  // It counts only while nothing is on the way, and then the stream end does not move before the
+  // next word, whether the arbiter or the replay sequencer sends it.
+  assign word_aligned = raw_active && (phase_after == {PHASE_W{1'b0}});
+  assign word_to_t2 = !hold && (t1_valid_reg || (replay_busy && (credit_ok || (fill_ok &&
+      replay_tail))));
+
+  assign t1_valid = t1_valid_reg;
+  assign t1_kind = t1_kind_reg;
+  assign t1_stack = t1_stack_reg;
+  assign t1_unit_stack = t1_unit_stack_reg;
+
+  // Report a stack's queue empty only once T1 holds no unit of it
+  // The retry unit flags a stack's unit as unacknowledged in the cycle after it leaves T1, so the
+  // two flags together never show a stack idle while one of its units is on the way.
+  assign stack_queue_empty = queue_empty & ~t1_unit_stack_reg;
+
+endmodule
