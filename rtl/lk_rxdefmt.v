@@ -24,32 +24,8 @@ module lk_rxdefmt (
   `include "lk_defs.vh"
 
   localparam HDR4_W = `LK_LANES * `LK_HDR_W;
-  localparam CRC_PART_W = 512;
-  localparam CRC_W = 128;
-  localparam CRC_RX_W = 64;
-  localparam CRC32_W = 32;
-  localparam CRC16_W = 16;
-  localparam SEGMENTS = CRC_RX_W / CRC16_W;
   localparam FILL_W = 5;
   localparam UNIT_W = `LK_68B_GROUP_CHUNKS * `LK_CHUNK_BYTES * 8;
-  localparam [FILL_W-1:0] BEAT_CHUNKS = `LK_CHUNKS;
-
-  // Parity blocks follow every 4096 x N data chunks and last 4 x N chunks
-  localparam PAR_COUNT_W = 15;
-  localparam [PAR_COUNT_W-1:0] PAR_PERIOD_N1 = 15'd4096;
-  localparam [PAR_COUNT_W-1:0] PAR_PERIOD_N2 = 15'd8192;
-  localparam [PAR_COUNT_W-1:0] PAR_PERIOD_N4 = 15'd16384;
-  localparam [FILL_W-1:0] PAR_CHUNKS_N1 = 5'd4;
-  localparam [FILL_W-1:0] PAR_CHUNKS_N2 = 5'd8;
-  localparam [FILL_W-1:0] PAR_CHUNKS_N4 = 5'd16;
-  localparam [PAR_COUNT_W-1:0] PAR_BEAT_CHUNKS = `LK_CHUNKS;
-  localparam STD_CRC_LSB = `LK_STD_CRC_BYTE * 8;
-  localparam LAT_CRC0_LSB = `LK_LAT_CRC0_BYTE * 8;
-  localparam LAT_CRC1_LSB = `LK_LAT_CRC1_BYTE * 8;
-  localparam FLIT68_W = `LK_68B_FLIT_BYTES * 8;
-  localparam FLIT68_PAYLOAD_LSB = 16;
-  localparam FLIT68_CRC_LSB = FLIT68_PAYLOAD_LSB + `LK_LANE_W;
-  localparam TYPE_W = 2;
 
   input wire clk;
   input wire rst;
@@ -70,319 +46,72 @@ module lk_rxdefmt (
   output wire [1:0] r2_part;
   output wire ce_crc;
 
-  reg [`LK_FMT_W-1:0] fmt_reg;
-  reg r0_valid_reg;
-  reg r0_active_reg;
-  reg [`LK_DATA_W-1:0] r0_data_reg;
-  reg r0_par_valid_reg;
-  reg r0_block_reg;
-  reg [`LK_PHASE_W-1:0] r0_block_chunk_reg;
-
-  reg [PAR_COUNT_W-1:0] par_count_reg;
-  reg [PAR_COUNT_W-1:0] par_count_next;
-  reg [PAR_COUNT_W-1:0] par_period;
-  reg [FILL_W-1:0] par_chunks;
-
-  reg r1_valid_reg;
-  reg [1:0] r1_part_reg;
-  reg [`LK_DATA_W-1:0] r1_data_reg;
-  reg [HDR4_W-1:0] r1_hdr_reg;
-  reg [CRC_RX_W-1:0] r1_crc_rx_reg;
-  reg [CRC_PART_W-1:0] r1_crc_part_reg;
-
-  reg r2_valid_reg;
-  reg [1:0] r2_part_reg;
-  reg [`LK_DATA_W-1:0] r2_data_reg;
-  reg [HDR4_W-1:0] r2_hdr_reg;
-  reg [`LK_LANES-1:0] r2_crc_ok_reg;
-  reg ce_crc_reg;
-
-  reg [CRC_RX_W-1:0] unit_crc_rx;
-  reg [`LK_LANES-1:0] crc_ok;
-
-  wire fmt_68b;
-  wire fmt_lat;
-  wire beat_take;
-  wire next_block;
-  wire [`LK_PHASE_W-1:0] next_block_chunk;
-  wire [FILL_W-1:0] block_end;
+  wire beat_valid;
+  wire beat_clear;
+  wire [`LK_DATA_W-1:0] beat_data;
+  wire [`LK_FMT_W-1:0] beat_fmt;
+  wire next_skip;
+  wire [`LK_PHASE_W-1:0] next_skip_chunk;
+  wire [FILL_W-1:0] next_skip_chunks;
   wire unit_valid;
   wire [1:0] unit_part;
   wire [UNIT_W-1:0] unit_data;
-  wire [`LK_DATA_W-1:0] group_payload;
-  wire [HDR4_W-1:0] group_hdr;
-  wire [CRC_RX_W-1:0] group_crc;
-  wire [`LK_DATA_W-1:0] unit_payload;
-  wire [HDR4_W-1:0] unit_hdr;
-  wire [CRC_PART_W-1:0] crc_part;
-  wire [SEGMENTS-1:0] segment_ok;
-  wire [`LK_LANES-1:0] type_ok;
-  wire crc_fail;
 
-  // Every format checks only the low four CRC-16 segments, so the upper
-  // half of both 128-bit CRC buses is left unconnected.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CRC_W-1:0] payload_crc;
-  wire [CRC_W-1:0] hdr_crc;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [CRC_RX_W-1:0] calc_crc;
-
-  // Copy the format locally so the wide selects start from a flop. The
-  // format only changes while the link is down.
-  always @(posedge clk) begin
-    if (rst) begin
-      fmt_reg <= `LK_FMT_RAW;
-    end else begin
-      fmt_reg <= cfg_fmt;
-    end
-  end
-
-  assign fmt_68b   = fmt_reg == `LK_FMT_68B;
-  assign fmt_lat   = (fmt_reg == `LK_FMT_LAT) || (fmt_reg == `LK_FMT_LATSPARE);
-
-  assign beat_take = s_raw_valid && raw_active;
-
-  // Look up the block period and length of N
-  always @* begin
-    case (par_rx_n)
-      `LK_PAR_N1: begin
-        par_period = PAR_PERIOD_N1;
-        par_chunks = PAR_CHUNKS_N1;
-      end
-      `LK_PAR_N2: begin
-        par_period = PAR_PERIOD_N2;
-        par_chunks = PAR_CHUNKS_N2;
-      end
-      default: begin
-        par_period = PAR_PERIOD_N4;
-        par_chunks = PAR_CHUNKS_N4;
-      end
-    endcase
-  end
-
-  // Find the parity block of the next beat
-  // The count holds the data chunks since the last block, a multiple of 4N,
-  // so a block is due in the next beat when fewer than 16 chunks remain. It
-  // starts where the remainder ends, and blocks never span two beats.
-  assign next_block = par_rx_en && (par_count_reg + PAR_BEAT_CHUNKS > par_period);
-  assign next_block_chunk = -par_count_reg[`LK_PHASE_W-1:0];
-  assign block_end = {1'b0, next_block_chunk} + par_chunks;
-
-  // Count data chunks from Active entry
-  always @* begin
-    if (!beat_take) begin
-      par_count_next = par_count_reg;
-    end else if (next_block) begin
-      par_count_next = {{(PAR_COUNT_W - FILL_W) {1'b0}}, BEAT_CHUNKS - block_end};
-    end else begin
-      par_count_next = par_count_reg + PAR_BEAT_CHUNKS;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst || !raw_active || !par_rx_en) begin
-      par_count_reg <= {PAR_COUNT_W{1'b0}};
-    end else begin
-      par_count_reg <= par_count_next;
-    end
-  end
-
-  // Register the raw beat and its block position (R0)
-  // The gearbox clears by the status of the cycle before, from a flop, so the
-  // status input never reaches its wide selects. A beat taken in the last
-  // ACTIVE cycle still enters the gearbox, and its unit is dropped at R1.
-  always @(posedge clk) begin
-    if (rst) begin
-      r0_valid_reg <= 1'b0;
-      r0_active_reg <= 1'b0;
-      r0_par_valid_reg <= 1'b0;
-      r0_block_reg <= 1'b0;
-      r0_block_chunk_reg <= {`LK_PHASE_W{1'b0}};
-    end else begin
-      r0_valid_reg <= beat_take;
-      r0_active_reg <= raw_active;
-      r0_par_valid_reg <= beat_take && par_rx_en;
-      r0_block_reg <= beat_take && next_block;
-      r0_block_chunk_reg <= next_block_chunk;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s_raw_valid) begin
-      r0_data_reg <= s_raw_data;
-    end
-  end
-
-  // Hand the beat to the parity check as received
-  assign rx_par_beat_valid = r0_par_valid_reg;
-  assign rx_par_beat = r0_data_reg;
-  assign rx_par_block = r0_block_reg;
-  assign rx_par_block_chunk = r0_block_chunk_reg;
+  // Register the raw beat and find the parity blocks (R0)
+  lk_rxalign u_align (
+      .clk               (clk),
+      .rst               (rst),
+      .s_raw_valid       (s_raw_valid),
+      .s_raw_data        (s_raw_data),
+      .cfg_fmt           (cfg_fmt),
+      .raw_active        (raw_active),
+      .par_rx_en         (par_rx_en),
+      .par_rx_n          (par_rx_n),
+      .rx_par_beat_valid (rx_par_beat_valid),
+      .rx_par_beat       (rx_par_beat),
+      .rx_par_block      (rx_par_block),
+      .rx_par_block_chunk(rx_par_block_chunk),
+      .beat_valid        (beat_valid),
+      .beat_clear        (beat_clear),
+      .beat_data         (beat_data),
+      .beat_fmt          (beat_fmt),
+      .next_skip         (next_skip),
+      .next_skip_chunk   (next_skip_chunk),
+      .next_skip_chunks  (next_skip_chunks)
+  );
 
   // Align units in the gearbox, stripping parity (R1)
   lk_rxgearbox u_gearbox (
       .clk             (clk),
       .rst             (rst),
-      .clear           (!r0_active_reg),
-      .cfg_fmt         (fmt_reg),
-      .in_valid        (r0_valid_reg),
-      .in_data         (r0_data_reg),
-      .next_skip       (next_block),
-      .next_skip_chunk (next_block_chunk),
-      .next_skip_chunks(par_chunks),
+      .clear           (beat_clear),
+      .cfg_fmt         (beat_fmt),
+      .in_valid        (beat_valid),
+      .in_data         (beat_data),
+      .next_skip       (next_skip),
+      .next_skip_chunk (next_skip_chunk),
+      .next_skip_chunks(next_skip_chunks),
       .unit_valid      (unit_valid),
       .unit_part       (unit_part),
       .unit_data       (unit_data)
   );
 
-  // Unpack the four 68B flits of a group
-  genvar flit;
-  generate
-    for (flit = 0; flit < `LK_LANES; flit = flit + 1) begin : g_flit
-      wire [FLIT68_W-1:0] flit_bytes;
-
-      assign flit_bytes = unit_data[flit*FLIT68_W+:FLIT68_W];
-      assign group_hdr[flit*`LK_HDR_W+:`LK_HDR_W] = flit_bytes[`LK_HDR_W-1:0];
-      assign group_payload[flit*`LK_LANE_W+:`LK_LANE_W] =
-          flit_bytes[FLIT68_PAYLOAD_LSB+:`LK_LANE_W];
-      assign group_crc[flit*CRC16_W+:CRC16_W] = {
-        flit_bytes[FLIT68_CRC_LSB+:8], flit_bytes[FLIT68_CRC_LSB+8+:8]
-      };
-    end
-  endgenerate
-
-  assign unit_payload = fmt_68b ? group_payload : unit_data[`LK_DATA_W-1:0];
-  assign unit_hdr = fmt_68b ? group_hdr : {{(HDR4_W - `LK_HDR_W) {1'b0}}, unit_data[`LK_HDR_W-1:0]};
-
-  // Collect the received CRC fields
-  always @* begin
-    if (fmt_68b) begin
-      unit_crc_rx = group_crc;
-    end else if (fmt_lat) begin
-      unit_crc_rx = {
-        {(CRC_RX_W - 2 * CRC32_W) {1'b0}},
-        unit_data[LAT_CRC1_LSB+:CRC32_W],
-        unit_data[LAT_CRC0_LSB+:CRC32_W]
-      };
-    end else begin
-      unit_crc_rx = {{(CRC_RX_W - CRC32_W) {1'b0}}, unit_data[STD_CRC_LSB+:CRC32_W]};
-    end
-  end
-
-  // Start the CRC on the payload
-  lk_crc_s1 u_crc_s1 (
-      .data(unit_payload),
-      .fmt (fmt_reg),
-      .part(crc_part)
+  // Unpack, check the CRCs and drop units in flight on link down (R1, R2)
+  lk_rxcheck u_check (
+      .clk       (clk),
+      .rst       (rst),
+      .cfg_fmt   (cfg_fmt),
+      .raw_active(raw_active),
+      .beat_valid(beat_valid),
+      .unit_valid(unit_valid),
+      .unit_part (unit_part),
+      .unit_data (unit_data),
+      .r2_valid  (r2_valid),
+      .r2_data   (r2_data),
+      .r2_hdr    (r2_hdr),
+      .r2_crc_ok (r2_crc_ok),
+      .r2_part   (r2_part),
+      .ce_crc    (ce_crc)
   );
-
-  always @(posedge clk) begin
-    if (rst) begin
-      r1_valid_reg <= 1'b0;
-    end else begin
-      r1_valid_reg <= unit_valid && raw_active;
-    end
-  end
-
-  // Load on every beat rather than on a unit, so the wide enable starts
-  // from a flop and not from raw_active through the gearbox.
-  always @(posedge clk) begin
-    if (r0_valid_reg) begin
-      r1_part_reg <= unit_part;
-      r1_data_reg <= unit_payload;
-      r1_hdr_reg <= unit_hdr;
-      r1_crc_rx_reg <= unit_crc_rx;
-      r1_crc_part_reg <= crc_part;
-    end
-  end
-
-  // Finish the CRC and fold in the headers (R2)
-  lk_crc_s2 u_crc_s2 (
-      .part(r1_crc_part_reg),
-      .fmt (fmt_reg),
-      .crc (payload_crc)
-  );
-
-  lk_crc_hdr u_crc_hdr (
-      .hdr    (r1_hdr_reg),
-      .fmt    (fmt_reg),
-      .contrib(hdr_crc)
-  );
-
-  assign calc_crc = payload_crc[CRC_RX_W-1:0] ^ hdr_crc[CRC_RX_W-1:0];
-
-  // Compare per CRC-16 segment
-  genvar segment;
-  generate
-    for (segment = 0; segment < SEGMENTS; segment = segment + 1) begin : g_segment
-      assign segment_ok[segment] = calc_crc[segment*CRC16_W+:CRC16_W] ==
-          r1_crc_rx_reg[segment*CRC16_W+:CRC16_W];
-    end
-  endgenerate
-
-  // Check the header types, which come from a flop
-  genvar lane;
-  generate
-    for (lane = 0; lane < `LK_LANES; lane = lane + 1) begin : g_type
-      wire [TYPE_W-1:0] hdr_type;
-
-      assign hdr_type = r1_hdr_reg[lane*`LK_HDR_W+:TYPE_W];
-      assign type_ok[lane] = (hdr_type == `LK_TYPE_PAYLOAD) || (hdr_type == `LK_TYPE_NOP);
-    end
-  endgenerate
-
-  // Flag each checked CRC, leaving parts not carried as good
-  // A header of reserved type is flagged as a failed CRC, so the log and the
-  // retry stage treat both alike.
-  always @* begin
-    case (fmt_reg)
-      `LK_FMT_STD: begin
-        crc_ok = {3'b111, type_ok[0] && (&segment_ok[1:0])};
-      end
-      `LK_FMT_LAT, `LK_FMT_LATSPARE: begin
-        crc_ok = {
-          2'b11,
-          !r1_part_reg[1] || (&segment_ok[3:2]),
-          !r1_part_reg[0] || (type_ok[0] && (&segment_ok[1:0]))
-        };
-      end
-      `LK_FMT_68B: begin
-        crc_ok = type_ok & segment_ok;
-      end
-      default: begin
-        crc_ok = {`LK_LANES{1'b1}};
-      end
-    endcase
-  end
-
-  assign crc_fail = !(&crc_ok);
-
-  // Drop units in flight when the link leaves Active, since the partner
-  // replays every unit that was not acknowledged.
-  always @(posedge clk) begin
-    if (rst || !raw_active) begin
-      r2_valid_reg <= 1'b0;
-      ce_crc_reg   <= 1'b0;
-    end else begin
-      r2_valid_reg <= r1_valid_reg;
-      ce_crc_reg   <= r1_valid_reg && crc_fail;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (r1_valid_reg) begin
-      r2_part_reg <= r1_part_reg;
-      r2_data_reg <= r1_data_reg;
-      r2_hdr_reg <= r1_hdr_reg;
-      r2_crc_ok_reg <= crc_ok;
-    end
-  end
-
-  assign r2_valid = r2_valid_reg;
-  assign r2_part = r2_part_reg;
-  assign r2_data = r2_data_reg;
-  assign r2_hdr = r2_hdr_reg;
-  assign r2_crc_ok = r2_crc_ok_reg;
-  assign ce_crc = ce_crc_reg;
 
 endmodule

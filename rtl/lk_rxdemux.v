@@ -4,7 +4,6 @@ module lk_rxdemux (
     clk,
     rst,
     raw_active,
-    cfg_fmt,
     cfg_mux,
     cfg_local_limit,
     cfg_stack_en,
@@ -33,10 +32,6 @@ module lk_rxdemux (
   input wire clk;
   input wire rst;
   input wire raw_active;
-  // The format is read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [`LK_FMT_W-1:0] cfg_fmt;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [`LK_MUX_W-1:0] cfg_mux;
   input wire [STACKS-1:0] cfg_local_limit;
   input wire [STACKS-1:0] cfg_stack_en;
