@@ -7,7 +7,6 @@ module lk_txretry (
     t1_data,
     t1_kind,
     t1_stack,
-    t1_sep,
     t1_unit_stack,
     hold,
     cfg_fmt,
@@ -65,7 +64,6 @@ module lk_txretry (
   localparam [CHARGE_W-1:0] FLIT_CHUNKS = `LK_CHUNKS;
   localparam [CHARGE_W-1:0] GROUP_CHUNKS = `LK_68B_GROUP_CHUNKS;
   localparam [TIMER_W-1:0] TIMER_MAX = `LK_TIMER_MAX;
-  localparam [COUNT_W-1:0] COUNT_LAST = {COUNT_W{1'b1}};
 
   // Replay phases
   localparam PHASE_W = 2;
@@ -80,7 +78,6 @@ module lk_txretry (
   input wire [`LK_DATA_W-1:0] t1_data;
   input wire [KIND_BITS-1:0] t1_kind;
   input wire [LANES-1:0] t1_stack;
-  input wire t1_sep;
   input wire [1:0] t1_unit_stack;
   input wire hold;
   input wire [`LK_FMT_W-1:0] cfg_fmt;
@@ -123,17 +120,18 @@ module lk_txretry (
 
   // Replay sequencer
   reg [PHASE_W-1:0] phase_reg;
-  reg [PHASE_W-1:0] phase_next;
+  wire [PHASE_W-1:0] phase_next;
   reg [SEQ_W-1:0] rp_ptr_reg;
-  reg [SEQ_W-1:0] rp_ptr_next;
-  reg [SEQ_W-1:0] seq_ptr_next;
+  wire [SEQ_W-1:0] rp_ptr_next;
+  reg [SEQ_W-1:0] seq_ptr_idle;
+  wire [SEQ_W-1:0] seq_ptr_next;
   reg rp_first_reg;
-  reg rp_first_next;
+  wire rp_first_next;
   reg rp_sep_sent_reg;
-  reg rp_sep_sent_next;
+  wire rp_sep_sent_next;
   reg rp_tail_reg;
   reg explicit_reg;
-  reg explicit_next;
+  wire explicit_next;
   reg replay_busy_reg;
   reg [TIMER_W-1:0] timer_reg;
   reg [COUNT_W-1:0] count_reg;
@@ -169,12 +167,19 @@ module lk_txretry (
   wire t1_is_unit;
   wire take;
   wire take_unit;
-  wire store_only;
-  wire seq_go;
-  wire seq_fill_go;
-  wire seq_nop_go;
-  reg [SEQ_W-1:0] ptr_off_reg;
-  reg [SEQ_W-1:0] ptr_off_next;
+  wire seq_go_idle;
+  wire seq_fill_go_idle;
+  wire seq_nop_go_idle;
+  wire lead_idle;
+  wire skip_idle;
+  wire trail_idle;
+  wire sep_idle;
+  wire fill_idle;
+  wire unit_idle;
+  wire nop_idle;
+  wire ptr_wraps;
+  wire ptr_from_una;
+  wire ptr_to_next;
   wire ptr_behind;
   wire ptr_at_end;
   wire [TAG_W-1:0] ptr_tag;
@@ -187,31 +192,34 @@ module lk_txretry (
   wire emit_nop;
   wire load_t2;
   wire [SEQ_W-1:0] ack_off;
+  wire [SEQ_W:0] win_last;
+  wire ack_from_acked;
+  wire ack_to_last;
   wire ack_in_window;
   wire ack_ok;
   wire progress;
-  wire [WIN_W-1:0] freed;
+  wire [WIN_W-1:0] win_kept_acked;
   wire [WIN_W-1:0] win_kept;
   wire [WIN_W-1:0] win_grown;
   wire [WIN_W-1:0] win_used_next;
-  wire [WIN_W-1:0] win_end;
+  wire ack_same;
+  wire ack_last;
   wire win_zero_kept;
-  wire win_empty_next;
   wire [SEQ_W-1:0] nak_from;
   wire [SEQ_W-1:0] una_next;
-  wire nak_ok;
+  wire nak_ok_moved;
+  wire nak_ok_kept;
+  wire [SEQ_W-1:0] rp_ptr_back;
   wire nak_repeat;
-  wire nak_replay;
-  wire nak_empty;
   wire nak_defer;
-  wire nak_late;
   reg nak_late_reg;
+  wire timer_due;
   wire timer_fire;
-  wire replay_req;
-  wire [COUNT_W-1:0] count_base;
+  wire timer_clear;
+  wire [COUNT_W-1:0] count_next;
   wire rollover;
+  wire number_used;
   wire replay_start;
-  wire [SEQ_W-1:0] replay_from;
   wire resume;
   wire resume_replay;
   wire [`LK_DATA_W-1:0] ram_rdata;
@@ -226,8 +234,43 @@ module lk_txretry (
   integer entry;
   integer stack;
 
-  assign retry_on = cfg_retry && (cfg_fmt != `LK_FMT_RAW);
-  assign fmt_68b = cfg_fmt == `LK_FMT_68B;
+  // Compare two sequence numbers in a tree
+  // The ack checks start late in the cycle, and a ripple compare of eight bits would take most of
+  // the time left, so the greater and equal terms of bit pairs are merged in three levels.
+  function at_least;
+    input [SEQ_W-1:0] left;
+    input [SEQ_W-1:0] right;
+    reg [SEQ_W-1:0] greater;
+    reg [SEQ_W-1:0] equal;
+    integer span;
+    integer pos;
+    begin
+      greater = left & ~right;
+      equal   = ~(left ^ right);
+      for (span = 1; span < SEQ_W; span = span * 2) begin
+        for (pos = 2 * span - 1; pos < SEQ_W; pos = pos + 2 * span) begin
+          greater[pos] = greater[pos] || (equal[pos] && greater[pos-span]);
+          equal[pos]   = equal[pos] && equal[pos-span];
+        end
+      end
+      at_least = greater[SEQ_W-1] || equal[SEQ_W-1];
+    end
+  endfunction
+
+  // Register the negotiated configuration
+  // The capability exchange sets the format and retry before any stack is active, so no word
+  // meets the change. The flops keep the configuration inputs off the sequencer decisions and
+  // the CRC selects, and each follows its input a cycle into reset.
+  reg [`LK_FMT_W-1:0] fmt_reg;
+  reg retry_on_reg;
+
+  always @(posedge clk) begin
+    fmt_reg      <= cfg_fmt;
+    retry_on_reg <= cfg_retry && (cfg_fmt != `LK_FMT_RAW);
+  end
+
+  assign retry_on = retry_on_reg;
+  assign fmt_68b = fmt_reg == `LK_FMT_68B;
 
   // Classify the T1 word
   // The arbiter registers which stacks the word carries, which keeps the lane kinds out of the
@@ -242,13 +285,16 @@ module lk_txretry (
   // sends it.
   assign take = t1_valid && !hold;
   assign take_unit = take && retry_on && t1_is_unit;
-  assign store_only = !raw_active;
 
   // Locate the replay pointer in the window
-  // The offset is registered from the next pointers, which keeps the subtraction out of the
-  // NOP decision that gates every bit of T2.
-  assign ptr_behind = ptr_off_reg > {1'b0, win_used_reg};
-  assign ptr_at_end = ptr_off_reg == {1'b0, win_used_reg};
+  // The window holds the numbers from the oldest unit up to next_seq, where the pointer ends a
+  // replay, and a pointer outside it was left behind by acks. Tree compares of registers place
+  // the pointer, so no subtraction comes before the NOP decision that gates every bit of T2.
+  assign ptr_wraps = !at_least(next_seq_reg, una_reg);
+  assign ptr_from_una = at_least(rp_ptr_reg, una_reg);
+  assign ptr_to_next = at_least(next_seq_reg, rp_ptr_reg);
+  assign ptr_behind = ptr_wraps ? !(ptr_from_una || ptr_to_next) : !(ptr_from_una && ptr_to_next);
+  assign ptr_at_end = rp_ptr_reg == next_seq_reg;
   assign ptr_tag = tag_reg[rp_ptr_reg[AW-1:0]];
 
   // Pick the sequencer's word for this cycle
@@ -259,156 +305,222 @@ module lk_txretry (
   // FILL NOP goes in it. The stream then never waits behind a replayed unit's open tail, and it
   // never rests near a parity block in 68B format, where the acks of back-to-back groups can
   // leave the pointer behind in several cycles in a row.
-  assign seq_go = retry_on && !hold && !take && credit_ok && tx_may_send;
-  assign seq_fill_go = retry_on && !hold && !take && !credit_ok && fill_ok && tx_may_send &&
+  // A word from T1 always goes first, and its valid arrives late, so every decision is formed as
+  // if T1 were empty and the valid enters only at the last gate.
+  assign seq_go_idle = retry_on && !hold && credit_ok && tx_may_send;
+  assign seq_fill_go_idle = retry_on && !hold && !credit_ok && fill_ok && tx_may_send &&
       rp_tail_reg;
-  assign seq_nop_go = seq_go || seq_fill_go;
-  assign emit_lead = seq_nop_go && (phase_reg == PH_LEAD);
-  assign do_skip = seq_go && (phase_reg == PH_UNIT) && ptr_behind;
-  assign emit_trail = seq_nop_go && (phase_reg == PH_UNIT) && !ptr_behind && ptr_at_end;
-  assign emit_sep = seq_nop_go && (phase_reg == PH_UNIT) && !ptr_behind && !ptr_at_end &&
+  assign seq_nop_go_idle = seq_go_idle || seq_fill_go_idle;
+  assign lead_idle = seq_nop_go_idle && (phase_reg == PH_LEAD);
+  assign skip_idle = seq_go_idle && (phase_reg == PH_UNIT) && ptr_behind;
+  assign trail_idle = seq_nop_go_idle && (phase_reg == PH_UNIT) && !ptr_behind && ptr_at_end;
+  assign sep_idle = seq_nop_go_idle && (phase_reg == PH_UNIT) && !ptr_behind && !ptr_at_end &&
       ptr_tag[TAG_SEP] && !rp_first_reg && !rp_sep_sent_reg;
-  assign emit_fill = seq_fill_go && (phase_reg == PH_UNIT) && !emit_trail && !emit_sep;
-  assign emit_unit = seq_go && (phase_reg == PH_UNIT) && !ptr_behind && !ptr_at_end && !emit_sep;
-  assign emit_nop = emit_lead || emit_trail || emit_sep || emit_fill || do_skip;
-  assign load_t2 = raw_active && ((take && !store_only) || emit_nop || emit_unit);
+  assign fill_idle = seq_fill_go_idle && (phase_reg == PH_UNIT) && !trail_idle && !sep_idle;
+  assign unit_idle = seq_go_idle && (phase_reg == PH_UNIT) && !ptr_behind && !ptr_at_end &&
+      !sep_idle;
+  assign nop_idle = lead_idle || trail_idle || sep_idle || fill_idle || skip_idle;
+
+  assign emit_lead = lead_idle && !t1_valid;
+  assign do_skip = skip_idle && !t1_valid;
+  assign emit_trail = trail_idle && !t1_valid;
+  assign emit_sep = sep_idle && !t1_valid;
+  assign emit_fill = fill_idle && !t1_valid;
+  assign emit_unit = unit_idle && !t1_valid;
+  assign emit_nop = nop_idle && !t1_valid;
+  assign load_t2 = raw_active && (t1_valid ? !hold : (nop_idle || unit_idle));
 
   // Check the partner's ack against the window
-  assign ack_off = rx_ack_num - acked_reg;
-  assign ack_in_window = ack_off <= {1'b0, win_used_reg};
+  // The window runs from the acked number to the last unit, a sum of registers with a carry where
+  // it wraps. Two compares with registers place the ack number, so no subtraction comes before
+  // the progress decision, which steers most of the sequencer.
+  assign win_last = {1'b0, acked_reg} + {2'b00, win_used_reg};
+  assign ack_from_acked = at_least(rx_ack_num, acked_reg);
+  assign ack_to_last = at_least(win_last[SEQ_W-1:0], rx_ack_num);
+  assign ack_in_window = win_last[SEQ_W] ? (ack_from_acked || ack_to_last) :
+      (ack_from_acked && ack_to_last);
   assign ack_ok = rx_ack_valid && retry_on && ack_in_window;
-  assign progress = ack_ok && (ack_off != {SEQ_W{1'b0}});
-  assign freed = progress ? ack_off[WIN_W-1:0] : {WIN_W{1'b0}};
+  assign progress = ack_ok && (rx_ack_num != acked_reg);
 
   // Count the window with and without a new unit, and pick one with the late unit flag
-  assign win_kept = win_used_reg - freed;
-  assign win_grown = win_used_reg + 1'b1 - freed;
+  // An ack leaves the units after it up to the last one. An ack of the acked number leaves them
+  // all, so the window count and the acked number take any ack in the window, which keeps them
+  // off the progress net.
+  assign win_kept_acked = win_last[WIN_W-1:0] - rx_ack_num[WIN_W-1:0];
+  assign win_kept = ack_ok ? win_kept_acked : win_used_reg;
+  assign win_grown = ack_ok ? win_kept_acked + 1'b1 : win_used_reg + 1'b1;
   assign win_used_next = take_unit ? win_grown : win_kept;
 
-  // Test the next count for zero
-  // An ack empties the window when it names the last unit, which is compared against a sum of
-  // registers to keep the subtraction of the freed units out of the replay start. A new unit
-  // always leaves the window in use, since an ack in the window never names it, so the late unit
-  // flag of T1 enters only at the last gate.
-  assign win_end = acked_reg[WIN_W-1:0] + win_used_reg;
-  assign win_zero_kept = progress ? (rx_ack_num[WIN_W-1:0] == win_end) :
-      (win_used_reg == {WIN_W{1'b0}});
-  assign win_empty_next = !take_unit && win_zero_kept;
-
-  assign una_next = progress ? nak_from : una_reg;
-
-  // Decide on a NAK
-  // A NAK whose replay is already under way at that unit, with an explicit
-  // number still to come, would only resend the same words. Two headers can
-  // carry one NAK, so the repeat is ignored.
+  // Form the replay decisions for either outcome of the ack check
+  // Progress needs both window compares and is known last, so the sequencer step is formed
+  // once for an ack that moves the window and once for one that does not, and progress picks
+  // the step in the last gate. An ack without progress counts only when it names the acked
+  // number, which an equality finds early. An ack empties the window when it names the last unit.
+  assign ack_same = rx_ack_num == acked_reg;
+  assign ack_last = rx_ack_num[WIN_W-1:0] == win_last[WIN_W-1:0];
+  assign win_zero_kept = win_used_reg == {WIN_W{1'b0}};
   assign nak_from = rx_ack_num + 1'b1;
-  assign nak_ok = ack_ok && rx_ack_nak && raw_active && (phase_reg != PH_WAIT);
-  assign nak_repeat = ((phase_reg == PH_LEAD) || (phase_reg == PH_UNIT)) &&
-      (rp_ptr_reg == nak_from) && explicit_reg;
-  assign nak_replay = nak_ok && !nak_repeat && !win_zero_kept;
-  assign nak_empty = nak_ok && win_zero_kept;
+  assign nak_ok_moved = rx_ack_nak && raw_active && (phase_reg != PH_WAIT);
+  assign nak_ok_kept = rx_ack_valid && retry_on && ack_same && nak_ok_moved;
 
-  // Defer a NAK that only the unit taken in the same cycle keeps from being empty
-  // The unit flag of T1 arrives too late for the replay start, so that replay
-  // starts one cycle later, from the oldest unacknowledged unit. A newer NAK in
-  // that cycle decides alone.
-  assign nak_defer = nak_ok && !nak_repeat && win_zero_kept && take_unit;
-  assign nak_late = nak_late_reg && raw_active && (phase_reg != PH_WAIT) && !nak_ok &&
-      !win_zero_kept;
+  // Find a NAK for the unit the replay is about to send
+  assign rp_ptr_back = rp_ptr_reg - 1'b1;
+  assign nak_repeat = ((phase_reg == PH_LEAD) || (phase_reg == PH_UNIT)) &&
+      (rp_ptr_back == rx_ack_num) && explicit_reg;
+
+  // Note an expired timer and a number taken at T2
+  assign timer_due = retry_on && tx_may_send && (phase_reg != PH_WAIT) &&
+      (win_used_reg != {WIN_W{1'b0}}) && (timer_reg >= replay_threshold);
+  assign number_used = load_t2 && ((take && t1_is_unit) || emit_unit);
+
+  // Resume after a retrain once the transmitter may send
+  assign resume = retry_on && (phase_reg == PH_WAIT) && tx_may_send;
+
+  // Step the replay sequencer
+  // The pointer the sequencer alone would take also addresses the RAM, which
+  // keeps the ack checks out of the address path.
+  always @* begin
+    seq_ptr_idle = rp_ptr_reg;
+    if (unit_idle) begin
+      seq_ptr_idle = rp_ptr_reg + 1'b1;
+    end
+    if (skip_idle) begin
+      seq_ptr_idle = una_reg;
+    end
+  end
+
+  assign seq_ptr_next = t1_valid ? rp_ptr_reg : seq_ptr_idle;
+
+  // Step the sequencer for either outcome
+  wire [PHASE_W-1:0] kept_phase_next;
+  wire [SEQ_W-1:0] kept_rp_ptr_next;
+  wire kept_rp_first_next;
+  wire kept_rp_sep_sent_next;
+  wire kept_explicit_next;
+  wire [COUNT_W-1:0] kept_count_next;
+  wire kept_timer_clear;
+  wire kept_replay_start;
+  wire kept_resume_replay;
+  wire kept_rollover;
+  wire kept_timer_fire;
+  wire kept_nak_defer;
+  wire [PHASE_W-1:0] moved_phase_next;
+  wire [SEQ_W-1:0] moved_rp_ptr_next;
+  wire moved_rp_first_next;
+  wire moved_rp_sep_sent_next;
+  wire moved_explicit_next;
+  wire [COUNT_W-1:0] moved_count_next;
+  wire moved_timer_clear;
+  wire moved_replay_start;
+  wire moved_resume_replay;
+  wire moved_rollover;
+  wire moved_timer_fire;
+  wire moved_nak_defer;
+
+  lk_txretry_step #(
+      .MOVED(0)
+  ) u_step_kept (
+      .retry_on        (retry_on),
+      .raw_active      (raw_active),
+      .trail_near      (trail_near),
+      .phase           (phase_reg),
+      .rp_first        (rp_first_reg),
+      .rp_sep_sent     (rp_sep_sent_reg),
+      .rp_explicit     (explicit_reg),
+      .una             (una_reg),
+      .count           (count_reg),
+      .win_zero        (win_zero_kept),
+      .nak_ok          (nak_ok_kept),
+      .nak_repeat      (nak_repeat),
+      .nak_pending     (nak_late_reg),
+      .nak_from        (nak_from),
+      .timer_due       (timer_due),
+      .take_unit       (take_unit),
+      .number_used     (number_used),
+      .resume          (resume),
+      .emit_lead       (emit_lead),
+      .emit_trail      (emit_trail),
+      .emit_sep        (emit_sep),
+      .emit_fill       (emit_fill),
+      .do_skip         (do_skip),
+      .emit_unit       (emit_unit),
+      .seq_ptr_next    (seq_ptr_next),
+      .phase_next      (kept_phase_next),
+      .rp_ptr_next     (kept_rp_ptr_next),
+      .rp_first_next   (kept_rp_first_next),
+      .rp_sep_sent_next(kept_rp_sep_sent_next),
+      .explicit_next   (kept_explicit_next),
+      .count_next      (kept_count_next),
+      .timer_clear     (kept_timer_clear),
+      .replay_start    (kept_replay_start),
+      .resume_replay   (kept_resume_replay),
+      .rollover        (kept_rollover),
+      .timer_fire      (kept_timer_fire),
+      .nak_defer       (kept_nak_defer)
+  );
+
+  lk_txretry_step #(
+      .MOVED(1)
+  ) u_step_moved (
+      .retry_on        (retry_on),
+      .raw_active      (raw_active),
+      .trail_near      (trail_near),
+      .phase           (phase_reg),
+      .rp_first        (rp_first_reg),
+      .rp_sep_sent     (rp_sep_sent_reg),
+      .rp_explicit     (explicit_reg),
+      .una             (una_reg),
+      .count           (count_reg),
+      .win_zero        (ack_last),
+      .nak_ok          (nak_ok_moved),
+      .nak_repeat      (nak_repeat),
+      .nak_pending     (nak_late_reg),
+      .nak_from        (nak_from),
+      .timer_due       (timer_due),
+      .take_unit       (take_unit),
+      .number_used     (number_used),
+      .resume          (resume),
+      .emit_lead       (emit_lead),
+      .emit_trail      (emit_trail),
+      .emit_sep        (emit_sep),
+      .emit_fill       (emit_fill),
+      .do_skip         (do_skip),
+      .emit_unit       (emit_unit),
+      .seq_ptr_next    (seq_ptr_next),
+      .phase_next      (moved_phase_next),
+      .rp_ptr_next     (moved_rp_ptr_next),
+      .rp_first_next   (moved_rp_first_next),
+      .rp_sep_sent_next(moved_rp_sep_sent_next),
+      .explicit_next   (moved_explicit_next),
+      .count_next      (moved_count_next),
+      .timer_clear     (moved_timer_clear),
+      .replay_start    (moved_replay_start),
+      .resume_replay   (moved_resume_replay),
+      .rollover        (moved_rollover),
+      .timer_fire      (moved_timer_fire),
+      .nak_defer       (moved_nak_defer)
+  );
+
+  // Pick the step of the ack
+  assign phase_next = progress ? moved_phase_next : kept_phase_next;
+  assign rp_ptr_next = progress ? moved_rp_ptr_next : kept_rp_ptr_next;
+  assign rp_first_next = progress ? moved_rp_first_next : kept_rp_first_next;
+  assign rp_sep_sent_next = progress ? moved_rp_sep_sent_next : kept_rp_sep_sent_next;
+  assign explicit_next = progress ? moved_explicit_next : kept_explicit_next;
+  assign una_next = progress ? nak_from : una_reg;
+  assign count_next = progress ? moved_count_next : kept_count_next;
+  assign timer_clear = progress ? moved_timer_clear : kept_timer_clear;
+  assign replay_start = progress ? moved_replay_start : kept_replay_start;
+  assign resume_replay = progress ? moved_resume_replay : kept_resume_replay;
+  assign rollover = progress ? moved_rollover : kept_rollover;
+  assign timer_fire = progress ? moved_timer_fire : kept_timer_fire;
+  assign nak_defer = progress ? moved_nak_defer : kept_nak_defer;
 
   always @(posedge clk) begin
     if (rst || raw_reset_seen || !retry_on) begin
       nak_late_reg <= 1'b0;
     end else begin
       nak_late_reg <= nak_defer;
-    end
-  end
-
-  // Expire the replay timer
-  assign timer_fire = retry_on && tx_may_send && (phase_reg != PH_WAIT) &&
-      (win_used_reg != {WIN_W{1'b0}}) && (timer_reg >= replay_threshold) && !progress && !nak_ok;
-
-  // Count replays; the start that wraps the count asks for a retrain instead
-  assign replay_req = nak_replay || nak_late || timer_fire;
-  assign count_base = progress ? {COUNT_W{1'b0}} : count_reg;
-  assign rollover = replay_req && (count_base == COUNT_LAST);
-  assign replay_start = replay_req && !rollover;
-  assign replay_from = nak_replay ? nak_from : una_reg;
-
-  // Resume after a retrain once the transmitter may send
-  assign resume = retry_on && (phase_reg == PH_WAIT) && tx_may_send;
-  assign resume_replay = resume && !win_empty_next;
-
-  // Step the replay sequencer
-  // The pointer the sequencer alone would take also addresses the RAM, which
-  // keeps the ack checks out of the address path.
-  always @* begin
-    seq_ptr_next = rp_ptr_reg;
-    if (emit_unit) begin
-      seq_ptr_next = rp_ptr_reg + 1'b1;
-    end
-    if (do_skip) begin
-      seq_ptr_next = una_reg;
-    end
-  end
-
-  always @* begin
-    phase_next = phase_reg;
-    rp_ptr_next = seq_ptr_next;
-    rp_first_next = rp_first_reg;
-    rp_sep_sent_next = rp_sep_sent_reg;
-
-    if (emit_lead) begin
-      phase_next = PH_UNIT;
-    end
-    // In 68B format with parity the trailing NOP repeats while one more word would still leave
-    // the stream within 34 chunks of a block, so the arbiter takes over past the block.
-    if (emit_trail && !trail_near) begin
-      phase_next = PH_IDLE;
-    end
-    if (emit_sep || emit_fill || do_skip) begin
-      rp_sep_sent_next = 1'b1;
-    end
-    if (emit_unit) begin
-      rp_sep_sent_next = 1'b0;
-    end
-    if (emit_unit) begin
-      rp_first_next = 1'b0;
-    end
-
-    if (replay_start) begin
-      phase_next = PH_LEAD;
-      rp_ptr_next = replay_from;
-      rp_first_next = 1'b1;
-      rp_sep_sent_next = 1'b0;
-    end
-
-    if (resume) begin
-      phase_next = resume_replay ? PH_LEAD : PH_IDLE;
-      rp_ptr_next = una_next;
-      rp_first_next = 1'b1;
-      rp_sep_sent_next = 1'b0;
-    end
-
-    if (!raw_active) begin
-      phase_next = PH_WAIT;
-    end
-    if (!retry_on) begin
-      phase_next = PH_IDLE;
-    end
-  end
-
-  // Alternate explicit numbers and acks
-  // Every restart of the numbering sends an explicit number first: a replay,
-  // its leading NOP (a unit stored ahead of the replay may have used the
-  // flag), a skip over acknowledged units, and the first unit after Active.
-  always @* begin
-    explicit_next = explicit_reg;
-    if (load_t2 && ((take && t1_is_unit) || emit_unit)) begin
-      explicit_next = !explicit_reg;
-    end
-    if (emit_lead || do_skip || replay_start || resume || nak_empty || !raw_active) begin
-      explicit_next = 1'b1;
     end
   end
 
@@ -424,7 +536,9 @@ module lk_txretry (
         next_seq_reg <= next_seq_reg + 1'b1;
       end
       if (progress) begin
-        una_reg   <= nak_from;
+        una_reg <= una_next;
+      end
+      if (ack_ok) begin
         acked_reg <= rx_ack_num;
       end
       win_used_reg <= win_used_next;
@@ -440,51 +554,6 @@ module lk_txretry (
       rp_tail_reg <= 1'b0;
     end else if (!hold && load_t2) begin
       rp_tail_reg <= emit_unit || take_unit;
-    end
-  end
-
-  // Keep the replay pointer's offset from the oldest unit
-  // Every offset the sequencer step and the ack check can give is formed from registers and the
-  // ack number, and the late decisions only pick one. A replay from the NAKed point or a resume
-  // starts at the oldest unit, so its offset is zero. The acked number is always one behind the
-  // oldest unit.
-  wire [SEQ_W-1:0] ptr_off_step = ptr_off_reg + 1'b1;
-  wire [SEQ_W-1:0] ptr_off_moved = rp_ptr_reg - nak_from;
-  wire [SEQ_W-1:0] ptr_off_moved_step = rp_ptr_reg - rx_ack_num;
-  wire [SEQ_W-1:0] una_off_moved = una_reg - nak_from;
-  reg  [SEQ_W-1:0] seq_off_kept;
-  reg  [SEQ_W-1:0] seq_off_moved;
-
-  always @* begin
-    if (do_skip) begin
-      seq_off_kept  = {SEQ_W{1'b0}};
-      seq_off_moved = una_off_moved;
-    end else if (emit_unit) begin
-      seq_off_kept  = ptr_off_step;
-      seq_off_moved = ptr_off_moved_step;
-    end else begin
-      seq_off_kept  = ptr_off_reg;
-      seq_off_moved = ptr_off_moved;
-    end
-  end
-
-  always @* begin
-    if (resume || (replay_start && nak_replay)) begin
-      ptr_off_next = {SEQ_W{1'b0}};
-    end else if (replay_start) begin
-      ptr_off_next = progress ? una_off_moved : {SEQ_W{1'b0}};
-    end else begin
-      ptr_off_next = progress ? seq_off_moved : seq_off_kept;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst || raw_reset_seen) begin
-      ptr_off_reg <= {SEQ_W{1'b0}};
-    end else if (!retry_on) begin
-      ptr_off_reg <= rp_ptr_next;
-    end else begin
-      ptr_off_reg <= ptr_off_next;
     end
   end
 
@@ -513,19 +582,13 @@ module lk_txretry (
       timer_reg <= {TIMER_W{1'b0}};
       count_reg <= {COUNT_W{1'b0}};
     end else begin
-      if (progress || replay_req || resume) begin
+      if (timer_clear) begin
         timer_reg <= {TIMER_W{1'b0}};
       end else if (tx_may_send && (win_used_reg != {WIN_W{1'b0}}) && (timer_reg != TIMER_MAX)) begin
         timer_reg <= timer_reg + 1'b1;
       end
 
-      if (resume) begin
-        count_reg <= {COUNT_W{1'b0}};
-      end else if (replay_req) begin
-        count_reg <= count_base + 1'b1;
-      end else begin
-        count_reg <= count_base;
-      end
+      count_reg <= count_next;
     end
   end
 
@@ -554,7 +617,10 @@ module lk_txretry (
   reg [1:0] stack_unacked_reg;
   wire [SEQ_W-1:0] stack0_off = stack_last_reg[0] - una_reg;
   wire [SEQ_W-1:0] stack1_off = stack_last_reg[1] - una_reg;
-  wire [1:0] stack_past_ack = {stack1_off >= ack_off, stack0_off >= ack_off} | {2{!progress}};
+
+  assign ack_off = rx_ack_num - acked_reg;
+
+  wire [1:0] stack_past_ack = {stack1_off >= ack_off, stack0_off >= ack_off} | {2{!ack_ok}};
   wire [1:0] stack_in_kept = stack_past_ack & {
     stack1_off < {1'b0, win_used_reg}, stack0_off < {1'b0, win_used_reg}
   };
@@ -575,10 +641,10 @@ module lk_txretry (
   assign stack_unacked = stack_unacked_reg;
 
   // Note a NOP word in the stream since the last unit
-  // The arbiter flags a unit that follows its own NOP words. The sequencer's NOP words count as
-  // well, the trailing NOP of a replay included, because a unit first sent behind them had NOP
-  // slots between it and the unit before it, and a later replay sends a separator before it.
-  // Words reach T2 in stream order, so the flag follows the stream.
+  // The arbiter's NOP words and the sequencer's count alike, the trailing NOP of a replay
+  // included, because a unit first sent behind them had NOP slots between it and the unit before
+  // it, and a later replay sends a separator before it. Words reach T2 in stream order, so the
+  // flag follows the stream.
   reg t2_nop_seen_reg;
 
   always @(posedge clk) begin
@@ -611,7 +677,7 @@ module lk_txretry (
 
   always @(posedge clk) begin
     tag_entry_reg <= next_seq_reg[AW-1:0];
-    tag_new_reg   <= {t1_sep || t2_nop_seen_reg, t1_stack, t1_kind};
+    tag_new_reg   <= {t2_nop_seen_reg, t1_stack, t1_kind};
   end
 
   always @(posedge clk) begin
@@ -629,11 +695,16 @@ module lk_txretry (
   // which keeps it clear of a write of a unit stored as the replay starts.
   // The full-window term never holds with a unit taken. It keeps the oldest
   // unit's entry safe and gives the RAM enable its own gate, off the control net.
-  assign ram_we = take_unit && !win_full;
-  assign ram_rd = retry_on && raw_active && !ram_we &&
-      ((phase_reg == PH_LEAD) || (phase_reg == PH_UNIT)) && !emit_trail;
-  assign ram_ce = ram_we || ram_rd;
-  assign ram_addr = ram_we ? next_seq_reg[AW-1:0] : seq_ptr_next[AW-1:0];
+  // The T1 valid picks between the terms of a taken word and those of the
+  // sequencer in the last gate.
+  wire write_ok = !hold && retry_on && t1_is_unit && !win_full;
+  wire read_on = retry_on && raw_active && ((phase_reg == PH_LEAD) || (phase_reg == PH_UNIT));
+  wire [AW-1:0] take_addr = write_ok ? next_seq_reg[AW-1:0] : rp_ptr_reg[AW-1:0];
+
+  assign ram_we   = t1_valid && write_ok;
+  assign ram_rd   = read_on && (t1_valid ? !write_ok : !trail_idle);
+  assign ram_ce   = ram_we || ram_rd;
+  assign ram_addr = t1_valid ? take_addr : seq_ptr_idle[AW-1:0];
 
   lk_ram_1p #(
       .DEPTH (DEPTH),
@@ -651,15 +722,17 @@ module lk_txretry (
   // Select the word for T2 and start its CRC
   // The sequencer's NOP decision comes from the replay pointer late in the
   // cycle, so it clears the word and its CRC part after the CRC instead of
-  // steering the data into it. The CRC part of a zero word is zero. Nothing
-  // loads under hold, so the T1 valid alone picks the data.
-  assign sel_data = t1_valid ? t1_data : ram_rdata;
+  // steering the data into it. The CRC part of a zero word is zero. The
+  // arbiter issues no word while a replay runs and the leading NOP waits for
+  // an empty T1, so T1 is empty in the unit phase. The phase flop therefore
+  // picks the data, which keeps the late T1 valid off the CRC inputs.
+  assign sel_data = (phase_reg == PH_UNIT) ? ram_rdata : t1_data;
 
   lk_crc_s1 #(
       .COVER_RESERVED(0)
   ) u_crc_s1 (
       .data(sel_data),
-      .fmt (cfg_fmt),
+      .fmt (fmt_reg),
       .part(sel_crc_part)
   );
 
