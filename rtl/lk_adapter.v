@@ -135,10 +135,11 @@ module lk_adapter (
 
   output wire irq;
 
-  // Timebase tick
+  // Timebase tick and PHY status
   wire tick_sync;
-  reg  tick_sync_reg;
   wire tick;
+  wire [`LK_STATE_W-1:0] raw_state_sts_reg;
+  wire raw_beat_active;
 
   lk_sync u_tick_sync (
       .clk(clk),
@@ -147,194 +148,174 @@ module lk_adapter (
       .q  (tick_sync)
   );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      tick_sync_reg <= 1'b0;
-    end else begin
-      tick_sync_reg <= tick_sync;
-    end
-  end
-
-  assign tick = tick_sync ^ tick_sync_reg;
-
-  // Register the PHY status
-  // The state machines decode it deeply, so it enters through a flop and every
-  // unit sees the same copy one cycle after the PHY.
-  reg [`LK_STATE_W-1:0] raw_state_sts_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      raw_state_sts_reg <= `LK_ST_RESET;
-    end else begin
-      raw_state_sts_reg <= raw_state_sts;
-    end
-  end
-
-  // Take received beats by the status of their own cycle
-  // The deformatter needs the unregistered status, so that a beat counts in
-  // the stream exactly when the PHY shows ACTIVE with it.
-  wire raw_beat_active;
-
-  assign raw_beat_active = raw_state_sts == `LK_ST_ACTIVE;
+  lk_linkin u_linkin (
+      .clk            (clk),
+      .rst            (rst),
+      .tick_sync      (tick_sync),
+      .raw_state_sts  (raw_state_sts),
+      .tick           (tick),
+      .raw_status     (raw_state_sts_reg),
+      .raw_beat_active(raw_beat_active)
+  );
 
   // Negotiated configuration
-  wire [   `LK_FMT_W-1:0] cfg_fmt;
-  wire                    cfg_retry;
-  wire [   `LK_MUX_W-1:0] cfg_mux;
-  wire [             1:0] cfg_stack_en;
-  wire [             1:0] cfg_partner_limit;
-  wire [             1:0] cfg_local_limit;
-  wire                    cfg_retimer;
-  wire [`LK_CREDIT_W-1:0] cfg_credits;
-  wire                    cfg_valid;
+  wire [    `LK_FMT_W-1:0] cfg_fmt;
+  wire                     cfg_retry;
+  wire [    `LK_MUX_W-1:0] cfg_mux;
+  wire [              1:0] cfg_stack_en;
+  wire [              1:0] cfg_partner_limit;
+  wire [              1:0] cfg_local_limit;
+  wire                     cfg_retimer;
+  wire [ `LK_CREDIT_W-1:0] cfg_credits;
+  wire                     cfg_valid;
 
   // Link control
-  wire                    raw_active;
-  wire                    raw_reset_seen;
-  wire                    tx_may_send;
-  wire [             1:0] stack_tx_active;
-  wire [             1:0] stack_tx_drain;
-  wire [             1:0] stack_queue_empty;
-  wire [             1:0] stack_rx_open;
-  wire [             1:0] stack_rx_consume;
-  wire [             1:0] stack_flush;
-  wire                    cap_fail;
-  wire                    par_done;
-  wire                    par_timeout;
-  wire                    par_tx_en;
-  wire                    par_rx_en;
+  wire                     raw_active;
+  wire                     raw_reset_seen;
+  wire                     tx_may_send;
+  wire [              1:0] stack_tx_active;
+  wire [              1:0] stack_tx_drain;
+  wire [              1:0] stack_queue_empty;
+  wire [              1:0] stack_rx_open;
+  wire [              1:0] stack_rx_consume;
+  wire [              1:0] stack_flush;
+  wire                     cap_fail;
+  wire                     par_done;
+  wire                     par_timeout;
+  wire                     par_tx_en;
+  wire                     par_rx_en;
 
   // Register fields
-  wire                    ctrl_dp;
-  wire                    ctrl_streaming;
-  wire                    ctrl_cap_hold;
-  wire                    ctrl_link_en;
-  wire                    ctrl_retrain;
-  wire [            11:0] cap_en;
-  wire                    par_en;
-  wire [ `LK_PAR_N_W-1:0] par_n;
-  wire [ `LK_TIMER_W-1:0] replay_threshold;
+  wire                     ctrl_dp;
+  wire                     ctrl_streaming;
+  wire                     ctrl_cap_hold;
+  wire                     ctrl_link_en;
+  wire                     ctrl_retrain;
+  wire [             11:0] cap_en;
+  wire                     par_en;
+  wire [  `LK_PAR_N_W-1:0] par_n;
+  wire [  `LK_TIMER_W-1:0] replay_threshold;
 
   // T1
-  wire                    t1_valid;
-  wire [  `LK_DATA_W-1:0] t1_data;
-  wire [             7:0] t1_kind;
-  wire [             3:0] t1_stack;
-  wire                    t1_sep;
-  wire [             1:0] t1_unit_stack;
-  wire                    credit_ok;
+  wire                     t1_valid;
+  wire [   `LK_DATA_W-1:0] t1_data;
+  wire [              7:0] t1_kind;
+  wire [              3:0] t1_stack;
+  wire [              1:0] t1_unit_stack;
+  wire                     credit_ok;
 
   // T2
-  wire                    t2_valid;
-  wire [  `LK_DATA_W-1:0] t2_data;
-  wire [             7:0] t2_kind;
-  wire [             3:0] t2_stack;
-  wire                    t2_unit;
-  wire [   `LK_SEQ_W-1:0] t2_seq;
-  wire                    t2_explicit;
-  wire [           511:0] t2_crc_part;
-  wire [   `LK_WIN_W-1:0] win_used;
-  wire                    replay_busy;
-  wire                    replay_tail;
-  wire                    trail_near;
-  wire                    fill_ok;
-  wire                    charge_valid;
-  wire [             4:0] charge_chunks;
-  wire [             1:0] stack_unacked;
-  wire                    retry_retrain_req;
-  wire                    ev_replay;
-  wire                    ce_replay_timeout;
-  wire                    ce_replay_roll;
-  wire                    ue_ack_window;
+  wire                     t2_valid;
+  wire [   `LK_DATA_W-1:0] t2_data;
+  wire [              7:0] t2_kind;
+  wire [              3:0] t2_stack;
+  wire                     t2_unit;
+  wire [    `LK_SEQ_W-1:0] t2_seq;
+  wire                     t2_explicit;
+  wire [            511:0] t2_crc_part;
+  wire [    `LK_WIN_W-1:0] win_used;
+  wire                     replay_busy;
+  wire                     replay_tail;
+  wire                     trail_near;
+  wire                     fill_ok;
+  wire                     charge_valid;
+  wire [              4:0] charge_chunks;
+  wire [              1:0] stack_unacked;
+  wire                     retry_retrain_req;
+  wire                     ev_replay;
+  wire                     ce_replay_timeout;
+  wire                     ce_replay_roll;
+  wire                     ue_ack_window;
 
   // T3 and T4
-  wire                    hold;
-  wire                    t3_valid;
-  wire                    gb_need_fill;
-  wire                    tx_ack_done;
-  wire [   `LK_SEQ_W-1:0] tx_ack_done_num;
-  wire                    tx_ack_done_nak;
-  wire                    refund_valid;
-  wire [             8:0] refund_chunks;
+  wire                     hold;
+  wire                     t3_valid;
+  wire                     gb_need_fill;
+  wire                     tx_ack_done;
+  wire [    `LK_SEQ_W-1:0] tx_ack_done_num;
+  wire                     tx_ack_done_nak;
 
   // R2
-  wire                    r2_valid;
-  wire [  `LK_DATA_W-1:0] r2_data;
-  wire [            63:0] r2_hdr;
-  wire [             3:0] r2_crc_ok;
-  wire [             1:0] r2_part;
-  wire                    ce_crc;
+  wire                     r2_valid;
+  wire [   `LK_DATA_W-1:0] r2_data;
+  wire [             63:0] r2_hdr;
+  wire [              3:0] r2_crc_ok;
+  wire [              1:0] r2_part;
+  wire                     ce_crc;
 
   // R3
-  wire                    r3_valid;
-  wire [  `LK_DATA_W-1:0] r3_data;
-  wire [             3:0] r3_lane_deliver;
-  wire [             3:0] r3_lane_stack;
-  wire [             3:0] r3_slot_present;
-  wire [             3:0] r3_slot_valid;
-  wire [             7:0] r3_slot_kind;
-  wire [             3:0] r3_slot_stack;
-  wire [   `LK_SEQ_W-1:0] ack_num;
-  wire                    ack_nak;
-  wire                    ack_req;
-  wire                    rx_ack_valid;
-  wire [   `LK_SEQ_W-1:0] rx_ack_num;
-  wire                    rx_ack_nak;
-  wire                    rx_credit_valid;
-  wire [             2:0] rx_credit_low;
-  wire                    rx_credit_full_valid;
-  wire [            15:0] rx_credit_full;
-  wire                    ce_seq_gap;
-  wire                    ue_closed_stack;
-  wire                    ev_nak_sent;
-  wire                    ue_slot_rule;
+  wire                     r3_valid;
+  wire [   `LK_DATA_W-1:0] r3_data;
+  wire [              3:0] r3_lane_deliver;
+  wire [              3:0] r3_lane_stack;
+  wire [              3:0] r3_slot_present;
+  wire [              3:0] r3_slot_valid;
+  wire [              7:0] r3_slot_kind;
+  wire [              3:0] r3_slot_stack;
+  wire [    `LK_SEQ_W-1:0] ack_num;
+  wire                     ack_nak;
+  wire                     ack_req;
+  wire                     rx_ack_valid;
+  wire [    `LK_SEQ_W-1:0] rx_ack_num;
+  wire                     rx_ack_nak;
+  wire                     rx_credit_valid;
+  wire [              2:0] rx_credit_low;
+  wire                     rx_credit_full_valid;
+  wire [             15:0] rx_credit_full;
+  wire                     ce_seq_gap;
+  wire                     ue_closed_stack;
+  wire                     ev_nak_sent;
+  wire                     ue_slot_rule;
 
   // Sideband requests and decoded messages
-  wire                    lm_tx_valid;
-  wire [   `LK_OPC_W-1:0] lm_tx_opc;
-  wire                    lm_tx_stack;
-  wire [ `LK_STATE_W-1:0] lm_tx_state;
-  wire                    lm_tx_ready;
-  wire                    par_tx_valid;
-  wire [   `LK_OPC_W-1:0] par_tx_opc;
-  wire                    par_tx_ready;
-  wire                    cap_tx_valid;
-  wire [   `LK_OPC_W-1:0] cap_tx_opc;
-  wire [   `LK_CAP_W-1:0] cap_tx_word;
-  wire                    cap_tx_ready;
-  wire                    stall_tx_valid;
-  wire                    stall_tx_ready;
-  wire                    rx_adv_cap;
-  wire                    rx_fin_cap;
-  wire [   `LK_CAP_W-1:0] rx_cap_word;
-  wire                    rx_stall;
-  wire                    rx_lm_req;
-  wire                    rx_lm_rsp;
-  wire                    rx_lm_pmnak;
-  wire                    rx_lm_stack;
-  wire [ `LK_STATE_W-1:0] rx_lm_state;
-  wire                    rx_par_req;
-  wire                    rx_par_ack;
-  wire                    rx_par_nak;
-  wire                    ce_sb;
-  wire                    ue_cap_timeout;
-  wire                    ue_resolve;
-  wire                    ue_hs_timeout;
+  wire                     lm_tx_valid;
+  wire [    `LK_OPC_W-1:0] lm_tx_opc;
+  wire                     lm_tx_stack;
+  wire [  `LK_STATE_W-1:0] lm_tx_state;
+  wire                     lm_tx_ready;
+  wire                     par_tx_valid;
+  wire [    `LK_OPC_W-1:0] par_tx_opc;
+  wire                     par_tx_ready;
+  wire                     cap_tx_valid;
+  wire [    `LK_OPC_W-1:0] cap_tx_opc;
+  wire [    `LK_CAP_W-1:0] cap_tx_word;
+  wire                     cap_tx_ready;
+  wire                     stall_tx_valid;
+  wire                     stall_tx_ready;
+  wire                     rx_adv_cap;
+  wire                     rx_fin_cap;
+  wire [    `LK_CAP_W-1:0] rx_cap_word;
+  wire                     rx_stall;
+  wire                     rx_cap_restart;
+  wire                     rx_lm_req;
+  wire                     rx_lm_rsp;
+  wire                     rx_lm_pmnak;
+  wire                     rx_lm_stack;
+  wire [  `LK_STATE_W-1:0] rx_lm_state;
+  wire                     rx_par_req;
+  wire                     rx_par_ack;
+  wire                     rx_par_nak;
+  wire                     ce_sb;
+  wire                     ue_cap_timeout;
+  wire                     ue_resolve;
+  wire                     ue_hs_timeout;
 
   // Error logs
-  wire [   `LK_ERR_W-1:0] ce_set;
-  wire [   `LK_ERR_W-1:0] ue_set;
+  wire [    `LK_ERR_W-1:0] ce_set;
+  wire [    `LK_ERR_W-1:0] ue_set;
 
   // Parity between the gearboxes and lk_parity
-  wire [ `LK_PAR_N_W-1:0] par_tx_n;
-  wire [ `LK_PAR_N_W-1:0] par_rx_n;
-  wire [ `LK_PAR_N_W-1:0] par_tx_req_n;
-  wire [ `LK_PAR_N_W-1:0] rx_par_n;
-  wire                    rx_par_beat_valid;
-  wire [  `LK_DATA_W-1:0] rx_par_beat;
-  wire                    rx_par_block;
-  wire [ `LK_PHASE_W-1:0] rx_par_block_chunk;
-  wire                    ce_parity;
+  wire [  `LK_PAR_N_W-1:0] par_tx_n;
+  wire [  `LK_PAR_N_W-1:0] par_rx_n;
+  wire [  `LK_PAR_N_W-1:0] par_tx_req_n;
+  wire [  `LK_PAR_N_W-1:0] rx_par_n;
+  wire [`LK_PAR_TAG_W-1:0] par_tx_tag;
+  wire [`LK_PAR_TAG_W-1:0] rx_par_tag;
+  wire                     rx_par_beat_valid;
+  wire [   `LK_DATA_W-1:0] rx_par_beat;
+  wire                     rx_par_block;
+  wire [  `LK_PHASE_W-1:0] rx_par_block_chunk;
+  wire                     ce_parity;
 
   // Parity negotiation and receive check
   lk_parity u_parity (
@@ -350,10 +331,12 @@ module lk_adapter (
       .par_tx_ready      (par_tx_ready),
       .par_tx_opc        (par_tx_opc),
       .par_tx_req_n      (par_tx_req_n),
+      .par_tx_tag        (par_tx_tag),
       .rx_par_req        (rx_par_req),
       .rx_par_ack        (rx_par_ack),
       .rx_par_nak        (rx_par_nak),
       .rx_par_n          (rx_par_n),
+      .rx_par_tag        (rx_par_tag),
       .par_done          (par_done),
       .par_timeout       (par_timeout),
       .par_tx_en         (par_tx_en),
@@ -430,13 +413,10 @@ module lk_adapter (
       .rx_credit_low       (rx_credit_low),
       .rx_credit_full_valid(rx_credit_full_valid),
       .rx_credit_full      (rx_credit_full),
-      .refund_valid        (refund_valid),
-      .refund_chunks       (refund_chunks),
       .t1_valid            (t1_valid),
       .t1_data             (t1_data),
       .t1_kind             (t1_kind),
       .t1_stack            (t1_stack),
-      .t1_sep              (t1_sep),
       .t1_unit_stack       (t1_unit_stack),
       .credit_ok           (credit_ok),
       .fill_ok             (fill_ok),
@@ -451,7 +431,6 @@ module lk_adapter (
       .t1_data          (t1_data),
       .t1_kind          (t1_kind),
       .t1_stack         (t1_stack),
-      .t1_sep           (t1_sep),
       .t1_unit_stack    (t1_unit_stack),
       .hold             (hold),
       .cfg_fmt          (cfg_fmt),
@@ -513,9 +492,7 @@ module lk_adapter (
       .gb_need_fill   (gb_need_fill),
       .tx_ack_done    (tx_ack_done),
       .tx_ack_done_num(tx_ack_done_num),
-      .tx_ack_done_nak(tx_ack_done_nak),
-      .refund_valid   (refund_valid),
-      .refund_chunks  (refund_chunks)
+      .tx_ack_done_nak(tx_ack_done_nak)
   );
 
   // Receive deformatter
@@ -595,7 +572,6 @@ module lk_adapter (
       .r3_slot_kind      (r3_slot_kind),
       .r3_slot_stack     (r3_slot_stack),
       .raw_active        (raw_active),
-      .cfg_fmt           (cfg_fmt),
       .cfg_mux           (cfg_mux),
       .cfg_local_limit   (cfg_local_limit),
       .cfg_stack_en      (cfg_stack_en),
@@ -626,6 +602,7 @@ module lk_adapter (
       .par_tx_ready  (par_tx_ready),
       .par_tx_opc    (par_tx_opc),
       .par_tx_req_n  (par_tx_req_n),
+      .par_tx_tag    (par_tx_tag),
       .cap_tx_valid  (cap_tx_valid),
       .cap_tx_ready  (cap_tx_ready),
       .cap_tx_opc    (cap_tx_opc),
@@ -636,6 +613,7 @@ module lk_adapter (
       .rx_fin_cap    (rx_fin_cap),
       .rx_cap_word   (rx_cap_word),
       .rx_stall      (rx_stall),
+      .rx_cap_restart(rx_cap_restart),
       .rx_lm_req     (rx_lm_req),
       .rx_lm_rsp     (rx_lm_rsp),
       .rx_lm_pmnak   (rx_lm_pmnak),
@@ -645,6 +623,7 @@ module lk_adapter (
       .rx_par_ack    (rx_par_ack),
       .rx_par_nak    (rx_par_nak),
       .rx_par_n      (rx_par_n),
+      .rx_par_tag    (rx_par_tag),
       .ce_sb         (ce_sb)
   );
 
@@ -663,6 +642,7 @@ module lk_adapter (
       .rx_fin_cap        (rx_fin_cap),
       .rx_cap_word       (rx_cap_word),
       .rx_stall          (rx_stall),
+      .rx_cap_restart    (rx_cap_restart),
       .cap_tx_valid      (cap_tx_valid),
       .cap_tx_ready      (cap_tx_ready),
       .cap_tx_opc        (cap_tx_opc),
