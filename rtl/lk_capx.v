@@ -14,6 +14,7 @@ module lk_capx (
     rx_fin_cap,
     rx_cap_word,
     rx_stall,
+    rx_cap_restart,
     cap_tx_valid,
     cap_tx_ready,
     cap_tx_opc,
@@ -55,6 +56,7 @@ module lk_capx (
   input wire rx_fin_cap;
   input wire [`LK_CAP_W-1:0] rx_cap_word;
   input wire rx_stall;
+  input wire rx_cap_restart;
 
   // Sideband requests
   output wire cap_tx_valid;
@@ -106,6 +108,7 @@ module lk_capx (
   reg [`LK_OPC_W-1:0] cap_tx_opc_reg;
   reg [`LK_CAP_W-1:0] cap_tx_word_reg;
   reg stall_tx_valid_reg;
+  reg restart_pend_reg;
   reg [`LK_STATE_W-1:0] raw_sts_reg;
 
   // Resolved result, applied once DONE is reached
@@ -134,6 +137,7 @@ module lk_capx (
   wire raw_is_active = (raw_sts_reg == `LK_ST_ACTIVE);
   wire raw_is_reset = (raw_sts_reg == `LK_ST_RESET);
   wire raw_is_down = !raw_is_active && !raw_is_reset && (raw_sts_reg != `LK_ST_RETRAIN);
+  wire raw_reset_entry = (raw_state_sts == `LK_ST_RESET) && !raw_is_reset;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -236,7 +240,7 @@ module lk_capx (
 
   // Decode exchange progress. Raw LinkError, or any state but ACTIVE, RETRAIN and RESET, ends
   // a running exchange quietly, so nothing more is sent for a session that cannot finish.
-  wire start = (state_reg == ST_IDLE) && raw_is_active && !cap_tx_valid_reg;
+  wire start = (state_reg == ST_IDLE) && raw_is_active && !cap_tx_valid_reg && !restart_pend_reg;
   wire running = (state_reg != ST_IDLE) && (state_reg != ST_DONE) && (state_reg != ST_FAIL);
   wire holding = ctrl_cap_hold &&
         (((state_reg == ST_ADV) && !cap_tx_valid_reg) || (state_reg == ST_WAIT_DP));
@@ -247,6 +251,8 @@ module lk_capx (
   wire keep_new = rx_adv_cap && idle_open;
   wire keeping = (state_reg == ST_IDLE) && pend_reg && raw_is_reset;
   wire keep_expired = keeping && tick && (keep_age_reg == `LK_TIMEOUT_TICKS - 1'b1);
+  wire restart_drop = rx_cap_restart && (state_reg == ST_IDLE);
+  wire restart_load = restart_pend_reg && !cap_tx_valid_reg;
   wire evaluate = pend_reg && ((state_reg == ST_WAIT_ADV) || (state_reg == ST_WAIT_DP));
   wire cap_taken = cap_tx_valid_reg && cap_tx_ready;
   wire stall_taken = stall_tx_valid_reg && stall_tx_ready;
@@ -323,15 +329,15 @@ module lk_capx (
       end
 
       // An ADV_CAP may come before the local raw interface is ACTIVE. It is dropped when the
-      // raw status passes through any other state, or after it waited out the partner's
-      // exchange timeout in RESET, so one from a failed session never reaches the next
-      // exchange.
+      // partner announces a restart, when the raw status passes through any other state, or
+      // after it waited out the partner's exchange timeout in RESET, so one from a failed or
+      // abandoned session never reaches the next exchange.
       if (pend_clear) begin
         pend_reg <= 1'b0;
       end else if (rx_adv_cap && (idle_open || adv_open)) begin
         pend_reg      <= 1'b1;
         pend_word_reg <= rx_cap_word;
-      end else if (evaluate || keep_expired) begin
+      end else if (evaluate || keep_expired || restart_drop) begin
         pend_reg <= 1'b0;
       end
 
@@ -419,15 +425,28 @@ module lk_capx (
   end
 
   // Offer requests to the sideband engine until they are taken
+  // CAP_RESTART shares the capability request with ADV_CAP and FIN_CAP and goes ahead of both,
+  // so the partner always sees it before the next advertisement.
   always @(posedge clk) begin
     if (rst) begin
       cap_tx_valid_reg   <= 1'b0;
       cap_tx_opc_reg     <= `LK_OPC_ADV_CAP;
       cap_tx_word_reg    <= {`LK_CAP_W{1'b0}};
       stall_tx_valid_reg <= 1'b0;
+      restart_pend_reg   <= 1'b1;
     end else begin
+      if (raw_reset_entry) begin
+        restart_pend_reg <= 1'b1;
+      end else if (restart_load) begin
+        restart_pend_reg <= 1'b0;
+      end
+
       if (cap_taken) begin
         cap_tx_valid_reg <= 1'b0;
+      end else if (restart_load) begin
+        cap_tx_valid_reg <= 1'b1;
+        cap_tx_opc_reg   <= `LK_OPC_CAP_RESTART;
+        cap_tx_word_reg  <= {`LK_CAP_W{1'b0}};
       end else if (!raw_is_reset && !raw_is_down && !resolve_fail && !timeout && send_adv) begin
         cap_tx_valid_reg <= 1'b1;
         cap_tx_opc_reg   <= `LK_OPC_ADV_CAP;

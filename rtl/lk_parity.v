@@ -13,10 +13,12 @@ module lk_parity (
     par_tx_ready,
     par_tx_opc,
     par_tx_req_n,
+    par_tx_tag,
     rx_par_req,
     rx_par_ack,
     rx_par_nak,
     rx_par_n,
+    rx_par_tag,
     par_done,
     par_timeout,
     par_tx_en,
@@ -66,12 +68,14 @@ module lk_parity (
   input wire par_tx_ready;
   output wire [`LK_OPC_W-1:0] par_tx_opc;
   output wire [`LK_PAR_N_W-1:0] par_tx_req_n;
+  output wire [`LK_PAR_TAG_W-1:0] par_tx_tag;
 
   // Decoded sideband messages
   input wire rx_par_req;
   input wire rx_par_ack;
   input wire rx_par_nak;
   input wire [`LK_PAR_N_W-1:0] rx_par_n;
+  input wire [`LK_PAR_TAG_W-1:0] rx_par_tag;
 
   // Negotiated state
   output wire par_done;
@@ -135,14 +139,17 @@ module lk_parity (
   reg req_send_reg;
   reg req_failed_reg;
   reg [`LK_PAR_N_W-1:0] tx_n_reg;
+  reg [`LK_PAR_TAG_W-1:0] tag_reg;
   reg [`LK_TICK_CNT_W-1:0] timer_reg;
   reg timeout_reg;
 
   // Answer owed to the partner, and a request held from Active
   reg answer_pend_reg;
   reg answer_ack_reg;
+  reg [`LK_PAR_TAG_W-1:0] answer_tag_reg;
   reg held_reg;
   reg [`LK_PAR_N_W-1:0] held_n_reg;
+  reg [`LK_PAR_TAG_W-1:0] held_tag_reg;
 
   // Negotiated state
   reg tx_en_reg;
@@ -153,20 +160,25 @@ module lk_parity (
   reg out_valid_reg;
   reg [`LK_OPC_W-1:0] out_opc_reg;
   reg [`LK_PAR_N_W-1:0] out_n_reg;
+  reg [`LK_PAR_TAG_W-1:0] out_tag_reg;
 
   wire out_free = !out_valid_reg || par_tx_ready;
   wire out_is_req = out_opc_reg == `LK_OPC_PAR_REQ;
-  wire req_taken = out_valid_reg && par_tx_ready && out_is_req;
+  // A copy left over from an earlier retrain carries an older number and does not count
+  wire req_taken = out_valid_reg && par_tx_ready && out_is_req && (out_tag_reg == tag_reg);
   wire answer_waiting = answer_pend_reg || (out_valid_reg && !out_is_req && !par_tx_ready);
 
   // Own request timing
-  // An answer counts only once a copy of the request went to the sideband. After
-  // a timeout par_done stays low, so the retrain cannot exit before LinkError.
+  // An answer counts only once a copy of the request went to the sideband, and only
+  // with the request's own number, so an answer to an earlier retrain's request that
+  // waited in the sideband is dropped. After a timeout par_done stays low, so the
+  // retrain cannot exit before LinkError.
   // Raw format has no stream framing, so it neither requests nor accepts parity
   wire par_usable = par_en && (cfg_fmt != `LK_FMT_RAW);
 
   wire req_due = raw_is_retrain && par_usable && !req_issued_reg;
-  wire answer_in = raw_is_retrain && req_wait_reg && req_sent_reg && (rx_par_ack || rx_par_nak);
+  wire answer_in = raw_is_retrain && req_wait_reg && req_sent_reg && (rx_par_ack || rx_par_nak) &&
+      (rx_par_tag == tag_reg);
   wire timer_last = timer_reg == `LK_TIMEOUT_TICKS - 1'b1;
   wire timeout = req_wait_reg && !answer_in && tick && timer_last;
   wire resend = req_wait_reg && !answer_in && tick && !timer_last &&
@@ -178,6 +190,7 @@ module lk_parity (
   wire answer_decide = held_release || (req_arrives && !raw_is_active);
   wire answer_ack = raw_is_retrain && par_usable;
   wire [`LK_PAR_N_W-1:0] answer_n = held_reg ? held_n_reg : rx_par_n;
+  wire [`LK_PAR_TAG_W-1:0] answer_tag = held_reg ? held_tag_reg : rx_par_tag;
 
   wire load_answer = out_free && answer_pend_reg;
   wire load_req = out_free && !answer_pend_reg && req_send_reg && raw_is_retrain && !timeout;
@@ -192,6 +205,7 @@ module lk_parity (
       req_send_reg    <= 1'b0;
       req_failed_reg  <= 1'b0;
       tx_n_reg        <= `LK_PAR_N1;
+      tag_reg         <= {`LK_PAR_TAG_W{1'b1}};
       timeout_reg     <= 1'b0;
     end else begin
       was_retrain_reg <= raw_is_retrain;
@@ -206,9 +220,12 @@ module lk_parity (
       end else if (req_due) begin
         req_issued_reg <= 1'b1;
         req_wait_reg   <= 1'b1;
+        req_sent_reg   <= 1'b0;
         req_send_reg   <= 1'b1;
         // Send code 3 as the N=4 code it stands for
         tx_n_reg       <= (par_n > `LK_PAR_N4) ? `LK_PAR_N4 : par_n;
+        // Number the new request, the first after reset as 0
+        tag_reg        <= tag_reg + 1'b1;
       end else begin
         if (req_taken) begin
           req_sent_reg <= 1'b1;
@@ -245,19 +262,23 @@ module lk_parity (
     if (rst) begin
       answer_pend_reg <= 1'b0;
       answer_ack_reg  <= 1'b0;
+      answer_tag_reg  <= {`LK_PAR_TAG_W{1'b0}};
       held_reg        <= 1'b0;
       held_n_reg      <= `LK_PAR_N1;
+      held_tag_reg    <= {`LK_PAR_TAG_W{1'b0}};
     end else begin
       if (answer_decide) begin
         answer_pend_reg <= 1'b1;
         answer_ack_reg  <= answer_ack;
+        answer_tag_reg  <= answer_tag;
       end else if (load_answer) begin
         answer_pend_reg <= 1'b0;
       end
 
       if (req_arrives && raw_is_active) begin
-        held_reg   <= 1'b1;
-        held_n_reg <= rx_par_n;
+        held_reg     <= 1'b1;
+        held_n_reg   <= rx_par_n;
+        held_tag_reg <= rx_par_tag;
       end else if (held_release) begin
         held_reg <= 1'b0;
       end
@@ -293,15 +314,18 @@ module lk_parity (
       out_valid_reg <= 1'b0;
       out_opc_reg   <= `LK_OPC_PAR_REQ;
       out_n_reg     <= `LK_PAR_N1;
+      out_tag_reg   <= {`LK_PAR_TAG_W{1'b0}};
     end else begin
       if (load_answer) begin
         out_valid_reg <= 1'b1;
         out_opc_reg   <= answer_ack_reg ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK;
         out_n_reg     <= `LK_PAR_N1;
+        out_tag_reg   <= answer_tag_reg;
       end else if (load_req) begin
         out_valid_reg <= 1'b1;
         out_opc_reg   <= `LK_OPC_PAR_REQ;
         out_n_reg     <= tx_n_reg;
+        out_tag_reg   <= tag_reg;
       end else if (par_tx_ready) begin
         out_valid_reg <= 1'b0;
       end
@@ -439,6 +463,7 @@ module lk_parity (
   assign par_tx_valid = out_valid_reg;
   assign par_tx_opc   = out_opc_reg;
   assign par_tx_req_n = out_n_reg;
+  assign par_tx_tag   = out_tag_reg;
   assign par_done     = !req_wait_reg && !req_failed_reg;
   assign par_timeout  = timeout_reg;
   assign par_tx_en    = tx_en_reg;

@@ -17,6 +17,7 @@ module lk_sb (
     par_tx_ready,
     par_tx_opc,
     par_tx_req_n,
+    par_tx_tag,
     cap_tx_valid,
     cap_tx_ready,
     cap_tx_opc,
@@ -27,6 +28,7 @@ module lk_sb (
     rx_fin_cap,
     rx_cap_word,
     rx_stall,
+    rx_cap_restart,
     rx_lm_req,
     rx_lm_rsp,
     rx_lm_pmnak,
@@ -36,6 +38,7 @@ module lk_sb (
     rx_par_ack,
     rx_par_nak,
     rx_par_n,
+    rx_par_tag,
     ce_sb
 );
 
@@ -63,6 +66,7 @@ module lk_sb (
   output wire par_tx_ready;
   input wire [`LK_OPC_W-1:0] par_tx_opc;
   input wire [`LK_PAR_N_W-1:0] par_tx_req_n;
+  input wire [`LK_PAR_TAG_W-1:0] par_tx_tag;
 
   // Capability requests
   input wire cap_tx_valid;
@@ -79,6 +83,7 @@ module lk_sb (
   output wire rx_fin_cap;
   output wire [`LK_CAP_W-1:0] rx_cap_word;
   output wire rx_stall;
+  output wire rx_cap_restart;
   output wire rx_lm_req;
   output wire rx_lm_rsp;
   output wire rx_lm_pmnak;
@@ -88,10 +93,12 @@ module lk_sb (
   output wire rx_par_ack;
   output wire rx_par_nak;
   output wire [`LK_PAR_N_W-1:0] rx_par_n;
+  output wire [`LK_PAR_TAG_W-1:0] rx_par_tag;
   output wire ce_sb;
 
   localparam BODY_W = `LK_SB_W - 1;
   localparam PAYLOAD_LSB = `LK_SB_STACK + 1;
+  localparam PAR_FIELDS_W = `LK_PAR_TAG_LSB + `LK_PAR_TAG_W;
 
   // Build a message with even parity
   function [`LK_SB_W-1:0] sb_message;
@@ -106,36 +113,37 @@ module lk_sb (
   endfunction
 
   // Class buffers
-  reg                    lm_buf_valid_reg;
-  reg  [  `LK_OPC_W-1:0] lm_buf_opc_reg;
-  reg                    lm_buf_stack_reg;
-  reg  [`LK_STATE_W-1:0] lm_buf_state_reg;
-  reg                    par_buf_valid_reg;
-  reg  [  `LK_OPC_W-1:0] par_buf_opc_reg;
-  reg  [`LK_PAR_N_W-1:0] par_buf_n_reg;
-  reg                    stall_buf_valid_reg;
-  reg                    cap_buf_valid_reg;
-  reg  [  `LK_OPC_W-1:0] cap_buf_opc_reg;
-  reg  [  `LK_CAP_W-1:0] cap_buf_word_reg;
+  reg                      lm_buf_valid_reg;
+  reg  [    `LK_OPC_W-1:0] lm_buf_opc_reg;
+  reg                      lm_buf_stack_reg;
+  reg  [  `LK_STATE_W-1:0] lm_buf_state_reg;
+  reg                      par_buf_valid_reg;
+  reg  [    `LK_OPC_W-1:0] par_buf_opc_reg;
+  reg  [  `LK_PAR_N_W-1:0] par_buf_n_reg;
+  reg  [`LK_PAR_TAG_W-1:0] par_buf_tag_reg;
+  reg                      stall_buf_valid_reg;
+  reg                      cap_buf_valid_reg;
+  reg  [    `LK_OPC_W-1:0] cap_buf_opc_reg;
+  reg  [    `LK_CAP_W-1:0] cap_buf_word_reg;
 
   // Output register
-  reg                    out_valid_reg;
-  reg  [   `LK_SB_W-1:0] out_data_reg;
+  reg                      out_valid_reg;
+  reg  [     `LK_SB_W-1:0] out_data_reg;
 
   // Link management and parity share the top tier and take turns
-  reg                    par_first_reg;
+  reg                      par_first_reg;
 
-  wire                   lm_take;
-  wire                   par_take;
-  wire                   stall_take;
-  wire                   cap_take;
-  wire                   out_free;
-  wire                   load_lm;
-  wire                   load_par;
-  wire                   load_stall;
-  wire                   load_cap;
-  wire                   load_any;
-  reg  [   `LK_SB_W-1:0] load_data;
+  wire                     lm_take;
+  wire                     par_take;
+  wire                     stall_take;
+  wire                     cap_take;
+  wire                     out_free;
+  wire                     load_lm;
+  wire                     load_par;
+  wire                     load_stall;
+  wire                     load_cap;
+  wire                     load_any;
+  reg  [     `LK_SB_W-1:0] load_data;
 
   assign lm_tx_ready = !lm_buf_valid_reg;
   assign par_tx_ready = !par_buf_valid_reg;
@@ -167,8 +175,13 @@ module lk_sb (
         }
       );
     end else if (load_par) begin
-      load_data = sb_message(par_buf_opc_reg, 1'b0,
-                             {{(`LK_SB_PAYLOAD_W - `LK_PAR_N_W) {1'b0}}, par_buf_n_reg});
+      load_data = sb_message(
+        par_buf_opc_reg,
+        1'b0,
+        {
+          {(`LK_SB_PAYLOAD_W - PAR_FIELDS_W) {1'b0}}, par_buf_tag_reg, par_buf_n_reg
+        }
+      );
     end else if (load_stall) begin
       load_data = sb_message(`LK_OPC_ADV_STALL, 1'b0, {`LK_SB_PAYLOAD_W{1'b0}});
     end else begin
@@ -187,6 +200,7 @@ module lk_sb (
       par_buf_valid_reg   <= 1'b0;
       par_buf_opc_reg     <= {`LK_OPC_W{1'b0}};
       par_buf_n_reg       <= {`LK_PAR_N_W{1'b0}};
+      par_buf_tag_reg     <= {`LK_PAR_TAG_W{1'b0}};
       stall_buf_valid_reg <= 1'b0;
       cap_buf_valid_reg   <= 1'b0;
       cap_buf_opc_reg     <= {`LK_OPC_W{1'b0}};
@@ -205,6 +219,7 @@ module lk_sb (
         par_buf_valid_reg <= 1'b1;
         par_buf_opc_reg   <= par_tx_opc;
         par_buf_n_reg     <= par_tx_req_n;
+        par_buf_tag_reg   <= par_tx_tag;
       end else if (load_par) begin
         par_buf_valid_reg <= 1'b0;
       end
@@ -278,7 +293,7 @@ module lk_sb (
 
   always @(*) begin
     case (in_opc)
-      `LK_OPC_ADV_CAP, `LK_OPC_FIN_CAP, `LK_OPC_ADV_STALL, `LK_OPC_FIN_STALL,
+      `LK_OPC_ADV_CAP, `LK_OPC_FIN_CAP, `LK_OPC_ADV_STALL, `LK_OPC_FIN_STALL, `LK_OPC_CAP_RESTART,
             `LK_OPC_LM_REQ, `LK_OPC_LM_RSP, `LK_OPC_LM_PMNAK,
             `LK_OPC_PAR_REQ, `LK_OPC_PAR_ACK, `LK_OPC_PAR_NAK:
       in_opc_known = 1'b1;
@@ -289,41 +304,46 @@ module lk_sb (
   assign in_good = in_valid_reg && in_parity_ok && in_opc_known;
 
   // Decode into one-cycle pulses
-  reg                   rx_adv_cap_reg;
-  reg                   rx_fin_cap_reg;
-  reg [  `LK_CAP_W-1:0] rx_cap_word_reg;
-  reg                   rx_stall_reg;
-  reg                   rx_lm_req_reg;
-  reg                   rx_lm_rsp_reg;
-  reg                   rx_lm_pmnak_reg;
-  reg                   rx_lm_stack_reg;
-  reg [`LK_STATE_W-1:0] rx_lm_state_reg;
-  reg                   rx_par_req_reg;
-  reg                   rx_par_ack_reg;
-  reg                   rx_par_nak_reg;
-  reg [`LK_PAR_N_W-1:0] rx_par_n_reg;
-  reg                   ce_sb_reg;
+  reg                     rx_adv_cap_reg;
+  reg                     rx_fin_cap_reg;
+  reg [    `LK_CAP_W-1:0] rx_cap_word_reg;
+  reg                     rx_stall_reg;
+  reg                     rx_cap_restart_reg;
+  reg                     rx_lm_req_reg;
+  reg                     rx_lm_rsp_reg;
+  reg                     rx_lm_pmnak_reg;
+  reg                     rx_lm_stack_reg;
+  reg [  `LK_STATE_W-1:0] rx_lm_state_reg;
+  reg                     rx_par_req_reg;
+  reg                     rx_par_ack_reg;
+  reg                     rx_par_nak_reg;
+  reg [  `LK_PAR_N_W-1:0] rx_par_n_reg;
+  reg [`LK_PAR_TAG_W-1:0] rx_par_tag_reg;
+  reg                     ce_sb_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      rx_adv_cap_reg  <= 1'b0;
-      rx_fin_cap_reg  <= 1'b0;
-      rx_cap_word_reg <= {`LK_CAP_W{1'b0}};
-      rx_stall_reg    <= 1'b0;
-      rx_lm_req_reg   <= 1'b0;
-      rx_lm_rsp_reg   <= 1'b0;
-      rx_lm_pmnak_reg <= 1'b0;
-      rx_lm_stack_reg <= 1'b0;
-      rx_lm_state_reg <= {`LK_STATE_W{1'b0}};
-      rx_par_req_reg  <= 1'b0;
-      rx_par_ack_reg  <= 1'b0;
-      rx_par_nak_reg  <= 1'b0;
-      rx_par_n_reg    <= {`LK_PAR_N_W{1'b0}};
-      ce_sb_reg       <= 1'b0;
+      rx_adv_cap_reg     <= 1'b0;
+      rx_fin_cap_reg     <= 1'b0;
+      rx_cap_word_reg    <= {`LK_CAP_W{1'b0}};
+      rx_stall_reg       <= 1'b0;
+      rx_cap_restart_reg <= 1'b0;
+      rx_lm_req_reg      <= 1'b0;
+      rx_lm_rsp_reg      <= 1'b0;
+      rx_lm_pmnak_reg    <= 1'b0;
+      rx_lm_stack_reg    <= 1'b0;
+      rx_lm_state_reg    <= {`LK_STATE_W{1'b0}};
+      rx_par_req_reg     <= 1'b0;
+      rx_par_ack_reg     <= 1'b0;
+      rx_par_nak_reg     <= 1'b0;
+      rx_par_n_reg       <= {`LK_PAR_N_W{1'b0}};
+      rx_par_tag_reg     <= {`LK_PAR_TAG_W{1'b0}};
+      ce_sb_reg          <= 1'b0;
     end else begin
       rx_adv_cap_reg <= in_good && (in_opc == `LK_OPC_ADV_CAP);
       rx_fin_cap_reg <= in_good && (in_opc == `LK_OPC_FIN_CAP);
       rx_stall_reg <= in_good && ((in_opc == `LK_OPC_ADV_STALL) || (in_opc == `LK_OPC_FIN_STALL));
+      rx_cap_restart_reg <= in_good && (in_opc == `LK_OPC_CAP_RESTART);
       rx_lm_req_reg <= in_good && (in_opc == `LK_OPC_LM_REQ);
       rx_lm_rsp_reg <= in_good && (in_opc == `LK_OPC_LM_RSP);
       rx_lm_pmnak_reg <= in_good && (in_opc == `LK_OPC_LM_PMNAK);
@@ -337,23 +357,26 @@ module lk_sb (
         rx_lm_stack_reg <= in_data_reg[`LK_SB_STACK];
         rx_lm_state_reg <= in_data_reg[PAYLOAD_LSB+:`LK_STATE_W];
         rx_par_n_reg    <= in_data_reg[PAYLOAD_LSB+:`LK_PAR_N_W];
+        rx_par_tag_reg  <= in_data_reg[PAYLOAD_LSB+`LK_PAR_TAG_LSB+:`LK_PAR_TAG_W];
       end
     end
   end
 
-  assign rx_adv_cap  = rx_adv_cap_reg;
-  assign rx_fin_cap  = rx_fin_cap_reg;
-  assign rx_cap_word = rx_cap_word_reg;
-  assign rx_stall    = rx_stall_reg;
-  assign rx_lm_req   = rx_lm_req_reg;
-  assign rx_lm_rsp   = rx_lm_rsp_reg;
-  assign rx_lm_pmnak = rx_lm_pmnak_reg;
-  assign rx_lm_stack = rx_lm_stack_reg;
-  assign rx_lm_state = rx_lm_state_reg;
-  assign rx_par_req  = rx_par_req_reg;
-  assign rx_par_ack  = rx_par_ack_reg;
-  assign rx_par_nak  = rx_par_nak_reg;
-  assign rx_par_n    = rx_par_n_reg;
-  assign ce_sb       = ce_sb_reg;
+  assign rx_adv_cap     = rx_adv_cap_reg;
+  assign rx_fin_cap     = rx_fin_cap_reg;
+  assign rx_cap_word    = rx_cap_word_reg;
+  assign rx_stall       = rx_stall_reg;
+  assign rx_cap_restart = rx_cap_restart_reg;
+  assign rx_lm_req      = rx_lm_req_reg;
+  assign rx_lm_rsp      = rx_lm_rsp_reg;
+  assign rx_lm_pmnak    = rx_lm_pmnak_reg;
+  assign rx_lm_stack    = rx_lm_stack_reg;
+  assign rx_lm_state    = rx_lm_state_reg;
+  assign rx_par_req     = rx_par_req_reg;
+  assign rx_par_ack     = rx_par_ack_reg;
+  assign rx_par_nak     = rx_par_nak_reg;
+  assign rx_par_n       = rx_par_n_reg;
+  assign rx_par_tag     = rx_par_tag_reg;
+  assign ce_sb          = ce_sb_reg;
 
 endmodule
