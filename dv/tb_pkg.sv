@@ -16,5 +16,6 @@ package tb_pkg;
   `include "tb_tests_parity.svh"
   `include "tb_tests_link.svh"
   `include "tb_tests_review.svh"
+  `include "tb_tests_replay.svh"
   `include "tb_test_factory.svh"
 endpackage

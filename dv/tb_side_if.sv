@@ -60,4 +60,8 @@ interface tb_side_if (
   logic                  pready;
   logic                  pslverr;
   logic                  irq;
+
+  // Hits of the cover points that tests must reach, from the bound checkers
+  logic [31:0]           hits_nak_in_replay;
+  logic [31:0]           hits_trail_restart;
 endinterface

@@ -26,6 +26,8 @@ module tb_slot (
   logic                dut_pready;
   logic                dut_pslverr;
   logic                dut_irq;
+  logic [31:0]         hits_nak_in_replay;
+  logic [31:0]         hits_trail_restart;
 
   // Hold the adapter in reset while the partner stands in
   assign use_partner = env.use_partner;
@@ -113,4 +115,8 @@ module tb_slot (
   assign env.pready             = use_partner ? pt.pready : dut_pready;
   assign env.pslverr            = use_partner ? pt.pslverr : dut_pslverr;
   assign env.irq                = use_partner ? pt.irq : dut_irq;
+
+  // Cover point hits, driven by dv/checkers/tb_slot_hits.sv where the checkers are bound
+  assign env.hits_nak_in_replay = hits_nak_in_replay;
+  assign env.hits_trail_restart = hits_trail_restart;
 endmodule

@@ -24,7 +24,11 @@ module lk_adapter_chk (
     rx_ack_nak,
     par_rx_en,
     par_rx_n,
-    rx_par_block
+    rx_par_block,
+    r3_valid,
+    r3_lane_deliver,
+    m_flit0_lane_valid,
+    m_flit1_lane_valid
 );
   `include "lk_defs.vh"
 
@@ -52,6 +56,10 @@ module lk_adapter_chk (
   input logic par_rx_en;
   input logic [`LK_PAR_N_W-1:0] par_rx_n;
   input logic rx_par_block;
+  input logic r3_valid;
+  input logic [`LK_LANES-1:0] r3_lane_deliver;
+  input logic [`LK_LANES-1:0] m_flit0_lane_valid;
+  input logic [`LK_LANES-1:0] m_flit1_lane_valid;
 
   localparam int STREAM_BEATS = 32;
 
@@ -106,6 +114,19 @@ module lk_adapter_chk (
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (rst);
+
+  // The receive demultiplexer delivers whole flits or halves outside 68B format
+  function automatic logic half_pattern(input logic [`LK_LANES-1:0] lanes);
+    half_pattern = (lanes == 4'b0000) || (lanes == 4'b0011) || (lanes == 4'b1100) ||
+        (lanes == 4'b1111);
+  endfunction
+
+  a_rxdemux_halves_in :
+  assert property (r3_valid && cfg_fmt != `LK_FMT_68B |-> half_pattern(r3_lane_deliver));
+  a_rxdemux_halves0 :
+  assert property (cfg_fmt != `LK_FMT_68B |=> half_pattern(m_flit0_lane_valid));
+  a_rxdemux_halves1 :
+  assert property (cfg_fmt != `LK_FMT_68B |=> half_pattern(m_flit1_lane_valid));
 
   // Negotiated formats and modes
   c_fmt_raw :
@@ -180,6 +201,17 @@ module lk_adapter_chk (
   c_nak_in_replay :
   cover property (rx_ack_valid && rx_ack_nak && replay_busy);
 
+  // Count the same case for the tests that must reach it
+  logic [31:0] nak_in_replay_hits;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      nak_in_replay_hits <= '0;
+    end else if (rx_ack_valid && rx_ack_nak && replay_busy) begin
+      nak_in_replay_hits <= nak_in_replay_hits + 32'd1;
+    end
+  end
+
   // Received parity blocks per N
   c_rx_block_n1 :
   cover property (par_rx_en && rx_par_block && (par_rx_n == `LK_PAR_N1));
@@ -219,5 +251,9 @@ bind lk_adapter lk_adapter_chk u_lk_adapter_chk (
     .rx_ack_nak(rx_ack_nak),
     .par_rx_en(par_rx_en),
     .par_rx_n(par_rx_n),
-    .rx_par_block(rx_par_block)
+    .rx_par_block(rx_par_block),
+    .r3_valid(r3_valid),
+    .r3_lane_deliver(r3_lane_deliver),
+    .m_flit0_lane_valid(m_flit0_lane_valid),
+    .m_flit1_lane_valid(m_flit1_lane_valid)
 );

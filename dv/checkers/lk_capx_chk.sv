@@ -34,7 +34,11 @@ module lk_capx_chk (
     rx_adv_cap,
     pend_reg,
     keeping,
-    keep_age_reg
+    keep_age_reg,
+    raw_reset_entry,
+    rx_cap_restart,
+    restart_drop,
+    restart_pend_reg
 );
   `include "lk_defs.vh"
 
@@ -72,6 +76,10 @@ module lk_capx_chk (
   input logic pend_reg;
   input logic keeping;
   input logic [`LK_TICK_CNT_W-1:0] keep_age_reg;
+  input logic raw_reset_entry;
+  input logic rx_cap_restart;
+  input logic restart_drop;
+  input logic restart_pend_reg;
 
   logic [`LK_CAP_W+`LK_FMT_W+`LK_MUX_W+`LK_CREDIT_W+7:0] cfg_all;
 
@@ -103,7 +111,8 @@ module lk_capx_chk (
 
   a_cap_opc :
   assert property (@(posedge clk) disable iff (rst)
-      cap_tx_valid |-> ((cap_tx_opc == `LK_OPC_ADV_CAP) || (cap_tx_opc == `LK_OPC_FIN_CAP)));
+      cap_tx_valid |-> ((cap_tx_opc == `LK_OPC_ADV_CAP) || (cap_tx_opc == `LK_OPC_FIN_CAP) ||
+                        (cap_tx_opc == `LK_OPC_CAP_RESTART)));
 
   // Only a DP finalizes, and nothing is advertised while cap_hold is set
   a_fin_from_dp :
@@ -241,6 +250,40 @@ module lk_capx_chk (
   cover property (@(posedge clk) disable iff (rst)
       keeping && tick && (keep_age_reg == `LK_TIMEOUT_TICKS - 1));
 
+  // A restart is announced after reset and on every raw RESET entry, ahead of the next
+  // capability message, and a received one drops the kept advertisement
+  a_restart_after_reset :
+  assert property (@(posedge clk) rst |=> restart_pend_reg);
+
+  a_restart_on_entry :
+  assert property (@(posedge clk) disable iff (rst) raw_reset_entry |=> restart_pend_reg);
+
+  a_restart_word :
+  assert property (@(posedge clk) disable iff (rst)
+      (cap_tx_valid && (cap_tx_opc == `LK_OPC_CAP_RESTART)) |-> (cap_tx_word == '0));
+
+  a_restart_first :
+  assert property (@(posedge clk) disable iff (rst)
+      ($rose(
+      cap_tx_valid
+  ) && (cap_tx_opc != `LK_OPC_CAP_RESTART)) |-> !$past(
+      restart_pend_reg
+  ));
+
+  a_restart_offered :
+  assert property (@(posedge clk) disable iff (rst)
+      (restart_pend_reg && !cap_tx_valid) |=>
+      (cap_tx_valid && (cap_tx_opc == `LK_OPC_CAP_RESTART)));
+
+  a_restart_drop :
+  assert property (@(posedge clk) disable iff (rst) restart_drop |=> !pend_reg);
+
+  c_restart_drop :
+  cover property (@(posedge clk) disable iff (rst) restart_drop && pend_reg);
+
+  c_restart_running :
+  cover property (@(posedge clk) disable iff (rst) rx_cap_restart && running);
+
 endmodule
 
 bind lk_capx lk_capx_chk u_lk_capx_chk (
@@ -277,5 +320,9 @@ bind lk_capx lk_capx_chk u_lk_capx_chk (
     .rx_adv_cap(rx_adv_cap),
     .pend_reg(pend_reg),
     .keeping(keeping),
-    .keep_age_reg(keep_age_reg)
+    .keep_age_reg(keep_age_reg),
+    .raw_reset_entry(raw_reset_entry),
+    .rx_cap_restart(rx_cap_restart),
+    .restart_drop(restart_drop),
+    .restart_pend_reg(restart_pend_reg)
 );

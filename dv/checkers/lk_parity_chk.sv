@@ -11,15 +11,18 @@ module lk_parity_chk (
     par_tx_ready,
     par_tx_opc,
     par_tx_req_n,
+    par_tx_tag,
     rx_par_req,
     rx_par_ack,
     rx_par_nak,
+    rx_par_tag,
     par_done,
     par_timeout,
     par_tx_en,
     par_rx_en,
     par_rx_n,
     rx_par_beat_valid,
+    rx_par_beat,
     rx_par_block,
     rx_par_block_chunk,
     ce_parity
@@ -28,6 +31,8 @@ module lk_parity_chk (
 
   // The receive check logs three cycles after the block's beat
   localparam int LOG_DELAY = 3;
+  localparam int ACC_W = `LK_BEAT_BYTES;
+  localparam int BYTE_W = 8;
 
   input logic clk;
   input logic rst;
@@ -39,15 +44,18 @@ module lk_parity_chk (
   input logic par_tx_ready;
   input logic [`LK_OPC_W-1:0] par_tx_opc;
   input logic [`LK_PAR_N_W-1:0] par_tx_req_n;
+  input logic [`LK_PAR_TAG_W-1:0] par_tx_tag;
   input logic rx_par_req;
   input logic rx_par_ack;
   input logic rx_par_nak;
+  input logic [`LK_PAR_TAG_W-1:0] rx_par_tag;
   input logic par_done;
   input logic par_timeout;
   input logic par_tx_en;
   input logic par_rx_en;
   input logic [`LK_PAR_N_W-1:0] par_rx_n;
   input logic rx_par_beat_valid;
+  input logic [`LK_DATA_W-1:0] rx_par_beat;
   input logic rx_par_block;
   input logic [`LK_PHASE_W-1:0] rx_par_block_chunk;
   input logic ce_parity;
@@ -72,6 +80,8 @@ module lk_parity_chk (
   logic [`LK_TICK_CNT_W-1:0] wait_ticks_q;
   logic timeout_tick;
   logic chunk_aligned;
+  logic stale_answer;
+  logic answered_q;
 
   assign retrain = raw_state_sts == `LK_ST_RETRAIN;
   assign active = raw_state_sts == `LK_ST_ACTIVE;
@@ -127,6 +137,50 @@ module lk_parity_chk (
     end
   end
 
+  // Follow the request numbers: each retrain in which a request becomes due takes the next
+  // number, the first after reset being 0, and every copy of that request carries it. A copy
+  // of an earlier retrain's request that waited at the port counts for nothing.
+  logic issued_q;
+  logic req_due;
+  logic [`LK_PAR_TAG_W-1:0] cur_tag_q;
+  logic cur_sent_q;
+  logic answer_counts;
+
+  assign req_due = retrain && par_usable && !issued_q;
+  assign answer_counts = retrain && cur_sent_q && (rx_par_ack || rx_par_nak) &&
+      (rx_par_tag == cur_tag_q);
+  assign stale_answer = (rx_par_ack || rx_par_nak) && !answer_counts;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      issued_q   <= 1'b0;
+      cur_tag_q  <= '1;
+      cur_sent_q <= 1'b0;
+      answered_q <= 1'b0;
+    end else begin
+      issued_q <= retrain && (issued_q || par_usable);
+      if (req_due) cur_tag_q <= cur_tag_q + 1'b1;
+      cur_sent_q <= retrain && !req_due && (cur_sent_q || (req_taken && (par_tx_tag == cur_tag_q)));
+      answered_q <= retrain && (answered_q || (answer_counts && !par_done));
+    end
+  end
+
+  a_req_tag :
+  assert property (@(posedge clk) disable iff (rst)
+      (req_fresh && retrain && issued_q) |-> (par_tx_tag == cur_tag_q));
+
+  // An answer without the number of a sent request of this retrain changes nothing
+  a_stale_dropped :
+  assert property (@(posedge clk) disable iff (rst)
+      (retrain && !par_done && stale_answer) |=> (!par_done && !$rose(par_tx_en)));
+
+  a_tx_en_tag :
+  assert property (@(posedge clk) disable iff (rst) $rose(par_tx_en) |-> $past(answer_counts));
+
+  // An answered request never times out
+  a_answered_no_timeout :
+  assert property (@(posedge clk) disable iff (rst) answered_q |-> !par_timeout);
+
   // Sideband handshake
   a_tx_hold :
   assert property (@(posedge clk) disable iff (rst)
@@ -134,6 +188,8 @@ module lk_parity_chk (
       par_tx_opc
   ) && $stable(
       par_tx_req_n
+  ) && $stable(
+      par_tx_tag
   )));
 
   a_tx_opc :
@@ -246,6 +302,60 @@ module lk_parity_chk (
       rx_par_beat_valid && rx_par_block, LOG_DELAY
   ));
 
+  // Receive check against the specification's parity of the received stream
+  // Bit 0 of block byte k is the XOR of every data bit at a block offset congruent to k
+  // modulo 64N, and bits 7 to 1 are zero. The model takes a beat one cycle after the unit
+  // sees it, with the registered raw status of that cycle, as the unit's own accumulator does.
+  logic beat_valid_q;
+  logic beat_block_q;
+  logic [`LK_PHASE_W-1:0] beat_chunk_q;
+  logic [`LK_DATA_W-1:0] beat_q;
+  logic [ACC_W-1:0] model_acc_q;
+  logic [ACC_W-1:0] model_before;
+  logic [ACC_W-1:0] model_after;
+  logic block_mismatch;
+  logic block_mismatch_q;
+  logic block_mismatch_qq;
+  int block_bytes;
+
+  always_ff @(posedge clk) begin
+    beat_valid_q <= !rst && rx_par_beat_valid;
+    beat_block_q <= rx_par_block;
+    beat_chunk_q <= rx_par_block_chunk;
+    if (rx_par_beat_valid) beat_q <= rx_par_beat;
+  end
+
+  always_comb begin
+    int first;
+    int last;
+    block_bytes = 64 * ((par_rx_n == `LK_PAR_N1) ? 1 : ((par_rx_n == `LK_PAR_N2) ? 2 : 4));
+    first = beat_block_q ? int'(beat_chunk_q) * `LK_CHUNK_BYTES : ACC_W;
+    last = beat_block_q ? first + block_bytes : ACC_W;
+    model_before = model_acc_q;
+    model_after = '0;
+    block_mismatch = 1'b0;
+    for (int b = 0; b < ACC_W; b++) begin
+      if (b < first) model_before[b%block_bytes] ^= ^beat_q[b*BYTE_W+:BYTE_W];
+      if (b >= last) model_after[b%block_bytes] ^= ^beat_q[b*BYTE_W+:BYTE_W];
+    end
+    for (int b = 0; b < ACC_W; b++) begin
+      if ((b >= first) && (b < last) &&
+          (beat_q[b*BYTE_W+:BYTE_W] != {7'd0, model_before[b%block_bytes]}))
+        block_mismatch = 1'b1;
+    end
+    block_mismatch = block_mismatch && beat_valid_q && beat_block_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || !raw_active) model_acc_q <= '0;
+    else if (beat_valid_q) model_acc_q <= beat_block_q ? model_after : model_before;
+    block_mismatch_q  <= !rst && block_mismatch;
+    block_mismatch_qq <= !rst && block_mismatch_q;
+  end
+
+  a_rx_log_exact :
+  assert property (@(posedge clk) disable iff (rst) ce_parity == block_mismatch_qq);
+
   // Quiet outputs after reset
   a_reset_quiet :
   assert property (@(posedge clk)
@@ -279,6 +389,9 @@ module lk_parity_chk (
   c_mismatch :
   cover property (@(posedge clk) disable iff (rst) ce_parity);
 
+  c_stale_dropped :
+  cover property (@(posedge clk) disable iff (rst) retrain && !par_done && stale_answer);
+
 endmodule
 
 bind lk_parity lk_parity_chk u_lk_parity_chk (
@@ -292,15 +405,18 @@ bind lk_parity lk_parity_chk u_lk_parity_chk (
     .par_tx_ready(par_tx_ready),
     .par_tx_opc(par_tx_opc),
     .par_tx_req_n(par_tx_req_n),
+    .par_tx_tag(par_tx_tag),
     .rx_par_req(rx_par_req),
     .rx_par_ack(rx_par_ack),
     .rx_par_nak(rx_par_nak),
+    .rx_par_tag(rx_par_tag),
     .par_done(par_done),
     .par_timeout(par_timeout),
     .par_tx_en(par_tx_en),
     .par_rx_en(par_rx_en),
     .par_rx_n(par_rx_n),
     .rx_par_beat_valid(rx_par_beat_valid),
+    .rx_par_beat(rx_par_beat),
     .rx_par_block(rx_par_block),
     .rx_par_block_chunk(rx_par_block_chunk),
     .ce_parity(ce_parity)

@@ -3,7 +3,6 @@
 module lk_rxdemux_chk (
     input logic       clk,
     input logic       rst,
-    input logic [2:0] cfg_fmt,
     input logic [1:0] cfg_mux,
     input logic [1:0] cfg_local_limit,
     input logic [1:0] cfg_stack_en,
@@ -24,11 +23,6 @@ module lk_rxdemux_chk (
 
   assign steer0 = r3_valid ? (r3_lane_deliver & ~r3_lane_stack & {4{cfg_stack_en[0]}}) : 4'b0000;
   assign steer1 = r3_valid ? (r3_lane_deliver & r3_lane_stack & {4{cfg_stack_en[1]}}) : 4'b0000;
-
-  function automatic logic half_pattern(input logic [3:0] lanes);
-    half_pattern = (lanes == 4'b0000) || (lanes == 4'b0011) || (lanes == 4'b1100) ||
-        (lanes == 4'b1111);
-  endfunction
 
   default clocking cb @(posedge clk);
   endclocking
@@ -61,14 +55,6 @@ module lk_rxdemux_chk (
   a_steer1 :
   assert property (1'b1 |=> m_flit1_lane_valid == $past(steer1));
 
-  // Flit formats deliver whole flits or halves
-  a_halves_in :
-  assert property (r3_valid && cfg_fmt != `LK_FMT_68B |-> half_pattern(r3_lane_deliver));
-  a_halves0 :
-  assert property (cfg_fmt != `LK_FMT_68B |=> half_pattern(m_flit0_lane_valid));
-  a_halves1 :
-  assert property (cfg_fmt != `LK_FMT_68B |=> half_pattern(m_flit1_lane_valid));
-
   // Slot rule reports need a slot and a rule
   a_ue_needs_unit :
   assert property (ue_slot_rule |-> $past(r3_valid));
@@ -82,7 +68,6 @@ endmodule
 bind lk_rxdemux lk_rxdemux_chk u_lk_rxdemux_chk (
     .clk               (clk),
     .rst               (rst),
-    .cfg_fmt           (cfg_fmt),
     .cfg_mux           (cfg_mux),
     .cfg_local_limit   (cfg_local_limit),
     .cfg_stack_en      (cfg_stack_en),

@@ -17,6 +17,7 @@ module lk_sb_chk (
     par_tx_ready,
     par_tx_opc,
     par_tx_req_n,
+    par_tx_tag,
     cap_tx_valid,
     cap_tx_ready,
     cap_tx_opc,
@@ -26,6 +27,7 @@ module lk_sb_chk (
     rx_adv_cap,
     rx_fin_cap,
     rx_stall,
+    rx_cap_restart,
     rx_lm_req,
     rx_lm_rsp,
     rx_lm_pmnak,
@@ -33,6 +35,7 @@ module lk_sb_chk (
     rx_par_ack,
     rx_par_nak,
     rx_par_n,
+    rx_par_tag,
     ce_sb,
     lm_buf_valid_reg,
     par_buf_valid_reg,
@@ -60,6 +63,7 @@ module lk_sb_chk (
   input logic par_tx_ready;
   input logic [`LK_OPC_W-1:0] par_tx_opc;
   input logic [`LK_PAR_N_W-1:0] par_tx_req_n;
+  input logic [`LK_PAR_TAG_W-1:0] par_tx_tag;
   input logic cap_tx_valid;
   input logic cap_tx_ready;
   input logic [`LK_OPC_W-1:0] cap_tx_opc;
@@ -69,6 +73,7 @@ module lk_sb_chk (
   input logic rx_adv_cap;
   input logic rx_fin_cap;
   input logic rx_stall;
+  input logic rx_cap_restart;
   input logic rx_lm_req;
   input logic rx_lm_rsp;
   input logic rx_lm_pmnak;
@@ -76,6 +81,7 @@ module lk_sb_chk (
   input logic rx_par_ack;
   input logic rx_par_nak;
   input logic [`LK_PAR_N_W-1:0] rx_par_n;
+  input logic [`LK_PAR_TAG_W-1:0] rx_par_tag;
   input logic ce_sb;
   input logic lm_buf_valid_reg;
   input logic par_buf_valid_reg;
@@ -87,19 +93,20 @@ module lk_sb_chk (
 
   function automatic logic opc_known(logic [`LK_OPC_W-1:0] opc);
     return (opc == `LK_OPC_ADV_CAP) || (opc == `LK_OPC_FIN_CAP) || (opc == `LK_OPC_ADV_STALL) ||
-        (opc == `LK_OPC_FIN_STALL) || (opc == `LK_OPC_LM_REQ) || (opc == `LK_OPC_LM_RSP) ||
-        (opc == `LK_OPC_LM_PMNAK) || (opc == `LK_OPC_PAR_REQ) || (opc == `LK_OPC_PAR_ACK) ||
-        (opc == `LK_OPC_PAR_NAK);
+        (opc == `LK_OPC_FIN_STALL) || (opc == `LK_OPC_CAP_RESTART) || (opc == `LK_OPC_LM_REQ) ||
+        (opc == `LK_OPC_LM_RSP) || (opc == `LK_OPC_LM_PMNAK) || (opc == `LK_OPC_PAR_REQ) ||
+        (opc == `LK_OPC_PAR_ACK) || (opc == `LK_OPC_PAR_NAK);
   endfunction
 
   logic in_good;
-  logic [9:0] rx_pulses;
+  logic [10:0] rx_pulses;
 
   assign in_good = s_sb_valid && !(^s_sb_data) && opc_known(s_sb_data[`LK_SB_OPC]);
   assign rx_pulses = {
     rx_adv_cap,
     rx_fin_cap,
     rx_stall,
+    rx_cap_restart,
     rx_lm_req,
     rx_lm_rsp,
     rx_lm_pmnak,
@@ -142,6 +149,8 @@ module lk_sb_chk (
       par_tx_opc
   ) && $stable(
       par_tx_req_n
+  ) && $stable(
+      par_tx_tag
   )));
 
   a_cap_hold :
@@ -170,7 +179,8 @@ module lk_sb_chk (
 
   a_cap_opc :
   assert property (@(posedge clk) disable iff (rst)
-      cap_tx_valid |-> ((cap_tx_opc == `LK_OPC_ADV_CAP) || (cap_tx_opc == `LK_OPC_FIN_CAP)));
+      cap_tx_valid |-> ((cap_tx_opc == `LK_OPC_ADV_CAP) || (cap_tx_opc == `LK_OPC_FIN_CAP) ||
+                        (cap_tx_opc == `LK_OPC_CAP_RESTART)));
 
   // Class priority at the output register
   a_prio_stall :
@@ -192,7 +202,7 @@ module lk_sb_chk (
 
   a_rx_good :
   assert property (@(posedge clk) disable iff (rst)
-      in_good |-> ##2 ((rx_pulses != 10'd0) && !ce_sb));
+      in_good |-> ##2 ((rx_pulses != 11'd0) && !ce_sb));
 
   a_rx_bad :
   assert property (@(posedge clk) disable iff (rst) (s_sb_valid && !in_good) |-> ##2 ce_sb);
@@ -203,13 +213,25 @@ module lk_sb_chk (
       s_sb_data[`LK_SB_STACK+1+:`LK_PAR_N_W], 2
   )));
 
+  a_rx_par_tag :
+  assert property (@(posedge clk) disable iff (rst)
+      (in_good && ((s_sb_data[`LK_SB_OPC] == `LK_OPC_PAR_REQ) ||
+                   (s_sb_data[`LK_SB_OPC] == `LK_OPC_PAR_ACK) ||
+                   (s_sb_data[`LK_SB_OPC] == `LK_OPC_PAR_NAK))) |-> ##2 (rx_par_tag == $past(
+      s_sb_data[`LK_SB_STACK+1+`LK_PAR_TAG_LSB+:`LK_PAR_TAG_W], 2
+  )));
+
+  a_rx_restart :
+  assert property (@(posedge clk) disable iff (rst)
+      (in_good && (s_sb_data[`LK_SB_OPC] == `LK_OPC_CAP_RESTART)) |-> ##2 rx_cap_restart);
+
   a_rx_idle :
-  assert property (@(posedge clk) disable iff (rst) !s_sb_valid |-> ##2 (rx_pulses == 10'd0));
+  assert property (@(posedge clk) disable iff (rst) !s_sb_valid |-> ##2 (rx_pulses == 11'd0));
 
   // Quiet outputs in reset and in the first cycle after it
   a_reset_quiet :
   assert property (@(posedge clk)
-      rst |=> (!m_sb_valid && (rx_pulses == 10'd0) && lm_tx_ready && par_tx_ready &&
+      rst |=> (!m_sb_valid && (rx_pulses == 11'd0) && lm_tx_ready && par_tx_ready &&
                cap_tx_ready && stall_tx_ready));
 
   // Queue every taken request per class, oldest first
@@ -255,7 +277,7 @@ module lk_sb_chk (
     lm_tx_valid && lm_tx_ready
   };
   assign take_msg[0] = message(lm_tx_opc, lm_tx_stack, {52'd0, lm_tx_state});
-  assign take_msg[1] = message(par_tx_opc, 1'b0, {54'd0, par_tx_req_n});
+  assign take_msg[1] = message(par_tx_opc, 1'b0, {46'd0, par_tx_tag, par_tx_req_n});
   assign take_msg[2] = message(`LK_OPC_ADV_STALL, 1'b0, 56'd0);
   assign take_msg[3] = message(cap_tx_opc, 1'b0, {32'd0, cap_tx_word});
   assign sent = m_sb_valid && m_sb_ready;
@@ -337,6 +359,13 @@ module lk_sb_chk (
   c_dropped :
   cover property (@(posedge clk) disable iff (rst) ce_sb);
 
+  c_restart_sent :
+  cover property (@(posedge clk) disable iff (rst)
+      m_sb_valid && m_sb_ready && (m_sb_data[`LK_SB_OPC] == `LK_OPC_CAP_RESTART));
+
+  c_restart_received :
+  cover property (@(posedge clk) disable iff (rst) rx_cap_restart);
+
 endmodule
 
 bind lk_sb lk_sb_chk u_lk_sb_chk (
@@ -356,6 +385,7 @@ bind lk_sb lk_sb_chk u_lk_sb_chk (
     .par_tx_ready(par_tx_ready),
     .par_tx_opc(par_tx_opc),
     .par_tx_req_n(par_tx_req_n),
+    .par_tx_tag(par_tx_tag),
     .cap_tx_valid(cap_tx_valid),
     .cap_tx_ready(cap_tx_ready),
     .cap_tx_opc(cap_tx_opc),
@@ -365,6 +395,7 @@ bind lk_sb lk_sb_chk u_lk_sb_chk (
     .rx_adv_cap(rx_adv_cap),
     .rx_fin_cap(rx_fin_cap),
     .rx_stall(rx_stall),
+    .rx_cap_restart(rx_cap_restart),
     .rx_lm_req(rx_lm_req),
     .rx_lm_rsp(rx_lm_rsp),
     .rx_lm_pmnak(rx_lm_pmnak),
@@ -372,6 +403,7 @@ bind lk_sb lk_sb_chk u_lk_sb_chk (
     .rx_par_ack(rx_par_ack),
     .rx_par_nak(rx_par_nak),
     .rx_par_n(rx_par_n),
+    .rx_par_tag(rx_par_tag),
     .ce_sb(ce_sb),
     .lm_buf_valid_reg(lm_buf_valid_reg),
     .par_buf_valid_reg(par_buf_valid_reg),

@@ -33,13 +33,12 @@ module lk_txarb_chk (
     input logic [3:0] queue_count1,
     input logic [2:0] head_count0,
     input logic [2:0] head_count1,
-    input logic [2:0] pop_count0,
-    input logic [2:0] pop_count1,
+    input logic [4:0] pop_onehot0,
+    input logic [4:0] pop_onehot1,
     input logic t1_valid,
     input logic [2047:0] t1_data,
     input logic [7:0] t1_kind,
     input logic [3:0] t1_stack,
-    input logic t1_sep,
     input logic t1_payload,
     input logic [1:0] t1_unit_stack,
     input logic issue_payload,
@@ -112,7 +111,6 @@ module lk_txarb_chk (
   logic [2047:0] t1_data_q;
   logic [7:0] t1_kind_q;
   logic [3:0] t1_stack_q;
-  logic t1_sep_q;
   logic t1_same;
   logic [1:0] issue_count;
   logic [1:0] open_q;
@@ -144,6 +142,19 @@ module lk_txarb_chk (
   logic replay_busy_q;
   logic block_due;
   logic tail_due;
+
+  // Read the pop counts from their one-hot form
+  logic [2:0] pop_count0;
+  logic [2:0] pop_count1;
+
+  always_comb begin
+    pop_count0 = 3'd0;
+    pop_count1 = 3'd0;
+    for (int i = 1; i < 5; i++) begin
+      if (pop_onehot0[i]) pop_count0 = 3'(i);
+      if (pop_onehot1[i]) pop_count1 = 3'(i);
+    end
+  end
 
   assign fmt_68b = (cfg_fmt == FMT_68B);
   assign fmt_raw = (cfg_fmt == FMT_RAW);
@@ -327,11 +338,18 @@ module lk_txarb_chk (
   // Word contents
   a_nop_word :
   assert property (@(posedge clk) disable iff (rst) new_word && word_nop |->
-      (t1_stack == 4'b0) && (t1_data == '0) && !t1_sep &&
+      (t1_stack == 4'b0) && (t1_data == '0) &&
       ((t1_kind == {4{KIND_FILL}}) || (t1_kind == {4{KIND_ACKNOP}})))
   else begin
     failures++;
     $error("lk_txarb: NOP word with data, stack or mixed kinds");
+  end
+
+  a_idle_zero :
+  assert property (@(posedge clk) disable iff (rst) !rst_q && !t1_valid |-> t1_data == '0)
+  else begin
+    failures++;
+    $error("lk_txarb: T1 data not zero while T1 is empty");
   end
 
   a_fill_lanes_zero :
@@ -346,10 +364,10 @@ module lk_txarb_chk (
   end
 
   a_no_raw_nop :
-  assert property (@(posedge clk) disable iff (rst) new_word && fmt_raw |-> word_payload && !t1_sep)
+  assert property (@(posedge clk) disable iff (rst) new_word && fmt_raw |-> word_payload)
   else begin
     failures++;
-    $error("lk_txarb: NOP or separator in raw format");
+    $error("lk_txarb: NOP in raw format");
   end
 
   a_whole_flit :
@@ -366,11 +384,10 @@ module lk_txarb_chk (
     t1_data_q  <= t1_data;
     t1_kind_q  <= t1_kind;
     t1_stack_q <= t1_stack;
-    t1_sep_q   <= t1_sep;
   end
 
   assign t1_same = (t1_valid == t1_valid_q) && (t1_kind == t1_kind_q) &&
-      (t1_stack == t1_stack_q) && (t1_sep == t1_sep_q) && (!t1_valid || t1_data == t1_data_q);
+      (t1_stack == t1_stack_q) && (!t1_valid || t1_data == t1_data_q);
 
   a_t1_hold :
   assert property (@(posedge clk) disable iff (rst) hold_q && !rst_q |-> t1_same)
@@ -499,13 +516,6 @@ module lk_txarb_chk (
     $error("lk_txarb: stack 1 ready with fewer than 34 data chunks before a parity block");
   end
 
-  a_sep_payload :
-  assert property (@(posedge clk) disable iff (rst) t1_sep |-> t1_valid && word_payload)
-  else begin
-    failures++;
-    $error("lk_txarb: separator on a NOP word");
-  end
-
   // Queue occupancy
   a_queue0_bound :
   assert property (@(posedge clk) disable iff (rst) queue_count0 <= 4'd8)
@@ -533,6 +543,13 @@ module lk_txarb_chk (
   else begin
     failures++;
     $error("lk_txarb: stack 1 queue underflow");
+  end
+
+  a_pop_onehot :
+  assert property (@(posedge clk) disable iff (rst) $onehot(pop_onehot0) && $onehot(pop_onehot1))
+  else begin
+    failures++;
+    $error("lk_txarb: pop count one-hot %b %b", pop_onehot0, pop_onehot1);
   end
 
   // Ready is registered, never offered during or right after reset
@@ -729,6 +746,45 @@ module lk_txarb_chk (
     $error("lk_txarb: stack 1 lane left its queue out of order or with other data");
   end
 
+  // Every payload lane of a new word carries the head lane that control placed there
+  // The head lanes of the cycle that issued the word are taken in lane order, stack by stack, so
+  // the data slices are checked against the kinds and stacks of the word.
+  logic [2047:0] head_data0_q;
+  logic [2047:0] head_data1_q;
+  logic [2047:0] word_expect;
+  int word_taken0;
+  int word_taken1;
+
+  always_ff @(posedge clk) begin
+    head_data0_q <= head_data0;
+    head_data1_q <= head_data1;
+  end
+
+  always_comb begin
+    word_taken0 = 0;
+    word_taken1 = 0;
+    word_expect = '0;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (t1_kind[2*lane+:2] == KIND_PAYLOAD) begin
+        if (t1_stack[lane]) begin
+          word_expect[512*lane+:512] = head_data1_q[512*word_taken1+:512];
+          word_taken1++;
+        end else begin
+          word_expect[512*lane+:512] = head_data0_q[512*word_taken0+:512];
+          word_taken0++;
+        end
+      end
+    end
+  end
+
+  a_word_data :
+  assert property (@(posedge clk) disable iff (rst) new_word && word_payload |->
+      t1_data == word_expect)
+  else begin
+    failures++;
+    $error("lk_txarb: word data differs from the head lanes that were placed");
+  end
+
   // Head counts, their one-hot copies and the readies are exact
   a_head_count0 :
   assert property (@(posedge clk) disable iff (rst)
@@ -902,29 +958,28 @@ bind lk_txarb lk_txarb_chk u_lk_txarb_chk (
     .queue_count1      (u_queue1.count_reg),
     .head_count0       (head_count0),
     .head_count1       (head_count1),
-    .pop_count0        (pop_count0),
-    .pop_count1        (pop_count1),
+    .pop_onehot0       (u_ctl.pop_onehot0),
+    .pop_onehot1       (u_ctl.pop_onehot1),
     .t1_valid          (t1_valid),
     .t1_data           (t1_data),
     .t1_kind           (t1_kind),
     .t1_stack          (t1_stack),
-    .t1_sep            (t1_sep),
-    .t1_payload        (t1_payload_reg),
-    .t1_unit_stack     (t1_unit_stack_reg),
-    .issue_payload     (issue_payload),
-    .issue_acknop      (issue_acknop),
-    .issue_fill        (issue_fill),
-    .ack_inflight      (ack_inflight_reg),
+    .t1_payload        (u_ctl.t1_payload_reg),
+    .t1_unit_stack     (u_ctl.t1_unit_stack_reg),
+    .issue_payload     (u_ctl.issue_payload),
+    .issue_acknop      (u_ctl.issue_acknop),
+    .issue_fill        (u_ctl.issue_fill),
+    .ack_inflight      (u_ctl.ack_inflight_reg),
     .credit_loaded     (u_credit.config_seen_reg),
     .credit_sum        (u_credit.sum),
     .credit_limit      (u_credit.initial_units),
     .credit_ok         (credit_ok),
-    .fill_ok           (fill_ok_int),
+    .fill_ok           (fill_ok),
     .raw_active        (raw_active),
     .arb_fmt_68b       (fmt_68b),
     .stack_tx_drain    (stack_tx_drain),
     .port_pause        (port_pause),
-    .port_change       (port_change),
+    .port_change       (u_ctl.port_change),
     .s_flit0_data      (s_flit0_data),
     .s_flit1_data      (s_flit1_data),
     .head_data0        (head_data0),

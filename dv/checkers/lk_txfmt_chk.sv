@@ -23,16 +23,12 @@ module lk_txfmt_chk (
     drain,
     gb_need_fill,
     tx_ack_done,
-    refund_valid,
     par_on,
     par_left,
     block_now,
     block_start,
     block_chunks,
     unit_chunks,
-    res_par_low,
-    obuf_par_head,
-    obuf_par_tail,
     shift_hot,
     ahead
 );
@@ -65,16 +61,12 @@ module lk_txfmt_chk (
   input logic drain;
   input logic gb_need_fill;
   input logic tx_ack_done;
-  input logic refund_valid;
   input logic par_on;
   input logic [14:0] par_left;
   input logic block_now;
   input logic [5:0] block_start;
   input logic [4:0] block_chunks;
   input logic [5:0] unit_chunks;
-  input logic [4:0] res_par_low;
-  input logic [4:0] obuf_par_head;
-  input logic [4:0] obuf_par_tail;
   input logic [`LK_CHUNKS-1:0] shift_hot;
   input logic [`LK_68B_GROUP_CHUNKS-1:0] ahead;
 
@@ -162,9 +154,6 @@ module lk_txfmt_chk (
   assert property (@(posedge clk) disable iff (rst)
       !raw_active |=> !m_raw_valid && !tx_ack_done && !t3_valid && res_chunks == 0);
 
-  a_refund_only_down :
-  assert property (@(posedge clk) disable iff (rst) refund_valid |-> !$past(raw_active));
-
   // NOP lanes from T2 have an all-zero body
   a_nop_body_zero :
   assert property (@(posedge clk) disable iff (rst)
@@ -207,16 +196,6 @@ module lk_txfmt_chk (
   a_gap_range :
   assert property (@(posedge clk) disable iff (rst) par_left <= 15'd16384);
 
-  // Only one block is in flight
-  a_one_block :
-  assert property (@(posedge clk) disable iff (rst)
-      ((res_par_low != 0) + (obuf_par_head != 0) +
-       (obuf_par_tail != 0) + (consume && block_now)) <= 1);
-
-  // Parity chunks never outnumber the residue
-  a_res_par_inside :
-  assert property (@(posedge clk) disable iff (rst) res_par_low <= res_chunks);
-
 endmodule
 
 bind lk_txfmt lk_txfmt_chk u_lk_txfmt_chk (
@@ -232,26 +211,22 @@ bind lk_txfmt lk_txfmt_chk u_lk_txfmt_chk (
     .m_raw_valid  (m_raw_valid),
     .m_raw_ready  (m_raw_ready),
     .m_raw_data   (m_raw_data),
-    .t3_valid     (t3_valid_reg),
-    .t3_image     (t3_image_reg),
-    .obuf_count   (u_gearbox.obuf_count_reg),
-    .obuf_write   (u_gearbox.obuf_write),
-    .res_chunks   (u_gearbox.res_chunks_reg),
-    .res_must     (u_gearbox.res_must_reg),
+    .t3_valid     (u_asm.t3_valid_reg),
+    .t3_image     (u_asm.t3_image_reg),
+    .obuf_count   (u_gearbox.u_ctl.obuf_count_reg),
+    .obuf_write   (u_gearbox.u_ctl.obuf_write),
+    .res_chunks   (u_gearbox.u_ctl.res_chunks_reg),
+    .res_must     (u_gearbox.u_ctl.res_must_reg),
     .consume      (u_gearbox.consume),
     .drain        (u_gearbox.drain),
     .gb_need_fill (gb_need_fill),
     .tx_ack_done  (tx_ack_done),
-    .refund_valid (refund_valid),
-    .par_on       (u_gearbox.par_on),
-    .par_left     (u_gearbox.par_left_reg),
-    .block_now    (u_gearbox.block_now_reg),
-    .block_start  (u_gearbox.block_start_reg),
-    .block_chunks (u_gearbox.block_chunks),
-    .unit_chunks  (u_gearbox.unit_chunks),
-    .res_par_low  (u_gearbox.res_par_low_reg),
-    .obuf_par_head(u_gearbox.obuf_par_head),
-    .obuf_par_tail(u_gearbox.obuf_par_tail),
-    .shift_hot    (u_gearbox.shift_hot_reg),
-    .ahead        (u_gearbox.ahead_reg)
+    .par_on       (u_gearbox.u_ctl.par_on),
+    .par_left     (u_gearbox.u_ctl.par_left_reg),
+    .block_now    (u_gearbox.u_ctl.block_now_reg),
+    .block_start  (u_gearbox.u_ctl.block_start_reg),
+    .block_chunks (u_gearbox.u_ctl.block_chunks),
+    .unit_chunks  (u_gearbox.u_ctl.unit_chunks),
+    .shift_hot    (u_gearbox.g_slice[0].u_slice.shift_hot_reg),
+    .ahead        (u_gearbox.g_slice[0].u_slice.ahead_reg)
 );

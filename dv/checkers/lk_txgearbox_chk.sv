@@ -1,31 +1,68 @@
-// Transmit gearbox cover points
+// Transmit gearbox checker
 
 module lk_txgearbox_chk (
     clk,
     rst,
     raw_active,
     consume,
+    drain,
     fmt_68b,
+    par_on,
     par_n1,
     par_n2,
     block_now_reg,
+    block_start_reg,
     block_chunks,
+    res_chunks_reg,
+    res_block_reg,
+    obuf_count_reg,
+    obuf_load,
+    obuf_pop,
     ahead_reg,
-    shift_hot_reg
+    shift_hot_reg,
+    slice_fmt,
+    slice_block_now,
+    slice_ahead,
+    slice_shift_hot,
+    slice_block_sel,
+    slice_unit_sel
 );
   `include "lk_defs.vh"
+
+  localparam int Slices = `LK_GB_SLICES;
+  localparam int UnitChunks = `LK_68B_GROUP_CHUNKS;
+  localparam int WinChunks = 3 * `LK_CHUNKS;
+  localparam int SelW = WinChunks * UnitChunks;
+  // Format and parity flops of a slice: fmt_68b, par_on, par_n1, par_n2
+  localparam int FmtW = 4;
+  localparam logic [5:0] ResBeat = 6'd16;
+  localparam logic [1:0] ObufFull = 2'd2;
 
   input logic clk;
   input logic rst;
   input logic raw_active;
   input logic consume;
+  input logic drain;
   input logic fmt_68b;
+  input logic par_on;
   input logic par_n1;
   input logic par_n2;
   input logic block_now_reg;
+  input logic [5:0] block_start_reg;
   input logic [4:0] block_chunks;
-  input logic [`LK_68B_GROUP_CHUNKS-1:0] ahead_reg;
+  input logic [5:0] res_chunks_reg;
+  input logic res_block_reg;
+  input logic [1:0] obuf_count_reg;
+  input logic [1:0] obuf_load;
+  input logic obuf_pop;
+  input logic [UnitChunks-1:0] ahead_reg;
   input logic [`LK_CHUNKS-1:0] shift_hot_reg;
+  input logic [Slices*FmtW-1:0] slice_fmt;
+  input logic [Slices-1:0] slice_block_now;
+  input logic [Slices*UnitChunks-1:0] slice_ahead;
+  input logic [Slices*`LK_CHUNKS-1:0] slice_shift_hot;
+  input logic [Slices*WinChunks-1:0] slice_block_sel;
+  input logic [Slices*SelW-1:0] slice_unit_sel;
 
   logic [3:0] shift;
   logic [3:0] phase;
@@ -33,6 +70,12 @@ module lk_txgearbox_chk (
   logic block_before;
   logic split_seen_reg;
   logic split_then_down_reg;
+  logic block_in_beat;
+  logic beat_block;
+  logic [4:0] res_par_low_reg;
+  logic [1:0] obuf_block_reg;
+  logic obuf_head_block;
+  logic obuf_tail_block;
 
   // Find the chunk where the placed unit starts
   // A block ahead of the unit moves the unit behind it. Only a 68B group can
@@ -59,9 +102,68 @@ module lk_txgearbox_chk (
     end
   end
 
+  // Follow the parity chunks through the residue and the output buffer
+  // The gearbox keeps only a flag for a block in the low residue beat, so
+  // the model keeps its size and which buffered beat holds a block.
+  assign block_in_beat = block_now_reg && (block_start_reg < ResBeat);
+  assign beat_block = res_block_reg || (consume && block_in_beat);
+
+  always_ff @(posedge clk) begin
+    if (rst || !raw_active) begin
+      res_par_low_reg <= 5'd0;
+    end else if (consume) begin
+      res_par_low_reg <= (block_now_reg && !block_in_beat) ? block_chunks : 5'd0;
+    end else if (drain) begin
+      res_par_low_reg <= 5'd0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (obuf_load[0]) obuf_block_reg[0] <= beat_block;
+    else if (obuf_pop) obuf_block_reg[0] <= obuf_block_reg[1];
+    if (obuf_load[1]) obuf_block_reg[1] <= beat_block;
+  end
+
+  assign obuf_head_block = (obuf_count_reg != 2'd0) && !obuf_pop && obuf_block_reg[0];
+  assign obuf_tail_block = (obuf_count_reg == ObufFull) && obuf_block_reg[1];
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (rst);
+
+  // Only one block is in flight
+  a_one_block :
+  assert property (((res_par_low_reg != 5'd0) + obuf_head_block + obuf_tail_block +
+                    (consume && block_now_reg)) <= 1);
+
+  // The block flag of the residue follows its parity chunks
+  a_res_block_flag :
+  assert property (res_block_reg == (res_par_low_reg != 5'd0));
+
+  // Parity chunks never outnumber the residue
+  a_res_par_inside :
+  assert property ({1'b0, res_par_low_reg} <= res_chunks_reg);
+
+  // Every slice loads the same geometry as the control unit
+  // The copies are loaded in the same cycles, so any difference means that a
+  // slice placed its columns of a beat differently from the others.
+  for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
+    a_slice_fmt :
+    assert property (slice_fmt[slice*FmtW+:FmtW] == {fmt_68b, par_on, par_n1, par_n2});
+    a_slice_block_now :
+    assert property (slice_block_now[slice] == block_now_reg);
+  end
+
+  for (genvar slice = 1; slice < Slices; slice++) begin : g_other
+    a_slice_ahead :
+    assert property (slice_ahead[slice*UnitChunks+:UnitChunks] == ahead_reg);
+    a_slice_shift :
+    assert property (slice_shift_hot[slice*`LK_CHUNKS+:`LK_CHUNKS] == shift_hot_reg);
+    a_slice_block_sel :
+    assert property (slice_block_sel[slice*WinChunks+:WinChunks] == slice_block_sel[WinChunks-1:0]);
+    a_slice_unit_sel :
+    assert property (slice_unit_sel[slice*SelW+:SelW] == slice_unit_sel[SelW-1:0]);
+  end
 
   // Blocks placed per N
   c_tx_block_n1 :
@@ -90,15 +192,71 @@ module lk_txgearbox_chk (
 endmodule
 
 bind lk_txgearbox lk_txgearbox_chk u_lk_txgearbox_chk (
-    .clk(clk),
-    .rst(rst),
-    .raw_active(raw_active),
-    .consume(consume),
-    .fmt_68b(fmt_68b),
-    .par_n1(par_n1),
-    .par_n2(par_n2),
-    .block_now_reg(block_now_reg),
-    .block_chunks(block_chunks),
-    .ahead_reg(ahead_reg),
-    .shift_hot_reg(shift_hot_reg)
+    .clk            (clk),
+    .rst            (rst),
+    .raw_active     (raw_active),
+    .consume        (consume),
+    .drain          (drain),
+    .fmt_68b        (u_ctl.fmt_68b),
+    .par_on         (u_ctl.par_on),
+    .par_n1         (u_ctl.par_n1),
+    .par_n2         (u_ctl.par_n2),
+    .block_now_reg  (u_ctl.block_now_reg),
+    .block_start_reg(u_ctl.block_start_reg),
+    .block_chunks   (u_ctl.block_chunks),
+    .res_chunks_reg (u_ctl.res_chunks_reg),
+    .res_block_reg  (u_ctl.res_block_reg),
+    .obuf_count_reg (u_ctl.obuf_count_reg),
+    .obuf_load      (obuf_load),
+    .obuf_pop       (obuf_pop),
+    .ahead_reg      (g_slice[0].u_slice.ahead_reg),
+    .shift_hot_reg  (g_slice[0].u_slice.shift_hot_reg),
+    .slice_fmt      ({
+      g_slice[3].u_slice.fmt_68b,
+      g_slice[3].u_slice.par_on,
+      g_slice[3].u_slice.par_n1,
+      g_slice[3].u_slice.par_n2,
+      g_slice[2].u_slice.fmt_68b,
+      g_slice[2].u_slice.par_on,
+      g_slice[2].u_slice.par_n1,
+      g_slice[2].u_slice.par_n2,
+      g_slice[1].u_slice.fmt_68b,
+      g_slice[1].u_slice.par_on,
+      g_slice[1].u_slice.par_n1,
+      g_slice[1].u_slice.par_n2,
+      g_slice[0].u_slice.fmt_68b,
+      g_slice[0].u_slice.par_on,
+      g_slice[0].u_slice.par_n1,
+      g_slice[0].u_slice.par_n2
+    }),
+    .slice_block_now({
+      g_slice[3].u_slice.block_now_reg,
+      g_slice[2].u_slice.block_now_reg,
+      g_slice[1].u_slice.block_now_reg,
+      g_slice[0].u_slice.block_now_reg
+    }),
+    .slice_ahead    ({
+      g_slice[3].u_slice.ahead_reg,
+      g_slice[2].u_slice.ahead_reg,
+      g_slice[1].u_slice.ahead_reg,
+      g_slice[0].u_slice.ahead_reg
+    }),
+    .slice_shift_hot({
+      g_slice[3].u_slice.shift_hot_reg,
+      g_slice[2].u_slice.shift_hot_reg,
+      g_slice[1].u_slice.shift_hot_reg,
+      g_slice[0].u_slice.shift_hot_reg
+    }),
+    .slice_block_sel({
+      g_slice[3].u_slice.block_sel_reg,
+      g_slice[2].u_slice.block_sel_reg,
+      g_slice[1].u_slice.block_sel_reg,
+      g_slice[0].u_slice.block_sel_reg
+    }),
+    .slice_unit_sel ({
+      g_slice[3].u_slice.unit_sel,
+      g_slice[2].u_slice.unit_sel,
+      g_slice[1].u_slice.unit_sel,
+      g_slice[0].u_slice.unit_sel
+    })
 );

@@ -28,8 +28,11 @@ module lk_txretry_chk (
     input logic       resume,
     input logic [7:0] una_next,
     input logic       emit_trail,
+    input logic       trail_near,
     input logic       do_skip,
-    input logic [7:0] rp_seq
+    input logic [7:0] rp_seq,
+    input logic       t1_valid,
+    input logic       unit_phase
 );
 
   localparam int WINDOW = 64;
@@ -99,6 +102,11 @@ module lk_txretry_chk (
   ) == rp_ptr) && owned_reg[rp_ptr])
   else $error("lk_txretry: replayed unit without its RAM read");
 
+  // T1 is empty in the unit phase of a replay, where the RAM data goes to T2
+  a_t1_outside_unit :
+  assert property (@(posedge clk) disable iff (rst) t1_valid |-> !unit_phase)
+  else $error("lk_txretry: T1 word in the unit phase of a replay");
+
   // A flit that carries an ack has the previous payload flit's number plus one
   a_implicit_next :
   assert property (@(posedge clk) disable iff (rst)
@@ -154,17 +162,21 @@ module lk_txretry_chk (
   else $error("lk_txretry: replay skipped an unacknowledged unit");
 
   // Follow the trailing NOP of a replay. It is sent again in 68B with parity while the stream end
-  // is within two groups of a block, so a second one before the next unit is a repeat.
+  // is within two groups of a block, so a second one before the next unit is a repeat. The repeat
+  // runs from a trailing NOP sent near a block to the one sent clear of it.
   logic trail_reg;
   logic repeat_reg;
+  logic repeating_reg;
 
   always_ff @(posedge clk) begin
     if (rst || raw_reset_seen || !retry_on || emit_unit || replay_start || resume || take_unit) begin
-      trail_reg  <= 1'b0;
-      repeat_reg <= 1'b0;
+      trail_reg     <= 1'b0;
+      repeat_reg    <= 1'b0;
+      repeating_reg <= 1'b0;
     end else if (emit_trail) begin
-      trail_reg  <= 1'b1;
-      repeat_reg <= trail_reg;
+      trail_reg     <= 1'b1;
+      repeat_reg    <= trail_reg;
+      repeating_reg <= trail_near;
     end
   end
 
@@ -172,6 +184,19 @@ module lk_txretry_chk (
   cover property (@(posedge clk) disable iff (rst) fmt_68b && emit_trail && trail_reg);
   c_trail_repeat_ack :
   cover property (@(posedge clk) disable iff (rst) fmt_68b && repeat_reg && progress);
+  c_trail_repeat_replay_start :
+  cover property (@(posedge clk) disable iff (rst) fmt_68b && repeating_reg && replay_start);
+
+  // Count the replay starts during a repeat for the tests that must reach them
+  logic [31:0] trail_restart_hits;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      trail_restart_hits <= '0;
+    end else if (fmt_68b && repeating_reg && replay_start) begin
+      trail_restart_hits <= trail_restart_hits + 32'd1;
+    end
+  end
 
   c_window_full :
   cover property (@(posedge clk) disable iff (rst) win_used == 7'(WINDOW));
@@ -208,6 +233,9 @@ bind lk_txretry lk_txretry_chk u_lk_txretry_chk (
     .resume        (resume),
     .una_next      (una_next),
     .emit_trail    (emit_trail),
+    .trail_near    (trail_near),
     .do_skip       (do_skip),
-    .rp_seq        (rp_ptr_reg)
+    .rp_seq        (rp_ptr_reg),
+    .t1_valid      (t1_valid),
+    .unit_phase    (phase_reg == 2'd3)
 );
