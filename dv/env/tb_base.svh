@@ -100,7 +100,7 @@ endfunction
 
 function automatic bit sb_opc_known(bit [5:0] opc);
   return opc inside {`LK_OPC_ADV_CAP, `LK_OPC_FIN_CAP, `LK_OPC_ADV_STALL, `LK_OPC_FIN_STALL,
-                     `LK_OPC_LM_REQ, `LK_OPC_LM_RSP, `LK_OPC_LM_PMNAK,
+                     `LK_OPC_CAP_RESTART, `LK_OPC_LM_REQ, `LK_OPC_LM_RSP, `LK_OPC_LM_PMNAK,
                      `LK_OPC_PAR_REQ, `LK_OPC_PAR_ACK, `LK_OPC_PAR_NAK};
 endfunction
 
@@ -110,6 +110,7 @@ function automatic string opc_name(bit [5:0] opc);
     `LK_OPC_FIN_CAP:   return "FIN_CAP";
     `LK_OPC_ADV_STALL: return "ADV_STALL";
     `LK_OPC_FIN_STALL: return "FIN_STALL";
+    `LK_OPC_CAP_RESTART: return "CAP_RESTART";
     `LK_OPC_LM_REQ:    return "LM_REQ";
     `LK_OPC_LM_RSP:    return "LM_RSP";
     `LK_OPC_LM_PMNAK:  return "LM_PMNAK";

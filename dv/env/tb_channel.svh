@@ -40,6 +40,8 @@ class tb_channel;
   virtual tb_side_if dst;
   tb_phy             phy;
   tb_monitor         mon;        // needed by HIT_STREAM only
+  int                src_side;
+  int                dst_side;
 
   // Knobs
   int                latency = 24;
@@ -58,6 +60,7 @@ class tb_channel;
   int                corrupted;
   int                lost;
   int                ready_cycles;
+  int                held_cycles;
   int                pattern;
   bit                ready_now;
 
@@ -66,8 +69,10 @@ class tb_channel;
   int                obs_edge;
   bit                obs_valid;
 
-  function new(string name, virtual tb_side_if src, virtual tb_side_if dst, tb_phy phy);
+  function new(string name, int src_side, virtual tb_side_if src, virtual tb_side_if dst, tb_phy phy);
     this.name = name;
+    this.src_side = src_side;
+    this.dst_side = 1 - src_side;
     this.src = src;
     this.dst = dst;
     this.phy = phy;
@@ -98,7 +103,7 @@ class tb_channel;
       payload_beats = 0;
     end
     pattern++;
-    if (!phy.is_active()) ready_now = 1'b0;
+    if (!phy.is_active() || phy.lagging(src_side)) ready_now = 1'b0;
     else begin
       case (ready_mode)
         READY_ALWAYS:   ready_now = 1'b1;
@@ -113,6 +118,12 @@ class tb_channel;
       dst.s_raw_valid = 1'b1;
       dst.s_raw_data = inject_beat[tb_log::cyc];
       inject_beat.delete(tb_log::cyc);
+    end else if (line.size() != 0 && line[0].due <= tb_log::cyc && phy.lagging(dst_side)) begin
+      // Hold the beats for a side that does not show ACTIVE yet, and release them in order from
+      // its first ACTIVE cycle
+      dst.s_raw_valid = 1'b0;
+      dst.s_raw_data = '0;
+      held_cycles++;
     end else if (line.size() != 0 && line[0].due <= tb_log::cyc) begin
       tb_beat_rec rec;
       rec = line.pop_front();

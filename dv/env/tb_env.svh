@@ -74,8 +74,8 @@ class tb_env;
     pvif[0] = pa;
     pvif[1] = pb;
     phy = new(a, b);
-    chan[0] = new("chan A>B", a, b, phy);
-    chan[1] = new("chan B>A", b, a, phy);
+    chan[0] = new("chan A>B", 0, a, b, phy);
+    chan[1] = new("chan B>A", 1, b, a, phy);
     sbc[0] = new("sb A>B", 0, a, b);
     sbc[1] = new("sb B>A", 1, b, a);
     sbmon = new();
@@ -171,6 +171,7 @@ class tb_env;
     if (phy.ev_leave_active) begin
       for (int d = 0; d < 2; d++) mon[d].leave_active();
     end
+    if (phy.ev_enter_retrain) sbmon.retrain_entry();
     if (phy.ev_enter_active) begin
       active_tick = ticks;
       take_prediction();
@@ -186,6 +187,7 @@ class tb_env;
       if (rst_count[s] > 0) begin
         rst_count[s]--;
         vif[s].rst = 1'b1;
+        sbmon.side_reset(s);
         if (rst_count[s] == 0) first_after_reset[s] = tb_log::cyc + 1;
       end else vif[s].rst = 1'b0;
     end
@@ -273,6 +275,7 @@ class tb_env;
       phy.retry_ok[s] = scfg[s].retry_ok;
       sbmon.expect_word[s] = tb_capref::local_word(scfg[s].cap_en, scfg[s].dp, scfg[s].streaming, scfg[s].retry_ok);
       sbmon.expect_word_en[s] = 1'b1;
+      sbmon.num_check[s] = !use_partner[s];
       if (use_partner[s]) begin
         partner[s].cap_en = scfg[s].cap_en;
         partner[s].dp = scfg[s].dp;
@@ -455,6 +458,10 @@ class tb_env;
                                         mon[d].nop_slots, mon[d].naks, mon[d].max_outstanding, mon[d].parity_blocks,
                                         chan[d].corrupted, chan[d].lost));
     end
+    for (int s = 0; s < 2; s++)
+      if (!use_partner[s] && !$isunknown({vif[s].hits_nak_in_replay, vif[s].hits_trail_restart}))
+        tb_log::note("summary", $sformatf("%s: %0d NAKs received during a replay, %0d replay starts during a repeated trailing NOP (checker counts)",
+                                          side_name(s), vif[s].hits_nak_in_replay, vif[s].hits_trail_restart));
     for (int d = 0; d < 2; d++) begin
       tb_monitor m;
       m = mon[d];

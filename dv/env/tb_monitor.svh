@@ -66,8 +66,21 @@ class tb_monitor;
   bit [7:0]     alt_pending_num;
   bit           in_replay;
   bit           entry_phase;     // replays after Active entry may carry units never sent before
+  int           entry_edge;      // cycle of the last Active entry
+  bit           entry_bound_valid;
+  bit [7:0]     entry_bound;     // 68B: number of the first NOP group after Active entry
+  bit           entry_unsure;    // the replay after Active entry passed a NOP that may be a credit fill
   int           ack_due[$];
   bit [7:0]     ack_num_q[$];
+
+  // Replay starts and NAKs, for tests that time a NAK against a replay
+  bit [7:0]     restart_num[$];    // first unit of each replay start
+  int           restart_edge[$];
+  longint       restart_at[$];     // data bytes up to the last byte of that unit
+  bit           restart_cut[$];    // the replay before it had not reached the newest unit
+  longint       restart_left[$];   // data bytes before a block at the trailing NOP group ahead of it, or -1
+  bit [7:0]     nak_num[$];        // NAKs about this stream, and the edge at which each reaches the sender
+  int           nak_due[$];
 
   // Replay ends in 68B, and the NOP groups that follow the last replayed unit
   longint       trail_left;        // data bytes before a block at the first NOP group
@@ -173,6 +186,9 @@ class tb_monitor;
     alt_pending = 0;
     in_replay = 1'b0;
     entry_phase = 1'b1;
+    entry_edge = tb_log::cyc;
+    entry_bound_valid = 1'b0;
+    entry_unsure = 1'b0;
     if (par_on) tb_log::note(name, $sformatf("parity insertion expected, N=%0d", par_n));
   endfunction
 
@@ -186,7 +202,11 @@ class tb_monitor;
   function void ack_in(bit [7:0] num, bit nak, int edge_seen);
     bit [7:0] d;
     d = num - last_ack_num;
-    if (nak) naks++;
+    if (nak) begin
+      naks++;
+      nak_num.push_back(num);
+      nak_due.push_back(edge_seen + ((rev != null) ? rev.latency : latency));
+    end
     if (nak && rev != null && rev.trace) tb_log::note(rev.name, $sformatf("NAK %0d in a header", num));
     // Never ack a unit that had not arrived
     if (num != 8'hFF || have_ack) begin
@@ -272,6 +292,14 @@ class tb_monitor;
         8'(ack_view - 8'(n - 1)) < 128)
       replay_start = 1'b0;
     if (in_replay && nops_since_payload > 0 && (is_new || replay_start)) note_replay_end(is_new);
+    if (replay_start && !is_new) begin
+      restart_num.push_back(n);
+      restart_edge.push_back(tb_log::cyc);
+      restart_at.push_back(data_count);
+      restart_cut.push_back(in_replay && have_prev && prev_num != newest);
+      restart_left.push_back((cfg.fmt == `LK_FMT_68B && in_replay && nops_since_payload > 0 && prev_num == newest) ?
+                             trail_left : -1);
+    end
     // A replay start restarts the alternation before the units already in the pipeline have left, so an
     // early explicit number is accepted when a replay follows within a few slots
     if (explicit_num && expect_ack_kind && is_new && !nop_since_payload && alt_pending == 0) begin
@@ -296,27 +324,51 @@ class tb_monitor;
       if (((store_data[n] ^ image) != 0) || store_kinds[n] != kinds || store_stacks[n] != stacks)
         tb_log::error(name, $sformatf("replayed unit %0d differs from the original", n));
       in_replay = 1'b1;
+      entry_unsure = 1'b0;
       alt_pending = 0;
       replayed_units++;
     end else begin
       bit [7:0] outstanding;
+      int       member;
       bit       part_of_replay;
       bit       sep_unknown;
       advance_acks();
       if (have_prev && prev_num != newest && ack_view != newest)
         tb_log::error(name, $sformatf("new unit %0d while replay stopped at %0d", n, prev_num));
 
-      // Units lost in flight at a retrain are first sent by a replay after Active entry, also by one
-      // that a NAK restarted. They follow the previous unit directly, or a fill NOP where the replay
-      // skipped acknowledged entries. The entry phase ends with the first new unit behind a NOP.
-      part_of_replay = in_replay && entry_phase && (nop_since_payload ? prev_num != newest : n == 8'(prev_num + 1));
-      if (in_replay && !nop_since_payload && !part_of_replay)
-        tb_log::error(name, $sformatf("no NOP slot between replay end and new unit %0d", n));
+      // Units lost in flight at a retrain are first sent by the replay after Active entry, also by one
+      // that a NAK restarted, and the trailing NOP of that replay comes before the first new unit
+      member = entry_phase ? entry_member(n, image, kinds, stacks) : 0;
+      sep_unknown = 1'b0;
+      if (member >= 0) part_of_replay = member;
+      else if (!in_replay) part_of_replay = 1'b0;
+      else if (!nop_since_payload) part_of_replay = (n == 8'(prev_num + 1));
+      else if (prev_num != newest) part_of_replay = 1'b1;
+      else if (rev != null && rev.sender_retimer) begin
+        // Behind a NOP that may be a credit fill the unit may still belong to the replay
+        part_of_replay = 1'b1;
+        entry_unsure = 1'b1;
+        sep_unknown = 1'b1;
+      end else part_of_replay = 1'b0;
+      if (member == 1) entry_unsure = 1'b0;
+      if (member == 1 && !in_replay && !nop_since_payload)
+        tb_log::error(name, $sformatf("replay after Active entry from %0d without a leading NOP slot", n));
+      if (in_replay && !part_of_replay && !nop_since_payload && !entry_unsure)
+        tb_log::error(name, $sformatf("no NOP slot between replay end and new unit %0d%s", n,
+                                      entry_phase ? " after Active entry" : ""));
+      if (trace && entry_phase)
+        tb_log::note(name, $sformatf("unit %0d after Active entry: %s", n,
+                                     (member == 1) ? "numbered before, in the replay" :
+                                     (member == 0) ? "new traffic" :
+                                     sep_unknown ? "unsure, behind a NOP" :
+                                     part_of_replay ? "taken as part of the replay" : "taken as new"));
 
-      // Leave the separator unchecked behind a NOP that may be a credit fill inside the replay
-      sep_unknown = in_replay && entry_phase && nop_since_payload && !part_of_replay && rev != null && rev.sender_retimer;
+      // The entry phase ends at the first unit known to be new
       in_replay = part_of_replay;
-      if (nop_since_payload && !part_of_replay) entry_phase = 1'b0;
+      if (!part_of_replay) begin
+        entry_phase = 1'b0;
+        entry_unsure = 1'b0;
+      end
       advance_acks();
       outstanding = n - ack_view;
       if (outstanding > max_outstanding) max_outstanding = outstanding;
@@ -327,7 +379,7 @@ class tb_monitor;
       store_stacks[n] = stacks;
       // Set the separator for a unit issued behind NOP slots, the replay's trailing NOP included. A
       // unit first sent inside a replay has none.
-      store_sep[n] = have_prev && nop_since_payload && !part_of_replay && !sep_unknown;
+      store_sep[n] = have_prev && nop_since_payload && !part_of_replay;
       sent_edge[n] = tb_log::cyc;
       newest = n;
       new_units++;
@@ -338,6 +390,29 @@ class tb_monitor;
     nop_since_payload = 1'b0;
     nops_since_payload = 0;
     return is_new;
+  endfunction
+
+  // Flit port edge at which the sender took the flit with this tag, or -1
+  function int accept_edge(int stack_id, int idx);
+    if (dst_sb[stack_id] == null) return -1;
+    foreach (dst_sb[stack_id].exp_q[i])
+      if (dst_sb[stack_id].exp_q[i].idx == idx) return dst_sb[stack_id].exp_q[i].accept_edge;
+    return -1;
+  endfunction
+
+  // Place a unit never seen before against the replay after Active entry: 1 numbered before the
+  // entry and sent by the replay, 0 new traffic, -1 unknown. In 68B the first NOP group after the
+  // entry gives the boundary. Otherwise a unit that holds a flit the port took after the entry is
+  // new, because only units taken before it can have been numbered.
+  function int entry_member(bit [7:0] n, beat_t image, bit [7:0] kinds, bit [3:0] stacks);
+    if (entry_bound_valid) return (8'(n - entry_bound) < 128) ? 0 : 1;
+    if (cfg.fmt == `LK_FMT_68B) begin
+      for (int f = 0; f < 4; f++)
+        if (kinds[f*2+:2] == `LK_KIND_PAYLOAD && accept_edge(stacks[f], image[f*512+8+:32]) > entry_edge) return 0;
+      return -1;
+    end
+    if (accept_edge(stacks[0], tag_index(image, 2)) > entry_edge) return 0;
+    return -1;
   endfunction
 
   // Record the first NOP group after a replayed unit, and count the ones behind it near a block
@@ -517,6 +592,13 @@ class tb_monitor;
       else ready_skip_group++;
     end
     if (npay == 0) begin
+      // The first NOP group after Active entry carries the next unused number, so every unit below
+      // it was numbered before the entry and belongs to the replay
+      if (entry_phase && !entry_bound_valid) begin
+        entry_bound_valid = 1'b1;
+        entry_bound = hdr[0].num;
+      end
+
       // After Active entry, numbers flushed before reaching the wire are already assigned
       if (hdr[0].num != 8'(newest + 1) && !(entry_phase && 8'(hdr[0].num - newest - 1) < 64))
         tb_log::error(name, $sformatf("NOP group numbered %0d, next unassigned is %0d", hdr[0].num, 8'(newest + 1)));

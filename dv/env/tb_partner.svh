@@ -141,6 +141,9 @@ class tb_partner;
   bit                par_answered;
   int                par_held;        // requests that arrived while Active, answered in RETRAIN
   bit [1:0]          par_held_code;
+  bit [7:0]          par_held_tag;
+  bit [7:0]          par_tag = 8'hFF; // number of the own request, advanced with each new one
+  bit                restart_due;     // CAP_RESTART owed for the end of reset
   bit                par_acked;       // our request was acked
   bit                par_rx_acked;    // we acked the partner's request
   bit                par_tx_on;
@@ -251,6 +254,8 @@ class tb_partner;
     par_rx_acked = 0;
     par_tx_on = 0;
     par_rx_on = 0;
+    par_tag = 8'hFF;
+    restart_due = 1;
     prev_raw = `LK_ST_RESET;
     reset_retry();
   endfunction
@@ -404,10 +409,12 @@ class tb_partner;
         if (!par_mute && raw_sts == `LK_ST_ACTIVE) begin
           par_held++;
           par_held_code = msg[8:7];
-        end else if (!par_mute) par_answer(msg[8:7]);
+          par_held_tag = msg[16:9];
+        end else if (!par_mute) par_answer(msg[8:7], msg[16:9]);
       end
       `LK_OPC_PAR_ACK, `LK_OPC_PAR_NAK: begin
-        if (par_req_sent && !par_answered) begin
+        // Only an answer in RETRAIN with the outstanding request's number counts
+        if (par_req_sent && !par_answered && raw_sts == `LK_ST_RETRAIN && msg[16:9] == par_tag) begin
           par_answered = 1;
           par_acked = (opc == `LK_OPC_PAR_ACK);
         end
@@ -472,10 +479,10 @@ class tb_partner;
   endfunction
 
   // Answer a parity request; only a request met in RETRAIN can be granted
-  function void par_answer(bit [1:0] code);
+  function void par_answer(bit [1:0] code, bit [7:0] tag);
     bit grant;
     grant = par_enable && raw_sts == `LK_ST_RETRAIN;
-    send_lm(grant ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK, 0, 0);
+    q_lm.push_back(sb_encode(grant ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK, 0, {46'b0, tag, 2'b00}));
     if (grant) begin
       par_rx_acked = 1;
       par_rx_n_next = code_n(code);
@@ -483,7 +490,7 @@ class tb_partner;
   endfunction
 
   function void par_request();
-    send_lm(`LK_OPC_PAR_REQ, 0, {2'b00, (par_code == 2'd3) ? `LK_PAR_N4 : par_code});
+    q_lm.push_back(sb_encode(`LK_OPC_PAR_REQ, 0, {46'b0, par_tag, (par_code == 2'd3) ? `LK_PAR_N4 : par_code}));
   endfunction
 
   function int code_n(bit [1:0] code);
@@ -1097,6 +1104,12 @@ class tb_partner;
       endcase
     end
 
+    // Announce the end of reset and every RESET entry ahead of the next capability message
+    if (restart_due || (raw_sts == `LK_ST_RESET && prev_raw != `LK_ST_RESET)) begin
+      q_cap.push_back(sb_encode(`LK_OPC_CAP_RESTART, 0, 56'b0));
+      restart_due = 0;
+    end
+
     // Raw state changes
     if (raw_sts == `LK_ST_RESET && prev_raw != `LK_ST_RESET) begin
       cap_state = CAP_IDLE;
@@ -1113,7 +1126,7 @@ class tb_partner;
       par_req_sent = 0;
       par_acked = 0;
       par_rx_acked = 0;
-      for (; par_held > 0; par_held--) par_answer(par_held_code);
+      for (; par_held > 0; par_held--) par_answer(par_held_code, par_held_tag);
     end
     if (raw_sts == `LK_ST_RETRAIN && prev_raw != `LK_ST_RETRAIN) begin
       par_req_sent = 0;
@@ -1121,8 +1134,9 @@ class tb_partner;
       par_acked = 0;
       par_wait_ticks = 0;
       par_rx_acked = 0;
-      for (; par_held > 0; par_held--) par_answer(par_held_code);
+      for (; par_held > 0; par_held--) par_answer(par_held_code, par_held_tag);
       if (par_enable && !par_no_request) begin
+        par_tag++;
         par_request();
         par_req_sent = 1;
         par_tx_n = code_n(par_code);

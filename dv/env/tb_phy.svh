@@ -33,6 +33,7 @@ class tb_phy;
   bit                force_retrain;
   bit                force_reset;
   bit [1:0]          hold_reset;      // side sees RESET although the link state is further on
+  int                active_lag[2];   // cycles a side keeps its old status after the link enters ACTIVE
   bit [1:0]          phy_retrain_hold;
   bit [1:0]          ce_pulse;
   bit [1:0]          ue_pulse;
@@ -42,9 +43,15 @@ class tb_phy;
   bit                ev_leave_active;
   bit                ev_enter_reset;
   bit                ev_enter_retrain;
+  bit [1:0]          ev_side_active;  // side shows ACTIVE at this edge and did not at the last one
   int                active_entries;
   int                retrains;
   int                resets;
+
+  // Skewed ACTIVE entry
+  int                active_age;
+  bit [3:0]          entry_sts;
+  bit [1:0]          shown_active;
 
   function new(virtual tb_side_if a, virtual tb_side_if b);
     vif[0] = a;
@@ -70,6 +77,11 @@ class tb_phy;
     return state == PHY_ACTIVE;
   endfunction
 
+  // The link is ACTIVE but this side still shows the status it had before
+  function bit lagging(int s);
+    return state == PHY_ACTIVE && active_age < active_lag[s];
+  endfunction
+
   function void goto(phy_state_e next);
     tb_log::info("phy", $sformatf("raw %s -> %s", state.name(), next.name()));
     state = next;
@@ -91,8 +103,10 @@ class tb_phy;
     bit [1:0] req_disabled;
     bit [1:0] req_error;
     bit [1:0] in_reset;
+    bit [3:0] old_sts;
 
     prev_state = state;
+    old_sts = sts_code();
     for (int s = 0; s < 2; s++) begin
       in_reset[s] = vif[s].rst;
       req_retrain[s] = !in_reset[s] && (vif[s].raw_state_req == `LK_ST_RETRAIN);
@@ -167,7 +181,11 @@ class tb_phy;
     ev_leave_active = (state != PHY_ACTIVE) && (prev_state == PHY_ACTIVE);
     ev_enter_reset = (state == PHY_RESET) && (prev_state != PHY_RESET);
     ev_enter_retrain = (state == PHY_RETRAIN) && (prev_state != PHY_RETRAIN);
-    if (ev_enter_active) active_entries++;
+    if (ev_enter_active) begin
+      active_entries++;
+      active_age = 0;
+      entry_sts = old_sts;
+    end else if (state == PHY_ACTIVE) active_age++;
     if (ev_enter_retrain) retrains++;
     if (ev_enter_reset) resets++;
     if (state != PHY_ACTIVE) force_retrain = 1'b0;
@@ -175,7 +193,13 @@ class tb_phy;
     // Outputs
     for (int s = 0; s < 2; s++) begin
       if (state != PHY_ACTIVE) phy_retrain_hold[s] = 1'b0;
-      vif[s].raw_state_sts = hold_reset[s] ? `LK_ST_RESET : sts_code();
+      if (hold_reset[s]) vif[s].raw_state_sts = `LK_ST_RESET;
+      else if (lagging(s)) vif[s].raw_state_sts = entry_sts;
+      else vif[s].raw_state_sts = sts_code();
+      ev_side_active[s] = (vif[s].raw_state_sts == `LK_ST_ACTIVE) && !shown_active[s];
+      shown_active[s] = (vif[s].raw_state_sts == `LK_ST_ACTIVE);
+      if (ev_side_active[s] && active_age > 0)
+        tb_log::info("phy", $sformatf("%s shows ACTIVE %0d cycles after the link", side_name(s), active_age));
       vif[s].raw_phy_retrain_req = phy_retrain_hold[s];
       vif[s].raw_phy_ce = ce_pulse[s];
       vif[s].raw_phy_ue = ue_pulse[s];

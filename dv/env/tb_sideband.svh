@@ -121,9 +121,15 @@ class tb_sbmon;
   bit [1:0]   par_ack;
   bit [1:0]   par_nak;
   bit [1:0]   par_code[2];
+  bit [7:0]   par_num[2];         // number of the last PAR_REQ
+  bit [1:0]   par_num_known;      // a PAR_REQ was seen since the side's reset
+  int         par_retrains[2];    // retrains begun since the side's last PAR_REQ
+  bit [1:0]   num_check = 2'b11;  // sides whose request numbers are checked (not a scripted partner)
+  int         par_stale_answers[2];
   int         par_ack_seen[2];
   int         par_nak_seen[2];
   int         lm_req[2];
+  int         restarts[2];
   int         lm_rsp[2];
   int         bad_msgs;
   int         sb_delay;
@@ -138,6 +144,17 @@ class tb_sbmon;
     adv_seen = '0;
     fin_seen = 1'b0;
     pred = new();
+  endfunction
+
+  // Restart the request numbers of a side in reset
+  function void side_reset(int side);
+    par_num_known[side] = 1'b0;
+    par_retrains[side] = 0;
+  endfunction
+
+  // The first PAR_REQ of each side in a retrain is a new request
+  function void retrain_entry();
+    for (int s = 0; s < 2; s++) par_retrains[s]++;
   endfunction
 
   // Forget parity answers when the raw interface leaves Active
@@ -196,6 +213,9 @@ class tb_sbmon;
         else if (fin[9:0] != tb_capref::fin_fields(pred))
           tb_log::error(who, $sformatf("FIN_CAP fields %h, model predicts %h", fin[9:0], tb_capref::fin_fields(pred)));
       end
+      `LK_OPC_CAP_RESTART: begin
+        if (payload != 0) tb_log::error(who, "CAP_RESTART payload not zero");
+      end
       `LK_OPC_ADV_STALL, `LK_OPC_FIN_STALL: begin
         if (payload != 0) tb_log::error(who, "stall payload not zero");
         stalls[side]++;
@@ -210,24 +230,51 @@ class tb_sbmon;
         lm_rsp[side]++;
       end
       `LK_OPC_PAR_REQ: begin
-        if (payload[55:2] != 0) tb_log::error(who, "PAR_REQ unused payload bits not zero");
+        if (payload[55:10] != 0) tb_log::error(who, "PAR_REQ unused payload bits not zero");
         if (msg[`LK_SB_STACK]) tb_log::error(who, "PAR_REQ with the stack bit set");
+        check_request_number(side, payload[9:2]);
         par_req[side] = 1'b1;
         par_code[side] = payload[1:0];
         par_req_seen[side]++;
       end
       `LK_OPC_PAR_ACK, `LK_OPC_PAR_NAK: begin
-        if (payload != 0) tb_log::error(who, $sformatf("%s payload not zero", opc_name(opc)));
-        if (opc == `LK_OPC_PAR_ACK) begin
-          par_ack[side] = 1'b1;
-          par_ack_seen[side]++;
-        end else begin
-          par_nak[side] = 1'b1;
-          par_nak_seen[side]++;
-        end
+        if (payload[55:10] != 0 || payload[1:0] != 0)
+          tb_log::error(who, $sformatf("%s unused payload bits not zero", opc_name(opc)));
+
+        // An answer counts only for the requester's latest request
+        if (!par_num_known[1-side] || payload[9:2] != par_num[1-side]) par_stale_answers[side]++;
+        else if (opc == `LK_OPC_PAR_ACK) par_ack[side] = 1'b1;
+        else par_nak[side] = 1'b1;
+        if (opc == `LK_OPC_PAR_ACK) par_ack_seen[side]++;
+        else par_nak_seen[side]++;
       end
       default: ;
     endcase
+  endfunction
+
+  // Request number: 0 after reset, one more for each new request, the same for resends. A
+  // retrain can take a number for a request that never leaves, so a new request may skip one
+  // number for each retrain since the last PAR_REQ but its own.
+  function void check_request_number(int side, bit [7:0] num);
+    bit [7:0] step;
+    string    who;
+    who = $sformatf("sbmon %s", side_name(side));
+    step = num - par_num[side];
+    if (num_check[side]) begin
+      if (!par_num_known[side]) begin
+        if (num != 0 && num >= par_retrains[side])
+          tb_log::error(who, $sformatf("PAR_REQ carries request number %0d, the first after reset with %0d retrains",
+                                       num, par_retrains[side]));
+      end else if (par_retrains[side] == 0) begin
+        if (step != 0)
+          tb_log::error(who, $sformatf("resent PAR_REQ carries request number %0d after %0d", num, par_num[side]));
+      end else if (step == 0 || step > par_retrains[side])
+        tb_log::error(who, $sformatf("new PAR_REQ carries request number %0d after %0d, with %0d retrains between", num,
+                                     par_num[side], par_retrains[side]));
+    end
+    par_num[side] = num;
+    par_num_known[side] = 1'b1;
+    par_retrains[side] = 0;
   endfunction
 
   // Parity inserted by side on entering Active: its request was acked by the other side

@@ -286,6 +286,7 @@ function automatic tb_test make_test(tb_env env, string name);
       q = make_parity_test(env, name);
       if (q == null) q = make_link_test(env, name);
       if (q == null) q = make_rx_test(env, name);
+      if (q == null) q = make_replay_test(env, name);
       return q;
     end
   endcase

@@ -946,11 +946,12 @@ class test_case extends test_traffic;
         int n;
         set_caps(env, 12'h3FE);
         env.scfg[1].cap_hold = 1'b1;
-        env.sbc[1].corrupt_indices.push_back(1);
+        // B's message 0 is the CAP_RESTART that follows its reset, and message k its k-th stall
+        env.sbc[1].corrupt_indices.push_back(2);
         if (scenario == "lost_stall_four") begin
-          env.sbc[1].corrupt_indices.push_back(2);
           env.sbc[1].corrupt_indices.push_back(3);
           env.sbc[1].corrupt_indices.push_back(4);
+          env.sbc[1].corrupt_indices.push_back(5);
         end
         env.sbmon.expect_bad[1] = 1'b1;
         start_reset();

@@ -1377,6 +1377,157 @@ class test_active_selftest extends test_traffic;
   endtask
 endclass
 
+// B is the DP, or both sides stream, and B advertises while A's raw interface still shows RESET,
+// so A keeps B's word. B is then reset, comes back with other capabilities, and A shows ACTIVE in
+// the cycle after B does, before B's new ADV_CAP reaches it. The first exchange after B's return
+// must resolve on B's new word, and neither side may log a failure or request LINKERROR in
+// between.
+class test_cap_fast_reset extends tb_test;
+  bit         streaming;
+  bit [11:0]  cap_a = 12'h3FE;
+  bit [11:0]  cap_old = 12'h3FE;
+  bit [11:0]  cap_new = 12'h122;
+  bit         armed;
+  bit         kept_seen;
+  bit [23:0]  kept_word;
+  int         linkerror_req_cycles[2];
+  int         linkerror_cycles;
+  bit         b_returned;
+  int         b_restart_edge = -1;
+  int         b_adv_edge = -1;
+
+  function new(tb_env env, string name, bit streaming);
+    super.new(env, name);
+    this.streaming = streaming;
+  endfunction
+
+  // Watch A's sideband input while A shows RESET, and every LINKERROR request
+  task automatic watch();
+    forever begin
+      @(negedge env.vif[0].clk);
+      #2;
+      if (armed && env.vif[0].s_sb_valid === 1'b1 && env.vif[0].s_sb_data[`LK_SB_OPC] == `LK_OPC_ADV_CAP &&
+          env.vif[0].raw_state_sts == `LK_ST_RESET) begin
+        kept_seen = 1'b1;
+        kept_word = env.vif[0].s_sb_data[`LK_SB_PAYLOAD];
+        tb_log::note(name, $sformatf("A receives ADV_CAP %h while its raw interface shows RESET", kept_word));
+      end
+      for (int s = 0; s < 2; s++)
+        if (!env.vif[s].rst && env.vif[s].raw_linkerror_req === 1'b1) linkerror_req_cycles[s]++;
+      if (env.phy.state == PHY_LINKERROR) linkerror_cycles++;
+      if (b_returned && env.sbc[1].obs_valid) begin
+        if (env.sbc[1].obs_msg[`LK_SB_OPC] == `LK_OPC_CAP_RESTART && b_restart_edge < 0) b_restart_edge = tb_log::cyc;
+        if (env.sbc[1].obs_msg[`LK_SB_OPC] == `LK_OPC_ADV_CAP && b_adv_edge < 0) b_adv_edge = tb_log::cyc;
+      end
+    end
+  endtask
+
+  task automatic wait_b_active(int limit);
+    int n;
+    n = 0;
+    while (env.vif[1].raw_state_sts != `LK_ST_ACTIVE && n < limit) begin
+      env.cycles(1);
+      n++;
+    end
+    expect_true(n < limit, "B's raw interface never showed ACTIVE");
+  endtask
+
+  virtual task body();
+    bit [23:0] word_a;
+    tb_link_cfg res_old;
+    tb_link_cfg res_new;
+    int reset_tick;
+    int return_tick;
+    int resets;
+    int n;
+
+    // A is the UP and keeps showing RESET, B is the DP
+    env.scfg[0].dp = 1'b0;
+    env.scfg[1].dp = 1'b1;
+    env.scfg[0].streaming = streaming;
+    env.scfg[1].streaming = streaming;
+    env.scfg[0].cap_en = cap_a;
+    env.scfg[1].cap_en = cap_old;
+    word_a = tb_capref::local_word(cap_a, 1'b0, streaming, 1'b1);
+    res_old = tb_capref::resolve(word_a, tb_capref::local_word(cap_old, 1'b1, streaming, 1'b1));
+    res_new = tb_capref::resolve(word_a, tb_capref::local_word(cap_new, 1'b1, streaming, 1'b1));
+    tb_log::note(name, $sformatf("old word resolves to %s, new word to %s", res_old.show(), res_new.show()));
+    expect_true(res_old.fmt != res_new.fmt && res_old.mux != res_new.mux && !res_new.fail,
+                "the two words of B resolve alike, so the test could not tell them apart");
+    fork
+      watch();
+    join_none
+    env.phy.hold_reset[0] = 1'b1;
+    start_reset();
+    armed = 1'b1;
+    env.configure();
+    wait_b_active(5000);
+    n = 0;
+    while (!kept_seen && n < 2000) begin
+      env.cycles(1);
+      n++;
+    end
+    expect_true(kept_seen, "B's ADV_CAP never reached A while A showed RESET, so the case was not reached");
+    expect_true(kept_word == tb_capref::local_word(cap_old, 1'b1, streaming, 1'b1),
+                $sformatf("A kept %h, B's first word is %h", kept_word,
+                          tb_capref::local_word(cap_old, 1'b1, streaming, 1'b1)));
+    armed = 1'b0;
+
+    // Reset B and give it the new capabilities
+    env.cycles(20);
+    tb_log::note(name, $sformatf("resetting B, which returns with CAP_EN %h", cap_new));
+    reset_tick = env.ticks;
+    env.phy.link_go = 1'b0;
+    env.reset_side(1, 8);
+    b_returned = 1'b1;
+    env.cycles(12);
+    env.scfg[1].cap_en = cap_new;
+    env.sbmon.expect_word[1] = tb_capref::local_word(cap_new, 1'b1, streaming, 1'b1);
+    env.program_side(1);
+    env.cycles($urandom_range(600));
+    env.phy.link_go = 1'b1;
+    wait_b_active(5000);
+    return_tick = env.ticks;
+    resets = env.phy.resets;
+    env.phy.hold_reset[0] = 1'b0;
+    env.cycles(1);
+    tb_log::note(name, $sformatf("B shows ACTIVE %0d ticks after its reset, A one cycle later",
+                                 return_tick - reset_tick));
+    expect_true(return_tick - reset_tick < 500, $sformatf("B took %0d ticks to return, the case needs a few hundred",
+                                                          return_tick - reset_tick));
+    expect_true(env.vif[0].raw_state_sts == `LK_ST_ACTIVE, "A does not show ACTIVE after its hold");
+
+    // The first exchange resolves on the new word
+    env.wait_link_up(40000);
+    expect_true(env.phy.resets == resets,
+                $sformatf("the raw interface went through RESET %0d times before the link came up",
+                          env.phy.resets - resets));
+    if (!env.cfg_known || env.cfg.fail || env.cfg.fmt != res_new.fmt || env.cfg.mux != res_new.mux ||
+        env.cfg.stack_en != res_new.stack_en)
+      tb_log::error(name, $sformatf("negotiated %s, B's new word gives %s", env.cfg.show(), res_new.show()));
+    env.check_result();
+    for (int s = 0; s < 2; s++) begin
+      bit [31:0] data;
+      env.apb[s].read(REG_UE_LOG, data);
+      expect_true(data == 0, $sformatf("%s UE_LOG reads %h", side_name(s), data));
+      expect_true(linkerror_req_cycles[s] == 0, $sformatf("%s requested LINKERROR in %0d cycles", side_name(s),
+                                                          linkerror_req_cycles[s]));
+    end
+    expect_true(linkerror_cycles == 0,
+                $sformatf("the raw interface was in LINKERROR for %0d cycles", linkerror_cycles));
+    tb_log::note(name, $sformatf("B sent CAP_RESTART at edge %0d and ADV_CAP at edge %0d after its reset",
+                                 b_restart_edge, b_adv_edge));
+    expect_true(b_restart_edge >= 0 && b_restart_edge < b_adv_edge,
+                "B did not send CAP_RESTART after its reset and ahead of its new ADV_CAP");
+
+    // Traffic in the new configuration
+    env.start_traffic(0, 0, 300, 60);
+    env.start_traffic(1, 0, 300, 60);
+    env.wait_delivered(30000);
+    env.cycles(200);
+  endtask
+endclass
+
 // Build a link management test by name, or return null
 function automatic tb_test make_link_test(tb_env env, string name);
   case (name)
@@ -1395,6 +1546,11 @@ function automatic tb_test make_link_test(tb_env env, string name);
       t = new(env, name, name.substr(0, 14) == "retimer_retrain", name.substr(name.len() - 3, name.len() - 1) == "68b");
       t.drain_limit = 100000;
       if (name == "retimer_retrain_in_flight") t.channel_latency = 24;
+      return t;
+    end
+    "cap_partner_fast_reset", "cap_partner_fast_reset_streaming": begin
+      test_cap_fast_reset t;
+      t = new(env, name, name == "cap_partner_fast_reset_streaming");
       return t;
     end
     "selftest_active_invariant": begin

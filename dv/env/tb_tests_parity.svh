@@ -1416,6 +1416,202 @@ class test_parity_replay_end extends test_parity;
   endtask
 endclass
 
+// Parity messages that wait in the sideband through a retrain. The B to A sideband takes 2300 to
+// 3800 ticks, longer than the 2048-tick resend period, so a request from one side or an answer of
+// B goes out twice in the first retrain and the second copy reaches A during the second retrain.
+// The enables change between the two retrains, so the late copy says the opposite of what the
+// second retrain negotiates.
+//   stale_ack      A requests in both. B acks in the first and naks in the second, and the
+//                  stall starts after B's own request has left, so only A's answers are late.
+//   stale_nak      A requests in both. B naks in the first and acks in the second.
+//   stale_request  B requests in the first only, and A naks it. A's enable is set for the
+//                  second, in which B's late resend reaches A.
+class test_parity_stale extends test_parity;
+  int        mode;               // 0 stale_ack, 1 stale_nak, 2 stale_request
+  int        stall_cycles;
+  bit [1:0]  first_enable;       // per side, in the first retrain
+  bit [1:0]  second_enable;
+  bit        stall_on;
+  int        second_entry = -1;  // edge of the second retrain's entry
+  int        second_request = -1;
+  int        second_exit = -1;
+  int        stale_edge = -1;
+  int        fresh_edge = -1;
+  bit [7:0]  stale_num;
+  bit [7:0]  fresh_num;
+  int        linkerror_req_cycles[2];
+
+  function new(tb_env env, string name, int mode);
+    super.new(env, name);
+    this.mode = mode;
+    count = 800;
+    stall_cycles = 4600 + $urandom_range(3000);
+    case (mode)
+      0: begin
+        first_enable = 2'b11;
+        second_enable = 2'b01;
+      end
+      1: begin
+        first_enable = 2'b01;
+        second_enable = 2'b11;
+      end
+      default: begin
+        first_enable = 2'b10;
+        second_enable = 2'b01;
+      end
+    endcase
+    set_parity(env, first_enable[0], `LK_PAR_N1, first_enable[1], `LK_PAR_N1);
+  endfunction
+
+  // Start the stall, note the second retrain's messages at A's ports and every LINKERROR request
+  task automatic watch();
+    forever begin
+      @(negedge env.vif[0].clk);
+      #2;
+      if (!stall_on && env.phy.retrains == 1 && (mode != 0 || (env.sbc[1].obs_valid &&
+          env.sbc[1].obs_msg[`LK_SB_OPC] == `LK_OPC_PAR_REQ))) begin
+        env.sbc[1].delay = stall_cycles;
+        stall_on = 1'b1;
+        tb_log::note(name, $sformatf("B to A sideband messages now take %0d cycles", stall_cycles));
+      end
+      if (env.phy.retrains == 2 && second_entry < 0) second_entry = tb_log::cyc;
+      if (second_entry >= 0 && second_request < 0 && env.sbc[0].obs_valid &&
+          env.sbc[0].obs_msg[`LK_SB_OPC] == `LK_OPC_PAR_REQ)
+        second_request = tb_log::cyc;
+      if (second_entry >= 0 && second_exit < 0 && env.vif[0].raw_state_sts == `LK_ST_ACTIVE) second_exit = tb_log::cyc;
+      if (env.vif[0].s_sb_valid === 1'b1 && second_entry >= 0) note_arrival(env.vif[0].s_sb_data);
+      for (int s = 0; s < 2; s++)
+        if (!env.vif[s].rst && env.vif[s].raw_linkerror_req === 1'b1) linkerror_req_cycles[s]++;
+    end
+  endtask
+
+  // Classify a parity message reaching A after the second retrain began
+  function void note_arrival(sbmsg_t msg);
+    bit [5:0] opc;
+    bit       in_retrain;
+    opc = msg[`LK_SB_OPC];
+    in_retrain = (env.vif[0].raw_state_sts == `LK_ST_RETRAIN);
+    if (!(opc inside {`LK_OPC_PAR_REQ, `LK_OPC_PAR_ACK, `LK_OPC_PAR_NAK})) return;
+    tb_log::note(name, $sformatf("%s number %0d reaches A in raw %s", opc_name(opc), msg[16:9],
+                                 state_name(env.vif[0].raw_state_sts)));
+    case (mode)
+      0, 1: begin
+        bit [5:0] stale_opc;
+        stale_opc = (mode == 0) ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK;
+        if (opc == stale_opc && in_retrain && second_request >= 0 && stale_edge < 0 && fresh_edge < 0) begin
+          stale_edge = tb_log::cyc;
+          stale_num = msg[16:9];
+        end else if (opc != stale_opc && opc != `LK_OPC_PAR_REQ && fresh_edge < 0) begin
+          fresh_edge = tb_log::cyc;
+          fresh_num = msg[16:9];
+        end
+      end
+      default: begin
+        if (opc == `LK_OPC_PAR_REQ && in_retrain && stale_edge < 0) begin
+          stale_edge = tb_log::cyc;
+          stale_num = msg[16:9];
+        end
+      end
+    endcase
+  endfunction
+
+  task automatic wait_exchange_done(int limit);
+    bit [31:0] data[2];
+    int n;
+    n = 0;
+    do begin
+      env.cycles(50);
+      n += 50;
+      for (int s = 0; s < 2; s++) env.apb[s].read(REG_RESULT, data[s]);
+    end while (!(data[0][31] && data[1][31]) && n < limit);
+    expect_true(data[0][31] && data[1][31], "the capability exchange did not finish");
+  endtask
+
+  // Retrain and wait for ACTIVE, with no stack up
+  task automatic retrain(int limit);
+    int retrains;
+    int n;
+    retrains = env.phy.retrains;
+    env.phy.force_retrain = 1'b1;
+    env.cycles(20);
+    expect_true(env.phy.retrains == retrains + 1, "no retrain happened");
+    n = 0;
+    while (env.phy.state != PHY_ACTIVE && n < limit) begin
+      env.cycles(1);
+      n++;
+    end
+    expect_true(env.phy.state == PHY_ACTIVE, $sformatf("the retrain did not end in %0d cycles (raw %s)", limit,
+                                                        env.phy.state.name()));
+  endtask
+
+  virtual task body();
+    bit [31:0] data;
+    int n;
+    start_reset();
+    env.configure();
+
+    // Keep the stacks down, so only parity messages cross the stalled sideband
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) env.proto[s][k].enabled = 1'b0;
+    fork
+      watch();
+    join_none
+    wait_exchange_done(20000);
+
+    tb_log::note(name, $sformatf("first retrain: A enable %0d, B enable %0d", first_enable[0], first_enable[1]));
+    retrain(30000);
+    expect_on = derived_on();
+    expect_given = 1'b1;
+    check_states();
+
+    // Change the enables and retrain at once, with the late copies still in the sideband
+    for (int s = 0; s < 2; s++)
+      if (second_enable[s] != first_enable[s]) program_parity(s, second_enable[s], `LK_PAR_N1);
+    tb_log::note(name, $sformatf("second retrain: A enable %0d, B enable %0d, %0d B to A messages in flight",
+                                 second_enable[0], second_enable[1], env.sbc[1].line.size()));
+    retrain(30000);
+    expect_on = derived_on();
+    check_states();
+    env.sbc[1].delay = 16;
+
+    // Check that the case was reached
+    if (mode != 2) begin
+      expect_true(stale_edge >= 0, "no stale answer reached A in the second retrain, so the case was not reached");
+      expect_true(fresh_edge > stale_edge, "the answer to A's second request did not follow the stale answer");
+      tb_log::note(name, $sformatf("stale answer number %0d at edge %0d, fresh answer number %0d at edge %0d",
+                                   stale_num, stale_edge, fresh_num, fresh_edge));
+      tb_log::note(name, $sformatf("A showed ACTIVE again at edge %0d", second_exit));
+      expect_true(second_exit > fresh_edge, "A left the second retrain before the answer to its own request arrived");
+    end else begin
+      expect_true(stale_edge >= 0, "B's resend did not reach A in the second retrain, so the case was not reached");
+      tb_log::note(name, $sformatf("B's late request number %0d reached A at edge %0d", stale_num, stale_edge));
+    end
+
+    // Drain the sideband, bring the stacks up and send traffic
+    n = 0;
+    while (env.sbc[1].line.size() != 0 && n < 20000) begin
+      env.cycles(1);
+      n++;
+    end
+    env.enable_stacks();
+    env.wait_link_up(40000);
+    start_all(count, load);
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+    check_states();
+    require_blocks();
+    check_parity_log();
+    for (int s = 0; s < 2; s++) begin
+      log_bit_expect(s, REG_CE_LOG, `LK_CE_CRC, 1'b0, "CRC failure log");
+      log_bit_expect(s, REG_CE_LOG, `LK_CE_SB, 1'b0, "sideband error log");
+      env.apb[s].read(REG_UE_LOG, data);
+      expect_true(data == 0, $sformatf("%s UE_LOG reads %h", side_name(s), data));
+      expect_true(linkerror_req_cycles[s] == 0, $sformatf("%s requested LINKERROR in %0d cycles", side_name(s),
+                                                          linkerror_req_cycles[s]));
+    end
+  endtask
+endclass
+
 function automatic tb_test make_parity_test(tb_env env, string name);
   test_parity t;
   case (name)
@@ -1519,6 +1715,11 @@ function automatic tb_test make_parity_test(tb_env env, string name);
     "parity_byte_error": begin
       test_parity_byte_error q;
       q = new(env, name);
+      return q;
+    end
+    "parity_stale_ack", "parity_stale_nak", "parity_stale_request": begin
+      test_parity_stale q;
+      q = new(env, name, (name == "parity_stale_ack") ? 0 : ((name == "parity_stale_nak") ? 1 : 2));
       return q;
     end
     "parity_no_answer": begin

@@ -421,6 +421,89 @@ class test_rx_parity_beat_after_active extends test_parity;
   endtask
 endclass
 
+// Retrain under traffic in both directions, in which B shows ACTIVE some cycles after A. A's
+// first beats wait in the PHY and reach B from the first cycle in which B shows ACTIVE, where the
+// beat must be taken by the status of its own cycle. In 68B format a dropped first beat shifts
+// every group behind it, and with parity it also shifts the block, so either case makes B log CRC
+// failures and send a NAK.
+class test_rx_first_active_beat extends test_parity;
+  int    lag;
+  bit    armed;
+  int    link_edge = -1;
+  int    b_edge = -1;
+  bit    b_edge_valid;
+  hdr_t  b_edge_hdr;
+
+  function new(tb_env env, string name);
+    super.new(env, name);
+    count = 1200;
+  endfunction
+
+  // Note the first ACTIVE cycle of each side after the retrain, and B's raw input in its own
+  task automatic watch_edges();
+    bit [3:0] last_a;
+    bit [3:0] last_b;
+    forever begin
+      @(negedge env.vif[0].clk);
+      #2;
+      if (armed && link_edge < 0 && env.vif[0].raw_state_sts == `LK_ST_ACTIVE && last_a != `LK_ST_ACTIVE)
+        link_edge = tb_log::cyc;
+      if (armed && b_edge < 0 && env.vif[1].raw_state_sts == `LK_ST_ACTIVE && last_b != `LK_ST_ACTIVE) begin
+        b_edge = tb_log::cyc;
+        b_edge_valid = (env.vif[1].s_raw_valid === 1'b1);
+        b_edge_hdr = env.vif[1].s_raw_data[15:0];
+        tb_log::note(name, $sformatf("B shows ACTIVE at edge %0d, %0d cycles after A, raw valid %0d, header %h",
+                                     b_edge, b_edge - link_edge, b_edge_valid, b_edge_hdr));
+      end
+      last_a = env.vif[0].raw_state_sts;
+      last_b = env.vif[1].raw_state_sts;
+    end
+  endtask
+
+  virtual task body();
+    bit [31:0] data;
+    int outstanding;
+    start_reset();
+    bring_up();
+    expect_negotiated(want_fmt, -1);
+    fork
+      watch_edges();
+    join_none
+    start_all(count, load);
+    env.cycles(400);
+    lag = 100 + $urandom_range(60);
+
+    // Retrain with A's units unacknowledged, so A replays as soon as it shows ACTIVE
+    outstanding = 8'(env.mon[0].newest - env.mon[0].ack_view);
+    tb_log::note(name, $sformatf("%0d A to B units outstanding at the retrain, B lags A by %0d cycles", outstanding,
+                                 lag));
+    expect_true(outstanding > 0, "no A to B unit was outstanding at the retrain, so A had nothing to replay");
+    env.phy.active_lag[1] = lag;
+    armed = 1'b1;
+    negotiate();
+    env.phy.active_lag[1] = 0;
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+
+    // Check that the case was reached
+    expect_true(link_edge >= 0 && b_edge >= 0, "no ACTIVE entry was seen after the retrain");
+    expect_true(b_edge - link_edge == lag, $sformatf("B showed ACTIVE %0d cycles after A, the test set %0d",
+                                                     b_edge - link_edge, lag));
+    expect_true(b_edge_valid, "no beat reached B in its first ACTIVE cycle, so the case was not reached");
+    expect_true(env.chan[0].held_cycles > 0, "no A to B beat waited for B's ACTIVE entry");
+
+    // Check that B took the beat and stayed aligned
+    for (int b = `LK_CE_CRC; b <= `LK_CE_PARITY; b++)
+      if (b != `LK_CE_REPLAY_TIMEOUT && b != `LK_CE_REPLAY_ROLL)
+        log_bit_expect(1, REG_CE_LOG, b, 1'b0, "receive error log at B");
+    env.apb[1].read(REG_NAK_CNT, data);
+    expect_true(data == 0, $sformatf("B sent %0d NAKs after taking the first beat", data));
+    env.apb[1].read(REG_UE_LOG, data);
+    expect_true(data == 0, $sformatf("B UE_LOG reads %h", data));
+    if (expect_on[0]) require_blocks();
+  endtask
+endclass
+
 function automatic tb_test make_rx_test(tb_env env, string name);
   case (name)
     "rx_68b_nak_flit1": begin
@@ -451,6 +534,20 @@ function automatic tb_test make_rx_test(tb_env env, string name);
     "rx_parity_beat_after_active": begin
       test_rx_parity_beat_after_active t;
       t = new(env, name);
+      set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
+      return t;
+    end
+    "rx_first_active_beat_68b": begin
+      test_rx_first_active_beat t;
+      t = new(env, name);
+      set_caps(env, 12'h130);
+      t.want_fmt = `LK_FMT_68B;
+      return t;
+    end
+    "rx_first_active_beat_parity": begin
+      test_rx_first_active_beat t;
+      t = new(env, name);
+      t.want_fmt = `LK_FMT_STD;
       set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
       return t;
     end
