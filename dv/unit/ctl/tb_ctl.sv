@@ -52,7 +52,7 @@ module tb_ctl;
 
   function automatic bit opc_known(logic [5:0] opc);
     case (opc)
-      6'h01, 6'h02, 6'h03, 6'h04, 6'h08, 6'h09, 6'h0A, 6'h10, 6'h11, 6'h12: return 1'b1;
+      6'h01, 6'h02, 6'h03, 6'h04, 6'h05, 6'h08, 6'h09, 6'h0A, 6'h10, 6'h11, 6'h12: return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -72,6 +72,7 @@ module tb_ctl;
   logic sa_par_valid;
   logic sa_par_ready;
   logic [5:0] sa_par_opc;
+  logic [7:0] sa_par_tag;
   logic sa_cap_valid;
   logic sa_cap_ready;
   logic [5:0] sa_cap_opc;
@@ -85,6 +86,7 @@ module tb_ctl;
   logic sb_rx_fin;
   logic [23:0] sb_rx_word;
   logic sb_rx_stall;
+  logic sb_rx_restart;
   logic sb_rx_lm_req;
   logic sb_rx_lm_rsp;
   logic sb_rx_lm_pmnak;
@@ -93,6 +95,7 @@ module tb_ctl;
   logic sb_rx_par_req;
   logic sb_rx_par_ack;
   logic sb_rx_par_nak;
+  logic [7:0] sb_rx_par_tag;
   logic sb_ce;
 
   logic unused_sa;
@@ -115,6 +118,7 @@ module tb_ctl;
       .par_tx_ready(sa_par_ready),
       .par_tx_opc(sa_par_opc),
       .par_tx_req_n(`LK_PAR_N1),
+      .par_tx_tag(sa_par_tag),
       .cap_tx_valid(sa_cap_valid),
       .cap_tx_ready(sa_cap_ready),
       .cap_tx_opc(sa_cap_opc),
@@ -125,6 +129,7 @@ module tb_ctl;
       .rx_fin_cap(),
       .rx_cap_word(),
       .rx_stall(),
+      .rx_cap_restart(),
       .rx_lm_req(),
       .rx_lm_rsp(),
       .rx_lm_pmnak(),
@@ -134,6 +139,7 @@ module tb_ctl;
       .rx_par_ack(),
       .rx_par_nak(),
       .rx_par_n(),
+      .rx_par_tag(),
       .ce_sb(unused_sa)
   );
 
@@ -154,6 +160,7 @@ module tb_ctl;
       .par_tx_ready(),
       .par_tx_opc(`LK_OPC_PAR_REQ),
       .par_tx_req_n(`LK_PAR_N1),
+      .par_tx_tag(8'd0),
       .cap_tx_valid(1'b0),
       .cap_tx_ready(),
       .cap_tx_opc(`LK_OPC_ADV_CAP),
@@ -164,6 +171,7 @@ module tb_ctl;
       .rx_fin_cap(sb_rx_fin),
       .rx_cap_word(sb_rx_word),
       .rx_stall(sb_rx_stall),
+      .rx_cap_restart(sb_rx_restart),
       .rx_lm_req(sb_rx_lm_req),
       .rx_lm_rsp(sb_rx_lm_rsp),
       .rx_lm_pmnak(sb_rx_lm_pmnak),
@@ -173,6 +181,7 @@ module tb_ctl;
       .rx_par_ack(sb_rx_par_ack),
       .rx_par_nak(sb_rx_par_nak),
       .rx_par_n(),
+      .rx_par_tag(sb_rx_par_tag),
       .ce_sb(sb_ce)
   );
 
@@ -195,7 +204,7 @@ module tb_ctl;
         exp_lm.push_back(sb_encode(sa_lm_opc, sa_lm_stack, {52'd0, sa_lm_state}));
       end
       if (sa_par_valid && sa_par_ready) begin
-        exp_par.push_back(sb_encode(sa_par_opc, 1'b0, 56'd0));
+        exp_par.push_back(sb_encode(sa_par_opc, 1'b0, {46'd0, sa_par_tag, 2'b00}));
       end
       if (sa_stall_valid && sa_stall_ready) begin
         exp_stall.push_back(sb_encode(`LK_OPC_ADV_STALL, 1'b0, 56'd0));
@@ -280,13 +289,14 @@ module tb_ctl;
 
   // Two cycles after B samples the message it must show exactly the decoded pulse
   always @(posedge clk) begin
-    logic [9:0] pulses;
+    logic [10:0] pulses;
     logic [5:0] opc;
     if (!rst) begin
       pulses = {
         sb_rx_adv,
         sb_rx_fin,
         sb_rx_stall,
+        sb_rx_restart,
         sb_rx_lm_req,
         sb_rx_lm_rsp,
         sb_rx_lm_pmnak,
@@ -296,9 +306,9 @@ module tb_ctl;
         sb_ce
       };
       if (!rx_pipe3_valid) begin
-        check(pulses == 10'd0, "sideband pulse without a message");
+        check(pulses == 11'd0, "sideband pulse without a message");
       end else if (!rx_pipe3.good) begin
-        check(pulses == 10'b0000000001, "corrupted message not dropped with ce_sb");
+        check(pulses == 11'b00000000001, "corrupted message not dropped with ce_sb");
       end else begin
         sb_rx_seen++;
         opc = rx_pipe3.data[5:0];
@@ -307,6 +317,7 @@ module tb_ctl;
         check(sb_rx_fin == (opc == `LK_OPC_FIN_CAP), "rx_fin_cap");
         check(sb_rx_stall == ((opc == `LK_OPC_ADV_STALL) || (opc == `LK_OPC_FIN_STALL)),
               "rx_stall");
+        check(sb_rx_restart == (opc == `LK_OPC_CAP_RESTART), "rx_cap_restart");
         check(sb_rx_lm_req == (opc == `LK_OPC_LM_REQ), "rx_lm_req");
         check(sb_rx_lm_rsp == (opc == `LK_OPC_LM_RSP), "rx_lm_rsp");
         check(sb_rx_lm_pmnak == (opc == `LK_OPC_LM_PMNAK), "rx_lm_pmnak");
@@ -315,6 +326,9 @@ module tb_ctl;
         check(sb_rx_par_nak == (opc == `LK_OPC_PAR_NAK), "rx_par_nak");
         if ((opc == `LK_OPC_ADV_CAP) || (opc == `LK_OPC_FIN_CAP)) begin
           check(sb_rx_word == rx_pipe3.data[30:7], "rx_cap_word");
+        end
+        if ((opc == `LK_OPC_PAR_REQ) || (opc == `LK_OPC_PAR_ACK) || (opc == `LK_OPC_PAR_NAK)) begin
+          check(sb_rx_par_tag == rx_pipe3.data[16:9], "rx_par_tag");
         end
         if ((opc == `LK_OPC_LM_REQ) || (opc == `LK_OPC_LM_RSP) || (opc == `LK_OPC_LM_PMNAK)) begin
           check(sb_rx_lm_stack == rx_pipe3.data[6], "rx_lm_stack");
@@ -358,6 +372,7 @@ module tb_ctl;
             sa_lm_state <= `LK_ST_ACTIVE;
             sa_par_valid <= 1'b1;
             sa_par_opc <= `LK_OPC_PAR_REQ;
+            sa_par_tag <= 8'h5A;
             sa_stall_valid <= 1'b1;
           end
         end
@@ -381,10 +396,15 @@ module tb_ctl;
             1: sa_par_opc <= `LK_OPC_PAR_ACK;
             default: sa_par_opc <= `LK_OPC_PAR_NAK;
           endcase
+          sa_par_tag <= 8'($urandom);
         end
         if (!sa_cap_valid || sa_cap_ready) begin
           sa_cap_valid <= sb_drive && ($urandom_range(9) == 0);
-          sa_cap_opc   <= ($urandom_range(1) == 1) ? `LK_OPC_ADV_CAP : `LK_OPC_FIN_CAP;
+          case ($urandom_range(2))
+            0: sa_cap_opc <= `LK_OPC_ADV_CAP;
+            1: sa_cap_opc <= `LK_OPC_FIN_CAP;
+            default: sa_cap_opc <= `LK_OPC_CAP_RESTART;
+          endcase
           sa_cap_word  <= 24'($urandom);
         end
         if (!sa_stall_valid || sa_stall_ready) begin
@@ -914,6 +934,9 @@ module tb_ctl;
   logic x_rx_fin[2];
   logic [23:0] x_rx_word[2];
   logic x_rx_stall[2];
+  logic x_rx_restart[2];
+  logic x_side_rst[2];
+  logic x_rst[2];
   logic x_cap_valid[2];
   logic x_cap_ready[2];
   logic [5:0] x_cap_opc[2];
@@ -940,9 +963,12 @@ module tb_ctl;
   logic x_ce_sb[2];
 
   for (genvar s = 0; s < 2; s++) begin : g_side
+    // One side can be reset alone, as a partner that restarts
+    assign x_rst[s] = rst || x_side_rst[s];
+
     lk_capx u_capx (
         .clk(clk),
-        .rst(rst),
+        .rst(x_rst[s]),
         .tick(x_tick[s]),
         .raw_state_sts(x_raw[s]),
         .raw_train_retry_ok(x_retry_ok[s]),
@@ -954,6 +980,7 @@ module tb_ctl;
         .rx_fin_cap(x_rx_fin[s]),
         .rx_cap_word(x_rx_word[s]),
         .rx_stall(x_rx_stall[s]),
+        .rx_cap_restart(x_rx_restart[s]),
         .cap_tx_valid(x_cap_valid[s]),
         .cap_tx_ready(x_cap_ready[s]),
         .cap_tx_opc(x_cap_opc[s]),
@@ -976,7 +1003,7 @@ module tb_ctl;
 
     lk_sb u_sb (
         .clk(clk),
-        .rst(rst),
+        .rst(x_rst[s]),
         .m_sb_valid(x_m_valid[s]),
         .m_sb_ready(x_m_ready[s]),
         .m_sb_data(x_m_data[s]),
@@ -991,6 +1018,7 @@ module tb_ctl;
         .par_tx_ready(),
         .par_tx_opc(`LK_OPC_PAR_REQ),
         .par_tx_req_n(`LK_PAR_N1),
+        .par_tx_tag(8'd0),
         .cap_tx_valid(x_cap_valid[s]),
         .cap_tx_ready(x_cap_ready[s]),
         .cap_tx_opc(x_cap_opc[s]),
@@ -1001,6 +1029,7 @@ module tb_ctl;
         .rx_fin_cap(x_rx_fin[s]),
         .rx_cap_word(x_rx_word[s]),
         .rx_stall(x_rx_stall[s]),
+        .rx_cap_restart(x_rx_restart[s]),
         .rx_lm_req(),
         .rx_lm_rsp(),
         .rx_lm_pmnak(),
@@ -1010,6 +1039,7 @@ module tb_ctl;
         .rx_par_ack(),
         .rx_par_nak(),
         .rx_par_n(),
+        .rx_par_tag(),
         .ce_sb(x_ce_sb[s])
     );
   end
@@ -1046,6 +1076,7 @@ module tb_ctl;
   bit x_corrupt_all[2];
   bit x_tamper_fin[2];
   int x_msgs[2];
+  logic [5:0] x_sent_opc[2][$];
   int x_stalls_sent[2];
   longint x_stall_tick[2][$];
   longint x_last_stall_rx_tick[2];
@@ -1075,6 +1106,7 @@ module tb_ctl;
         x_last_due[d] = item.due;
         x_wire[d].push_back(item);
         x_msgs[d]++;
+        x_sent_opc[d].push_back(item.data[5:0]);
       end
       if ((x_wire[d].size() > 0) && (x_wire[d][0].due <= cycle)) begin
         item = x_wire[d].pop_front();
@@ -1154,6 +1186,21 @@ module tb_ctl;
     return r;
   endfunction
 
+  // Wait until both sideband directions, both request ports and the engines' class buffers are
+  // empty, and no CAP_RESTART is still to be offered
+  function automatic bit x_busy();
+    return (x_wire[0].size() > 0) || (x_wire[1].size() > 0) || x_m_valid[0] || x_m_valid[1] ||
+        x_cap_valid[0] || x_cap_valid[1] || x_stall_valid[0] || x_stall_valid[1] ||
+        g_side[0].u_sb.cap_buf_valid_reg || g_side[1].u_sb.cap_buf_valid_reg ||
+        g_side[0].u_sb.stall_buf_valid_reg || g_side[1].u_sb.stall_buf_valid_reg ||
+        g_side[0].u_capx.restart_pend_reg || g_side[1].u_capx.restart_pend_reg;
+  endfunction
+
+  task automatic x_drain();
+    while (x_busy()) cycles(1);
+    cycles(4);
+  endtask
+
   // Take both sides through LinkError and raw RESET, as the PHY does after a failure. The
   // sideband drains while the raw interface is in LinkError, which lasts far longer than a
   // message takes on a real link.
@@ -1171,6 +1218,7 @@ module tb_ctl;
     x_raw[0] <= `LK_ST_RESET;
     x_raw[1] <= `LK_ST_RESET;
     cycles(4);
+    x_drain();
     for (int s = 0; s < 2; s++) begin
       x_done[s] = 1'b0;
       x_failed[s] = 1'b0;
@@ -1183,6 +1231,7 @@ module tb_ctl;
       x_last_stall_rx_tick[s] = -1;
       x_ce_count[s] = 0;
       x_msgs[s] = 0;
+      x_sent_opc[s].delete();
     end
   endtask
 
@@ -1538,6 +1587,104 @@ module tb_ctl;
     check(!x_valid[0] && !x_valid[1], "result kept after raw RESET");
   endtask
 
+  // Index of the first opcode in a side's sent list, or -1
+  function automatic int x_first_opc(int s, logic [5:0] opc);
+    foreach (x_sent_opc[s][i]) if (x_sent_opc[s][i] == opc) return i;
+    return -1;
+  endfunction
+
+  // Partner restarts while this side's raw interface is still in RESET
+  // Side 1 advertises while side 0 is held in RESET, so side 0 keeps that word. Side 1 is then
+  // reset alone, comes back with other capabilities after a few hundred ticks, and both raw
+  // interfaces enter ACTIVE in the same cycle. The exchange must resolve on the new word.
+  task automatic x_partner_restart(bit streaming, logic [11:0] old_en, logic [11:0] new_en,
+                                   string what);
+    longint stop;
+    x_reset_link();
+    x_config(0, 12'h3FE, 1'b0, streaming, 1'b1);
+    x_config(1, old_en, !streaming, streaming, 1'b1);
+    cycles(2);
+    x_raw[1] <= `LK_ST_ACTIVE;
+    stop = cycle + 400;
+    while (!g_side[0].u_capx.pend_reg && (cycle < stop)) cycles(1);
+    check(g_side[0].u_capx.pend_reg, $sformatf("%s: side 0 kept no advertisement", what));
+    cycles(20);
+    x_side_rst[1] <= 1'b1;
+    x_raw[1] <= `LK_ST_RESET;
+    cycles(6);
+    x_config(1, new_en, !streaming, streaming, 1'b1);
+    x_side_rst[1] <= 1'b0;
+    cycles(300 * TICK_DIV);
+    check(!g_side[0].u_capx.pend_reg, $sformatf("%s: kept advertisement survived the restart",
+                                                 what));
+    check(x_first_opc(1, `LK_OPC_CAP_RESTART) > x_first_opc(1, `LK_OPC_ADV_CAP), $sformatf(
+          "%s: side 1 sent no CAP_RESTART after its reset", what));
+    x_sent_opc[1].delete();
+    for (int s = 0; s < 2; s++) begin
+      x_done[s] = 1'b0;
+      x_failed[s] = 1'b0;
+    end
+    x_raw[0] <= `LK_ST_ACTIVE;
+    x_raw[1] <= `LK_ST_ACTIVE;
+    x_start_tick[0] = x_ticks[0];
+    x_start_tick[1] = x_ticks[1];
+    x_wait_end(4000);
+    x_expect_result(12'h3FE, new_en, what);
+    check(x_ce_count[0] == 0, $sformatf("%s: side 0 logged a sideband error", what));
+  endtask
+
+  task automatic test_capx_restart();
+    x_delay_max = 8;
+    x_ready_pct = 80;
+
+    $display("exchange: CAP_RESTART after reset and on every raw RESET entry");
+    x_reset_link();
+    x_config(0, 12'h3FE, 1'b1, 1'b0, 1'b1);
+    x_config(1, 12'h3FE, 1'b0, 1'b0, 1'b1);
+    x_side_rst[0] <= 1'b1;
+    cycles(3);
+    x_side_rst[0] <= 1'b0;
+    x_drain();
+    check(x_sent_opc[0].size() == 1 && x_sent_opc[0][0] == `LK_OPC_CAP_RESTART,
+          "no single CAP_RESTART after reset");
+    check(x_sent_opc[1].size() == 0, "a side not in reset sent a message");
+    x_start(0, 5);
+    x_wait_end(4000);
+    x_expect_result(12'h3FE, 12'h3FE, "after a reset of one side");
+    x_raw[0] <= `LK_ST_LINKRESET;
+    x_raw[1] <= `LK_ST_LINKRESET;
+    cycles(10);
+    x_sent_opc[0].delete();
+    x_sent_opc[1].delete();
+    x_raw[0] <= `LK_ST_RESET;
+    x_raw[1] <= `LK_ST_RESET;
+    cycles(4);
+    x_drain();
+    for (int s = 0; s < 2; s++) begin
+      check(x_sent_opc[s].size() == 1 && x_sent_opc[s][0] == `LK_OPC_CAP_RESTART, $sformatf(
+            "side %0d: no single CAP_RESTART on raw RESET entry", s));
+    end
+
+    $display("exchange: partner resets and returns with other capabilities, DP and UP");
+    x_partner_restart(1'b0, 12'h3FE, 12'h17E, "restart, DP partner");
+    $display("exchange: partner resets and returns with other capabilities, streaming");
+    x_partner_restart(1'b1, 12'h3FE, 12'h1FE, "restart, streaming partner");
+
+    $display("exchange: CAP_RESTART during a running exchange changes nothing");
+    x_reset_link();
+    x_config(0, 12'h3FE, 1'b1, 1'b0, 1'b1);
+    x_config(1, 12'h3FE, 1'b0, 1'b0, 1'b1, 1'b1);
+    x_start(0, 3);
+    cycles(2500 * TICK_DIV);
+    x_wire[1].push_back('{data: sb_encode(`LK_OPC_CAP_RESTART, 1'b0, 56'd0), due: cycle + 2});
+    x_wire[0].push_back('{data: sb_encode(`LK_OPC_CAP_RESTART, 1'b0, 56'd0), due: cycle + 2});
+    cycles(200);
+    check(!x_failed[0] && !x_failed[1], "CAP_RESTART failed a running exchange");
+    x_hold[1] <= 1'b0;
+    x_wait_end(4000);
+    x_expect_result(12'h3FE, 12'h3FE, "CAP_RESTART while running");
+  endtask
+
   // =====================================================================
   // Sequence
   // =====================================================================
@@ -1593,6 +1740,7 @@ module tb_ctl;
       x_dp[s] = 1'b0;
       x_streaming[s] = 1'b0;
       x_hold[s] = 1'b0;
+      x_side_rst[s] = 1'b0;
       x_retry_ok[s] = 1'b1;
       x_ticks[s] = 0;
       x_last_due[s] = 0;
@@ -1610,6 +1758,7 @@ module tb_ctl;
     test_regs();
     test_capx_random();
     test_capx_directed();
+    test_capx_restart();
 
     $display("tb_ctl: %0d checks, %0d errors, %0d cycles", checks, errors, cycle);
     if (errors == 0) begin

@@ -23,9 +23,10 @@ module tb_lk_parity;
   localparam int ERR_DATA = 3;
 
   typedef struct {
-    logic [`LK_OPC_W-1:0]   opc;
-    logic [`LK_PAR_N_W-1:0] code;
-    longint                 at_tick;
+    logic [`LK_OPC_W-1:0]     opc;
+    logic [`LK_PAR_N_W-1:0]   code;
+    logic [`LK_PAR_TAG_W-1:0] tag;
+    longint                   at_tick;
   } par_msg_t;
 
   logic clk;
@@ -50,10 +51,13 @@ module tb_lk_parity;
   logic par_tx_ready;
   logic [`LK_OPC_W-1:0] par_tx_opc;
   logic [`LK_PAR_N_W-1:0] par_tx_req_n;
+  logic [`LK_PAR_TAG_W-1:0] par_tx_tag;
   logic rx_par_req;
   logic rx_par_ack;
   logic rx_par_nak;
   logic [`LK_PAR_N_W-1:0] rx_par_n;
+  logic [`LK_PAR_TAG_W-1:0] rx_par_tag;
+  logic ce_sb;
   logic par_done;
   logic par_timeout;
   logic par_tx_en;
@@ -89,10 +93,12 @@ module tb_lk_parity;
       .par_tx_ready(par_tx_ready),
       .par_tx_opc(par_tx_opc),
       .par_tx_req_n(par_tx_req_n),
+      .par_tx_tag(par_tx_tag),
       .rx_par_req(rx_par_req),
       .rx_par_ack(rx_par_ack),
       .rx_par_nak(rx_par_nak),
       .rx_par_n(rx_par_n),
+      .rx_par_tag(rx_par_tag),
       .par_done(par_done),
       .par_timeout(par_timeout),
       .par_tx_en(par_tx_en),
@@ -123,6 +129,7 @@ module tb_lk_parity;
       .par_tx_ready(par_tx_ready),
       .par_tx_opc(par_tx_opc),
       .par_tx_req_n(par_tx_req_n),
+      .par_tx_tag(par_tx_tag),
       .cap_tx_valid(1'b0),
       .cap_tx_ready(),
       .cap_tx_opc(`LK_OPC_ADV_CAP),
@@ -133,6 +140,7 @@ module tb_lk_parity;
       .rx_fin_cap(),
       .rx_cap_word(),
       .rx_stall(),
+      .rx_cap_restart(),
       .rx_lm_req(),
       .rx_lm_rsp(),
       .rx_lm_pmnak(),
@@ -142,7 +150,8 @@ module tb_lk_parity;
       .rx_par_ack(rx_par_ack),
       .rx_par_nak(rx_par_nak),
       .rx_par_n(rx_par_n),
-      .ce_sb()
+      .rx_par_tag(rx_par_tag),
+      .ce_sb(ce_sb)
   );
 
   // Count cycles and ticks, stop a run that hangs
@@ -209,6 +218,16 @@ module tb_lk_parity;
     end
   end
 
+  // Request numbers: the adapter's current one, and the one the partner puts in its requests
+  logic [`LK_PAR_TAG_W-1:0] cur_req_tag;
+  logic [`LK_PAR_TAG_W-1:0] next_req_tag;
+  logic [`LK_PAR_TAG_W-1:0] partner_tag;
+  int sb_errors;
+
+  always @(posedge clk) begin
+    if (!rst && ce_sb) sb_errors++;
+  end
+
   // Sideband monitor: every parity message sent, checked against the message layout
   par_msg_t sent_q[$];
 
@@ -225,9 +244,14 @@ module tb_lk_parity;
         check((opc == `LK_OPC_PAR_REQ) || (opc == `LK_OPC_PAR_ACK) || (opc == `LK_OPC_PAR_NAK),
               $sformatf("unexpected opcode %h", opc));
         check(!m_sb_data[6], "stack bit set on a parity message");
-        if (opc == `LK_OPC_PAR_REQ) check(payload[55:2] == '0, "PAR_REQ unused payload bits set");
-        else check(payload == '0, $sformatf("%s carries a payload", opc_name(opc)));
-        sent_q.push_back('{opc: opc, code: payload[1:0], at_tick: tick_count});
+        check(payload[55:10] == '0, $sformatf("%s unused payload bits set", opc_name(opc)));
+        if (opc == `LK_OPC_PAR_REQ) begin
+          check(payload[9:2] == cur_req_tag, $sformatf(
+                "PAR_REQ carries number %0d, expected %0d", payload[9:2], cur_req_tag));
+        end else begin
+          check(payload[1:0] == '0, $sformatf("%s carries an N code", opc_name(opc)));
+        end
+        sent_q.push_back('{opc: opc, code: payload[1:0], tag: payload[9:2], at_tick: tick_count});
       end
     end
   end
@@ -253,10 +277,11 @@ module tb_lk_parity;
     if (!rst && par_tx_valid && par_tx_ready && (par_tx_opc != `LK_OPC_PAR_REQ)) answers_handed++;
   end
 
-  // Send a message from the partner
-  task automatic partner_send(logic [`LK_OPC_W-1:0] opc, logic [`LK_PAR_N_W-1:0] code);
+  // Send a message from the partner with an explicit request number
+  task automatic partner_send_tag(logic [`LK_OPC_W-1:0] opc, logic [`LK_PAR_N_W-1:0] code,
+                                  logic [`LK_PAR_TAG_W-1:0] tag);
     logic [62:0] body;
-    body = {54'd0, code, 1'b0, opc};
+    body = {46'd0, tag, code, 1'b0, opc};
     s_sb_valid = 1'b1;
     s_sb_data = {^body, body};
     step();
@@ -264,8 +289,20 @@ module tb_lk_parity;
     s_sb_data  = '0;
   endtask
 
+  // Send a message from the partner: a request carries the partner's number, and an answer
+  // the number of the adapter's current request
+  task automatic partner_send(logic [`LK_OPC_W-1:0] opc, logic [`LK_PAR_N_W-1:0] code);
+    partner_send_tag(opc, code, (opc == `LK_OPC_PAR_REQ) ? partner_tag : cur_req_tag);
+  endtask
+
+  // Start a new partner request with a fresh number
+  function automatic void new_partner_request();
+    partner_tag = partner_tag + 8'($urandom_range(255, 1));
+  endfunction
+
   // Wait for the adapter's next parity message of one opcode
   longint taken_at_tick;
+  logic [`LK_PAR_TAG_W-1:0] taken_tag;
 
   task automatic take_msg(logic [`LK_OPC_W-1:0] opc, output logic [`LK_PAR_N_W-1:0] code,
                           output bit found, input int limit = MSG_CYCLES);
@@ -277,6 +314,7 @@ module tb_lk_parity;
         if (!found && (sent_q[i].opc == opc)) begin
           found = 1'b1;
           code = sent_q[i].code;
+          taken_tag = sent_q[i].tag;
           taken_at_tick = sent_q[i].at_tick;
           sent_q.delete(i);
         end
@@ -327,6 +365,10 @@ module tb_lk_parity;
     // The unit first sees Retrain at the next edge, and a tick taken there is not counted
     raw_state_sts = `LK_ST_RETRAIN;
     retrain_tick  = tick_count + longint'(tick);
+    if (own_en) begin
+      cur_req_tag  = next_req_tag;
+      next_req_tag = next_req_tag + 1'b1;
+    end
     for (int i = 0; i < DONE_FALL_CYCLES; i++) begin
       step();
       if (!own_en) check(par_done, "par_done low with parity disabled");
@@ -421,6 +463,7 @@ module tb_lk_parity;
     timeouts_before = timeouts_seen;
     par_en = own_en;
     par_n = own_code;
+    new_partner_request();
 
     // A request from a partner that entered Retrain first waits for this side
     if (partner == PARTNER_IN_ACTIVE) begin
@@ -461,6 +504,10 @@ module tb_lk_parity;
 
     if (partner != PARTNER_NONE) begin
       take_msg(own_en ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK, code, found);
+      if (found) begin
+        check(taken_tag == partner_tag, $sformatf(
+              "%s: answer carries number %0d, the request %0d", where, taken_tag, partner_tag));
+      end
     end
     step(ANSWER_CYCLES);
 
@@ -511,6 +558,9 @@ module tb_lk_parity;
     rx_par_block = 1'b0;
     rx_par_block_chunk = '0;
     lm_noise = 1'b0;
+    next_req_tag = '0;
+    cur_req_tag = '1;
+    partner_tag = 8'($urandom);
     step(4);
     rst = 1'b0;
     step(2);
@@ -529,6 +579,86 @@ module tb_lk_parity;
       default: return `LK_ST_RESET;
     endcase
   endfunction
+
+  // ---------------------------------------------------------------------
+  // Request numbers
+  // ---------------------------------------------------------------------
+
+  // One retrain whose request is acked at once, for the number wrap
+  task automatic quick_ack(string where);
+    par_en = 1'b1;
+    par_n  = `LK_PAR_N1;
+    enter_retrain(1'b1);
+    take_requests(0, 0, `LK_PAR_N1, 24, where);
+    partner_send(`LK_OPC_PAR_ACK, 2'd0);
+    wait_done(ANSWER_CYCLES);
+    check(par_tx_en, {where, ": request not acked"});
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(4);
+    expect_no_msg(where);
+  endtask
+
+  task automatic case_numbers();
+    logic [`LK_PAR_TAG_W-1:0] old_tag;
+    int errors_before;
+
+    $display("[%0d] case: an answer kept in the sideband through a retrain is dropped", cycle);
+    ready_pct = 100;
+    quick_ack("stale, first retrain");
+    old_tag = cur_req_tag;
+    par_en = 1'b1;
+    par_n  = `LK_PAR_N2;
+    enter_retrain(1'b1);
+    take_requests(0, 0, `LK_PAR_N2, 24, "stale, second retrain");
+    check(cur_req_tag == old_tag + 1'b1, "stale: request number did not advance");
+    errors_before = sb_errors;
+    partner_send_tag(`LK_OPC_PAR_ACK, 2'd0, old_tag);
+    step(ANSWER_CYCLES);
+    check(!par_done && !par_tx_en, "stale: PAR_ACK of the previous request taken");
+    partner_send_tag(`LK_OPC_PAR_NAK, 2'd0, old_tag);
+    step(ANSWER_CYCLES);
+    check(!par_done, "stale: PAR_NAK of the previous request taken");
+    partner_send_tag(`LK_OPC_PAR_ACK, 2'd0, cur_req_tag + 1'b1);
+    step(ANSWER_CYCLES);
+    check(!par_done && !par_tx_en, "stale: PAR_ACK with a number not yet used taken");
+    check(sb_errors == errors_before, "stale: dropped answers were logged");
+    expect_no_msg("stale answers");
+    partner_send(`LK_OPC_PAR_NAK, 2'd0);
+    wait_done(ANSWER_CYCLES);
+    step(ANSWER_CYCLES);
+    check_states(1'b0, 1'b0, "stale: after the answer with the right number");
+    expect_no_msg("stale: after the answer");
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(4);
+
+    $display("[%0d] case: the answer to a resend of an earlier retrain is dropped", cycle);
+    par_en = 1'b1;
+    par_n  = `LK_PAR_N1;
+    enter_retrain(1'b1);
+    take_requests(0, 1, `LK_PAR_N1, 24, "resent, first retrain");
+    old_tag = cur_req_tag;
+    partner_send(`LK_OPC_PAR_NAK, 2'd0);
+    wait_done(ANSWER_CYCLES);
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(ANSWER_CYCLES);
+    enter_retrain(1'b1);
+    take_requests(0, 0, `LK_PAR_N1, 24, "resent, second retrain");
+    partner_send_tag(`LK_OPC_PAR_ACK, 2'd0, old_tag);
+    step(ANSWER_CYCLES);
+    check(!par_done && !par_tx_en, "resent: the answer to the earlier resend was taken");
+    take_requests(1, 1, `LK_PAR_N1, 24, "resent, second retrain");
+    partner_send(`LK_OPC_PAR_ACK, 2'd0);
+    wait_done(ANSWER_CYCLES);
+    check(par_tx_en, "resent: the answer with the right number was not taken");
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(4);
+    expect_no_msg("resent");
+
+    $display("[%0d] case: request numbers wrap after 256 requests", cycle);
+    for (int i = 0; i < 260; i++) quick_ack($sformatf("wrap %0d", i));
+    check(cur_req_tag == 8'(next_req_tag - 1'b1), "wrap: number bookkeeping");
+    ready_pct = 70;
+  endtask
 
   // ---------------------------------------------------------------------
   // Negotiation cases
@@ -678,7 +808,9 @@ module tb_lk_parity;
 
     $display("[%0d] case: held request answered with the enable at Retrain entry", cycle);
     par_en = 1'b0;
-    partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N2);
+    new_partner_request();
+    partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N1);
+    new_partner_request();
     partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N2);
     step(20);
     expect_no_msg("held with enable off");
@@ -686,6 +818,7 @@ module tb_lk_parity;
     par_n  = `LK_PAR_N1;
     enter_retrain(1'b1);
     take_msg(`LK_OPC_PAR_ACK, code, found);
+    check(taken_tag == partner_tag, "held requests: the answer does not carry the last number");
     take_requests(0, 0, `LK_PAR_N1, 24, "held with enable off");
     partner_send(`LK_OPC_PAR_NAK, 2'd0);
     wait_done(ANSWER_CYCLES);
@@ -719,6 +852,7 @@ module tb_lk_parity;
       par_en = v[0];
       par_n = `LK_PAR_N1;
       enter_retrain(v[0]);
+      new_partner_request();
       step(20);
       ready_pct = 0;
       step(4);
@@ -738,6 +872,11 @@ module tb_lk_parity;
       handed = answers_handed - handed;
       ready_pct = 100;
       step(40);
+      foreach (sent_q[i]) begin
+        if (sent_q[i].opc == answer_opc) begin
+          check(sent_q[i].tag == partner_tag, "merge: answer with another number");
+        end
+      end
       answers = count_msgs(answer_opc);
       void'(count_msgs(`LK_OPC_PAR_REQ));
       check(answers == handed + 1, $sformatf(
@@ -770,6 +909,8 @@ module tb_lk_parity;
     raw_state_sts = `LK_ST_ACTIVE;
     step(4);
     expect_no_msg("entering Retrain from Active");
+
+    case_numbers();
 
     $display("[%0d] case: Retrain ends with the request outstanding", cycle);
     par_en = 1'b1;

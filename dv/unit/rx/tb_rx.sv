@@ -176,7 +176,6 @@ module tb_rx;
       .clk               (clk),
       .rst               (rst),
       .raw_active        (dm_raw_active),
-      .cfg_fmt           (dm_fmt),
       .cfg_mux           (dm_mux),
       .cfg_local_limit   (dm_limit),
       .cfg_stack_en      (dm_stack_en),

@@ -121,15 +121,12 @@ module tb_lk_txarb;
   logic [2:0] rx_credit_low;
   logic rx_credit_full_valid;
   logic [15:0] rx_credit_full;
-  logic refund_valid;
-  logic [8:0] refund_chunks;
   wire s_flit0_ready;
   wire s_flit1_ready;
   wire t1_valid;
   wire [DATA_W-1:0] t1_data;
   wire [7:0] t1_kind;
   wire [3:0] t1_stack;
-  wire t1_sep;
   wire [1:0] t1_unit_stack;
   wire credit_ok;
   wire fill_ok;
@@ -176,13 +173,10 @@ module tb_lk_txarb;
       .rx_credit_low       (rx_credit_low),
       .rx_credit_full_valid(rx_credit_full_valid),
       .rx_credit_full      (rx_credit_full),
-      .refund_valid        (refund_valid),
-      .refund_chunks       (refund_chunks),
       .t1_valid            (t1_valid),
       .t1_data             (t1_data),
       .t1_kind             (t1_kind),
       .t1_stack            (t1_stack),
-      .t1_sep              (t1_sep),
       .t1_unit_stack       (t1_unit_stack),
       .credit_ok           (credit_ok),
       .fill_ok             (fill_ok),
@@ -238,7 +232,6 @@ module tb_lk_txarb;
   bit view_stack;
   bit unit_payload;
   bit unit_stack;
-  bit nop_since_payload;
   bit inflight;
   bit last_grant;
 
@@ -500,14 +493,6 @@ module tb_lk_txarb;
     end
     if (kind == WORD_PAYLOAD) begin
       st_payload_words++;
-      if (t1_sep !== nop_since_payload) begin
-        fail($sformatf(
-             "separator flag %0b after %s",
-             t1_sep,
-             nop_since_payload ? "a NOP word" : "back-to-back payload"
-             ));
-      end
-      nop_since_payload = 0;
       for (int lane = 0; lane < 4; lane++) begin
         int stack;
         stack = int'(t1_stack[lane]);
@@ -543,8 +528,6 @@ module tb_lk_txarb;
       else st_fill_words++;
       if (t1_data != '0) fail("NOP word carries data");
       if (t1_stack != 4'h0) fail("NOP word names stack 1");
-      if (t1_sep) fail("NOP word carries the separator flag");
-      nop_since_payload = 1;
       stream_payload = 0;
       view_payload = 0;
     end
@@ -564,7 +547,6 @@ module tb_lk_txarb;
     view_stack = 0;
     unit_payload = 0;
     unit_stack = 0;
-    nop_since_payload = 0;
     inflight = 0;
     last_grant = 1;
     round_robin_q = 0;
@@ -621,7 +603,6 @@ module tb_lk_txarb;
     word_e expect_word;
     stage_t entering;
     stage_t leaving;
-    int refund;
     int acks;
     int window_next;
     bit unit_enter;
@@ -649,7 +630,6 @@ module tb_lk_txarb;
       charge_valid <= 1'b0;
       t2_valid <= 1'b0;
       t3_valid <= 1'b0;
-      refund_valid <= 1'b0;
     end else if (running) begin
       if (rst_q) begin
         if (s_flit0_ready || s_flit1_ready) fail("flit port ready in the first cycle after reset");
@@ -876,13 +856,8 @@ module tb_lk_txarb;
       // after the retrain sends it.
       entering = EMPTY_STAGE;
       leaving = EMPTY_STAGE;
-      refund = 0;
       unit_enter = 0;
       if (!raw_active) begin
-        if (stage3.valid) refund += stage3.chunks;
-        if (stage2.valid) refund += stage2.chunks;
-        refund += occupancy % 16;
-        occupancy -= occupancy % 16;
         // The retrain empties the retimer buffer, and its count restarts at zero
         occupancy = 0;
         drained_units = 0;
@@ -933,7 +908,7 @@ module tb_lk_txarb;
         end
       end
       // The retimer forwards whole beats only, so the part of a beat that is charged but still
-      // waits in the gearbox stays here, and a flush refunds it.
+      // waits in the gearbox stays here until a retrain empties the buffer.
       if (occupancy >= 16 && chance(ph.drain_pm)) begin
         occupancy -= 16;
         drained_units += 16;
@@ -972,8 +947,6 @@ module tb_lk_txarb;
       t3_valid <= stage3.valid;
       charge_valid <= entering.valid;
       charge_chunks <= 5'(chunks);
-      refund_valid <= refund > 0;
-      refund_chunks <= 9'(refund);
       if (!raw_active) replay_tail <= 1'b0;
       else if (!hold && entering.valid) replay_tail <= charge_replay && entering.kind == WORD_PAYLOAD;
       win_used <= 7'(window);
@@ -1474,8 +1447,6 @@ module tb_lk_txarb;
     rx_credit_low = 3'd0;
     rx_credit_full_valid = 1'b0;
     rx_credit_full = 16'd0;
-    refund_valid = 1'b0;
-    refund_chunks = 9'd0;
     next_serial[0] = 0;
     next_serial[1] = 32'h4000_0000;
     ph = quiet(FMT_STD, MUX_SINGLE, 2'b01, 2'b00);

@@ -106,8 +106,6 @@ module tb_lk_txfmt;
   logic tx_ack_done;
   logic [7:0] tx_ack_done_num;
   logic tx_ack_done_nak;
-  logic refund_valid;
-  logic [8:0] refund_chunks;
 
   // Scoreboard state
   word_t t3_q[$];
@@ -124,7 +122,6 @@ module tb_lk_txfmt;
   bit expect_done = 1'b0;
   logic [7:0] expect_done_num;
   logic expect_done_nak;
-  int ledger = 0;
   int cycle = 0;
   int errors = 0;
 
@@ -134,7 +131,6 @@ module tb_lk_txfmt;
   int stat_groups = 0;
   int stat_payload_flits = 0;
   int stat_dones = 0;
-  int stat_refunds = 0;
   int stat_fills = 0;
   int stat_bringups = 0;
   int stat_acknop_groups = 0;
@@ -205,9 +201,7 @@ module tb_lk_txfmt;
       .gb_need_fill   (gb_need_fill),
       .tx_ack_done    (tx_ack_done),
       .tx_ack_done_num(tx_ack_done_num),
-      .tx_ack_done_nak(tx_ack_done_nak),
-      .refund_valid   (refund_valid),
-      .refund_chunks  (refund_chunks)
+      .tx_ack_done_nak(tx_ack_done_nak)
   );
 
   // Report an error
@@ -450,7 +444,6 @@ module tb_lk_txfmt;
       moved.eager = eager_fill;
       t2_valid <= t1_valid;
       t2_word  <= moved;
-      if (t1_valid) ledger += word_chunks();
       issue = 1'b0;
       if (raw_active) begin
         fill_due = gb_need_fill && !t1_valid && !t2_valid && !t3_valid;
@@ -494,7 +487,6 @@ module tb_lk_txfmt;
     if (rst) begin
       clear_stream();
       expect_done = 1'b0;
-      ledger = 0;
       m_nak_formed = 1'b0;
     end else begin
       // Check the done pulse promised last cycle
@@ -512,11 +504,6 @@ module tb_lk_txfmt;
       end
       if (tx_ack_done) stat_dones++;
       expect_done = 1'b0;
-
-      if (refund_valid) begin
-        ledger -= int'(refund_chunks);
-        stat_refunds++;
-      end
 
       // Raw port
       if (m_raw_valid && !head_seen) begin
@@ -594,8 +581,6 @@ module tb_lk_txfmt;
         end
         sent_beats++;
         head_seen = 1'b0;
-        // Parity bytes were never charged
-        ledger -= `LK_CHUNKS - par_bytes / `LK_CHUNK_BYTES;
         stat_beats++;
       end
 
@@ -663,11 +648,11 @@ module tb_lk_txfmt;
         end
       end
 
-      if (int'(dut.u_gearbox.res_chunks_reg) > max_residue)
-        max_residue = int'(dut.u_gearbox.res_chunks_reg);
+      if (int'(dut.u_gearbox.u_ctl.res_chunks_reg) > max_residue)
+        max_residue = int'(dut.u_gearbox.u_ctl.res_chunks_reg);
 
       // Beats written into the output buffer
-      if (dut.u_gearbox.obuf_write) begin
+      if (dut.u_gearbox.u_ctl.obuf_write) begin
         written_beats++;
         due = 0;
         while (ack_q.size() > 0 && ack_q[0].stream_end <= written_beats * BeatBytes) begin
@@ -698,7 +683,7 @@ module tb_lk_txfmt;
   logic rst_q = 1'b0;
   always @(posedge clk) begin
     rst_q <= rst;
-    if (rst_q && (m_raw_valid || tx_ack_done || refund_valid || hold || gb_need_fill || t3_valid))
+    if (rst_q && (m_raw_valid || tx_ack_done || hold || gb_need_fill || t3_valid))
       fail("output active during or just after reset");
   end
 
@@ -728,12 +713,11 @@ module tb_lk_txfmt;
     repeat (20) @(posedge clk);
   endtask
 
-  // Drop the raw interface and check the refunds
+  // Drop the raw interface for a while
   task automatic flush(input int low_cycles);
     raw_active <= 1'b0;
     repeat (low_cycles) @(posedge clk);
     @(negedge clk);
-    if (ledger != 0) fail($sformatf("credit ledger off by %0d chunks after flush", ledger));
     raw_active <= 1'b1;
     @(posedge clk);
   endtask
@@ -769,7 +753,6 @@ module tb_lk_txfmt;
       raw_active <= 1'b0;
       repeat ($urandom_range(8, 5)) @(posedge clk);
       @(negedge clk);
-      if (ledger != 0) fail($sformatf("credit ledger off by %0d chunks after link down", ledger));
       bring_up(fmt);
       run($urandom_range(150, 30), $urandom_range(100, 20), $urandom_range(40, 0), $urandom_range(
           100, 40), i[0]);
@@ -860,7 +843,8 @@ module tb_lk_txfmt;
   // The residue holds a block for only a cycle or two, so the flush falls
   // where the gearbox shows one at a falling edge, or else at a random cycle
   // after the block, with the PHY stopped so that the block is still in the
-  // output buffer. Either way the refund must leave the parity chunks out.
+  // output buffer. Either way the stream after the flush must start clean,
+  // without the block or its late parity patch.
   task automatic parity_flush();
     int blocks_before;
     bit caught;
@@ -871,7 +855,7 @@ module tb_lk_txfmt;
     caught = 1'b0;
     for (int i = 0; i < 200 && !caught; i++) begin
       @(negedge clk);
-      caught = (dut.u_gearbox.res_par_low_reg != 0);
+      caught = dut.u_gearbox.u_ctl.res_block_reg;
       if (blocks_made != blocks_before && !caught && $urandom_range(3, 0) == 0) break;
     end
     if (caught) flush_in_residue++;
@@ -1027,8 +1011,8 @@ module tb_lk_txfmt;
     if (stat_acknop_groups == 0) fail("no ack-carrying NOP group was sent");
     if (stat_nak_headers == 0) fail("no header carried a NAK");
     if (stat_churn_units == 0) fail("no unit was placed while the ack number moved every cycle");
-    $display("fills %0d, hold cycles %0d, flushes %0d, refunds %0d, latency samples %0d",
-             stat_fills, stat_holds, stat_flushes, stat_refunds, stat_latency);
+    $display("fills %0d, hold cycles %0d, flushes %0d, latency samples %0d", stat_fills,
+             stat_holds, stat_flushes, stat_latency);
     foreach (fmts[f]) begin
       $display("format %0d: latency from T1, first byte %0d, last byte %0d (fill right behind)",
                fmts[f], max_first_latency[fmts[f]], max_last_latency[fmts[f]]);

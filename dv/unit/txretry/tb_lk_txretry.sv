@@ -33,7 +33,6 @@ module tb_lk_txretry;
     logic [DataW-1:0] t1_data;
     logic [7:0] t1_kind;
     logic [3:0] t1_stack;
-    logic t1_sep;
     bit ack_valid;
     logic [7:0] ack_num;
     bit ack_nak;
@@ -98,7 +97,6 @@ module tb_lk_txretry;
   logic [DataW-1:0] t1_data;
   logic [7:0] t1_kind;
   logic [3:0] t1_stack;
-  logic t1_sep;
   logic [1:0] t1_unit_stack;
   logic hold;
   logic [2:0] cfg_fmt;
@@ -142,7 +140,6 @@ module tb_lk_txretry;
       .t1_data          (t1_data),
       .t1_kind          (t1_kind),
       .t1_stack         (t1_stack),
-      .t1_sep           (t1_sep),
       .t1_unit_stack    (t1_unit_stack),
       .hold             (hold),
       .cfg_fmt          (cfg_fmt),
@@ -437,7 +434,7 @@ module tb_lk_txretry;
         unit.data = r.t1_data;
         unit.kind = r.t1_kind;
         unit.stack = r.t1_stack;
-        unit.sep = r.t1_sep || m_nop_seen;
+        unit.sep = m_nop_seen;
         unit.index = offered_count;
         offered[offered_count++] = r.t1_data;
         m_units.push_back(unit);
@@ -632,7 +629,6 @@ module tb_lk_txretry;
   endfunction
 
   // Stimulus and checks, once per clock
-  bit nop_since;
   int down_left;
   int up_delay;
 
@@ -641,7 +637,6 @@ module tb_lk_txretry;
     t1_data <= '0;
     t1_kind <= 8'h00;
     t1_stack <= 4'h0;
-    t1_sep <= 1'b0;
     rx_ack_valid <= 1'b0;
     rx_ack_num <= 8'h00;
     rx_ack_nak <= 1'b0;
@@ -724,7 +719,6 @@ module tb_lk_txretry;
       now.t1_data = t1_data;
       now.t1_kind = t1_kind;
       now.t1_stack = t1_stack;
-      now.t1_sep = t1_sep;
       now.ack_valid = rx_ack_valid;
       now.ack_num = rx_ack_num;
       now.ack_nak = rx_ack_nak;
@@ -783,22 +777,17 @@ module tb_lk_txretry;
           t1_data  <= data;
           t1_kind  <= kind;
           t1_stack <= stack;
-          t1_sep   <= nop_since;
-          nop_since = 1'b0;
         end else if (issue_nop) begin
           t1_valid <= 1'b1;
           t1_data  <= '0;
           t1_kind  <= chance(500) ? {4{`LK_KIND_ACKNOP}} : {4{`LK_KIND_FILL}};
           t1_stack <= 4'h0;
-          t1_sep   <= 1'b0;
-          nop_since = 1'b1;
         end
       end else begin
         t1_valid <= t1_valid;
         t1_data  <= t1_data;
         t1_kind  <= t1_kind;
         t1_stack <= t1_stack;
-        t1_sep   <= t1_sep;
       end
 
       // Output stalls and credit
@@ -860,7 +849,6 @@ module tb_lk_txretry;
     remote_reset();
     offered.delete();
     offered_count = 0;
-    nop_since = 1'b0;
     down_left = 0;
     up_delay = 0;
     st_replays = 0;
