@@ -13,6 +13,7 @@ module lk_sb_prop (
     input logic par_tx_valid,
     input logic [5:0] par_tx_opc,
     input logic [1:0] par_tx_req_n,
+    input logic [7:0] par_tx_tag,
     input logic cap_tx_valid,
     input logic [5:0] cap_tx_opc,
     input logic [23:0] cap_tx_word,
@@ -29,6 +30,7 @@ module lk_sb_prop (
   localparam [5:0] OPC_FIN_CAP = 6'h02;
   localparam [5:0] OPC_ADV_STALL = 6'h03;
   localparam [5:0] OPC_FIN_STALL = 6'h04;
+  localparam [5:0] OPC_CAP_RESTART = 6'h05;
   localparam [5:0] OPC_LM_REQ = 6'h08;
   localparam [5:0] OPC_LM_RSP = 6'h09;
   localparam [5:0] OPC_LM_PMNAK = 6'h0A;
@@ -46,6 +48,7 @@ module lk_sb_prop (
   logic rx_fin_cap;
   logic [23:0] rx_cap_word;
   logic rx_stall;
+  logic rx_cap_restart;
   logic rx_lm_req;
   logic rx_lm_rsp;
   logic rx_lm_pmnak;
@@ -55,6 +58,7 @@ module lk_sb_prop (
   logic rx_par_ack;
   logic rx_par_nak;
   logic [1:0] rx_par_n;
+  logic [7:0] rx_par_tag;
   logic ce_sb;
 
   lk_sb u_dut (
@@ -74,6 +78,7 @@ module lk_sb_prop (
       .par_tx_ready  (par_tx_ready),
       .par_tx_opc    (par_tx_opc),
       .par_tx_req_n  (par_tx_req_n),
+      .par_tx_tag    (par_tx_tag),
       .cap_tx_valid  (cap_tx_valid),
       .cap_tx_ready  (cap_tx_ready),
       .cap_tx_opc    (cap_tx_opc),
@@ -84,6 +89,7 @@ module lk_sb_prop (
       .rx_fin_cap    (rx_fin_cap),
       .rx_cap_word   (rx_cap_word),
       .rx_stall      (rx_stall),
+      .rx_cap_restart(rx_cap_restart),
       .rx_lm_req     (rx_lm_req),
       .rx_lm_rsp     (rx_lm_rsp),
       .rx_lm_pmnak   (rx_lm_pmnak),
@@ -93,6 +99,7 @@ module lk_sb_prop (
       .rx_par_ack    (rx_par_ack),
       .rx_par_nak    (rx_par_nak),
       .rx_par_n      (rx_par_n),
+      .rx_par_tag    (rx_par_tag),
       .ce_sb         (ce_sb)
   );
 
@@ -115,7 +122,10 @@ module lk_sb_prop (
       assume ((par_tx_opc == OPC_PAR_REQ) || (par_tx_opc == OPC_PAR_ACK) ||
               (par_tx_opc == OPC_PAR_NAK));
     end
-    if (cap_tx_valid) assume ((cap_tx_opc == OPC_ADV_CAP) || (cap_tx_opc == OPC_FIN_CAP));
+    if (cap_tx_valid) begin
+      assume ((cap_tx_opc == OPC_ADV_CAP) || (cap_tx_opc == OPC_FIN_CAP) ||
+              (cap_tx_opc == OPC_CAP_RESTART));
+    end
   end
 
   // Encode a message as the specification lays it out
@@ -137,8 +147,9 @@ module lk_sb_prop (
   // Name the opcodes this block sends
   function automatic logic sendable(input logic [5:0] opc);
     return (opc == OPC_ADV_CAP) || (opc == OPC_FIN_CAP) || (opc == OPC_ADV_STALL) ||
-        (opc == OPC_LM_REQ) || (opc == OPC_LM_RSP) || (opc == OPC_LM_PMNAK) ||
-        (opc == OPC_PAR_REQ) || (opc == OPC_PAR_ACK) || (opc == OPC_PAR_NAK);
+        (opc == OPC_CAP_RESTART) || (opc == OPC_LM_REQ) || (opc == OPC_LM_RSP) ||
+        (opc == OPC_LM_PMNAK) || (opc == OPC_PAR_REQ) || (opc == OPC_PAR_ACK) ||
+        (opc == OPC_PAR_NAK);
   endfunction
 
   // Queue every taken request per class, oldest first
@@ -156,7 +167,7 @@ module lk_sb_prop (
   assign take[STALL] = stall_tx_valid && stall_tx_ready;
   assign take[CAP] = cap_tx_valid && cap_tx_ready;
   assign take_msg[LM] = message(lm_tx_opc, lm_tx_stack, {52'd0, lm_tx_state});
-  assign take_msg[PAR] = message(par_tx_opc, 1'b0, {54'd0, par_tx_req_n});
+  assign take_msg[PAR] = message(par_tx_opc, 1'b0, {46'd0, par_tx_tag, par_tx_req_n});
   assign take_msg[STALL] = message(OPC_ADV_STALL, 1'b0, 56'd0);
   assign take_msg[CAP] = message(cap_tx_opc, 1'b0, {32'd0, cap_tx_word});
   assign sent = m_sb_valid && m_sb_ready;
@@ -216,12 +227,13 @@ module lk_sb_prop (
   end
 
   // Gather the receive pulses
-  logic [9:0] rx_pulses;
+  logic [10:0] rx_pulses;
 
   assign rx_pulses = {
     rx_adv_cap,
     rx_fin_cap,
     rx_stall,
+    rx_cap_restart,
     rx_lm_req,
     rx_lm_rsp,
     rx_lm_pmnak,
@@ -237,7 +249,7 @@ module lk_sb_prop (
     if (started) begin
       if (rst || rst_q) assert (!m_sb_valid);
       if (rst_q) begin
-        assert (rx_pulses == 10'd0);
+        assert (rx_pulses == 11'd0);
         assert (lm_tx_ready && par_tx_ready && cap_tx_ready && stall_tx_ready);
       end
     end
@@ -288,6 +300,7 @@ module lk_sb_prop (
       cover (loaded && (sent_class == PAR) && waiting_q[LM] && waiting_q[PAR] && top_seen_q);
       cover (loaded && (sent_class == LM) && waiting_q[LM] && waiting_q[PAR] && top_seen_q);
       cover (m_sb_valid && (sent_class == CAP) && (owed_q[CAP] == 2'd2));
+      cover (loaded && (m_sb_data[5:0] == OPC_CAP_RESTART) && waiting_q[CAP]);
       cover (loaded && (sent_class == STALL));
       cover (valid_q && !ready_q && m_sb_valid && (owed_q[LM] == 2'd2));
     end
@@ -308,7 +321,9 @@ module lk_sb_prop (
   assign buf_msg[LM] = message(
       u_dut.lm_buf_opc_reg, u_dut.lm_buf_stack_reg, {52'd0, u_dut.lm_buf_state_reg}
   );
-  assign buf_msg[PAR] = message(u_dut.par_buf_opc_reg, 1'b0, {54'd0, u_dut.par_buf_n_reg});
+  assign buf_msg[PAR] = message(
+      u_dut.par_buf_opc_reg, 1'b0, {46'd0, u_dut.par_buf_tag_reg, u_dut.par_buf_n_reg}
+  );
   assign buf_msg[STALL] = message(OPC_ADV_STALL, 1'b0, 56'd0);
   assign buf_msg[CAP] = message(u_dut.cap_buf_opc_reg, 1'b0, {32'd0, u_dut.cap_buf_word_reg});
 
@@ -339,14 +354,14 @@ module lk_sb_prop (
 
 `ifdef CHECK_RX
   // Follow received messages to their pulses two cycles later
-  logic [ 9:0] in_pulse;
-  logic [ 9:0] pulse_expect_q1;
-  logic [ 9:0] pulse_expect_q2;
+  logic [10:0] in_pulse;
+  logic [10:0] pulse_expect_q1;
+  logic [10:0] pulse_expect_q2;
   logic [63:0] in_data_q1;
   logic [63:0] in_data_q2;
 
   // Decode a received message as the specification defines it
-  function automatic logic [9:0] pulses_of(input logic valid, input logic [63:0] data);
+  function automatic logic [10:0] pulses_of(input logic valid, input logic [63:0] data);
     logic [5:0] opc;
     logic good;
     opc  = data[5:0];
@@ -355,6 +370,7 @@ module lk_sb_prop (
       good && (opc == OPC_ADV_CAP),
       good && (opc == OPC_FIN_CAP),
       good && ((opc == OPC_ADV_STALL) || (opc == OPC_FIN_STALL)),
+      good && (opc == OPC_CAP_RESTART),
       good && (opc == OPC_LM_REQ),
       good && (opc == OPC_LM_RSP),
       good && (opc == OPC_LM_PMNAK),
@@ -369,8 +385,8 @@ module lk_sb_prop (
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      pulse_expect_q1 <= 10'd0;
-      pulse_expect_q2 <= 10'd0;
+      pulse_expect_q1 <= 11'd0;
+      pulse_expect_q2 <= 11'd0;
     end else begin
       pulse_expect_q1 <= in_pulse;
       pulse_expect_q2 <= pulse_expect_q1;
@@ -384,6 +400,7 @@ module lk_sb_prop (
       assert (rx_pulses == pulse_expect_q2);
       if (rx_adv_cap || rx_fin_cap) assert (rx_cap_word == in_data_q2[30:7]);
       if (rx_par_req) assert (rx_par_n == in_data_q2[8:7]);
+      if (rx_par_req || rx_par_ack || rx_par_nak) assert (rx_par_tag == in_data_q2[16:9]);
       if (rx_lm_req || rx_lm_rsp || rx_lm_pmnak) begin
         assert ((rx_lm_stack == in_data_q2[6]) && (rx_lm_state == in_data_q2[10:7]));
       end
@@ -404,6 +421,8 @@ module lk_sb_prop (
       cover (rx_adv_cap);
       cover (rx_lm_req && rx_lm_stack);
       cover (rx_stall && (in_data_q2[5:0] == OPC_FIN_STALL));
+      cover (rx_cap_restart);
+      cover (rx_par_ack && (rx_par_tag == 8'hA5));
       cover (ce_sb && !(^in_data_q2));
       cover (ce_sb && (^in_data_q2));
     end

@@ -37,9 +37,7 @@ module lk_txarb_prop (
     input logic rx_credit_valid,
     input logic [2:0] rx_credit_low,
     input logic rx_credit_full_valid,
-    input logic [15:0] rx_credit_full,
-    input logic refund_valid,
-    input logic [8:0] refund_chunks
+    input logic [15:0] rx_credit_full
 );
 
   localparam LANES = 4;
@@ -59,7 +57,6 @@ module lk_txarb_prop (
   logic [2047:0] t1_data;
   logic [7:0] t1_kind;
   logic [3:0] t1_stack;
-  logic t1_sep;
   logic credit_ok;
   logic fill_ok;
   logic [1:0] t1_unit_stack;
@@ -105,13 +102,10 @@ module lk_txarb_prop (
       .rx_credit_low       (rx_credit_low),
       .rx_credit_full_valid(rx_credit_full_valid),
       .rx_credit_full      (rx_credit_full),
-      .refund_valid        (refund_valid),
-      .refund_chunks       (refund_chunks),
       .t1_valid            (t1_valid),
       .t1_data             (t1_data),
       .t1_kind             (t1_kind),
       .t1_stack            (t1_stack),
-      .t1_sep              (t1_sep),
       .t1_unit_stack       (t1_unit_stack),
       .credit_ok           (credit_ok),
       .fill_ok             (fill_ok),
@@ -293,7 +287,7 @@ module lk_txarb_prop (
   // closes a stack or flushes a queue, so the offer is taken from what the placement sees.
   always_ff @(posedge clk) begin
     both_ready_q <= (u_dut.head_onehot0 != 5'd1) && (u_dut.head_onehot1 != 5'd1) &&
-        !u_dut.port_change;
+        !u_dut.u_ctl.port_change;
   end
 
   // Note the window and T1 in the cycle before a word enters T1
@@ -303,7 +297,6 @@ module lk_txarb_prop (
   logic [7:0] t1_kind_q;
   logic [3:0] t1_stack_q;
   logic t1_valid_q;
-  logic t1_sep_q;
   logic [1:0] drain_q;
 
   always_ff @(posedge clk) begin
@@ -313,7 +306,6 @@ module lk_txarb_prop (
     t1_valid_q  <= t1_valid;
     t1_kind_q   <= t1_kind;
     t1_stack_q  <= t1_stack;
-    t1_sep_q    <= t1_sep;
     drain_q     <= stack_tx_drain;
   end
 
@@ -329,7 +321,7 @@ module lk_txarb_prop (
       end
       if (!word_payload) begin
         assert (word_acknop || word_fill);
-        assert ((t1_stack == 4'd0) && !t1_sep && !fmt_raw);
+        assert ((t1_stack == 4'd0) && !fmt_raw);
       end
       if (word_payload && !fmt_68b) begin
         assert (t1_kind == {LANES{KIND_PAYLOAD}});
@@ -338,20 +330,34 @@ module lk_txarb_prop (
     end
   end
 
+  // Read the pop counts from their one-hot form
+  logic [2:0] pop_count0;
+  logic [2:0] pop_count1;
+
+  always_comb begin
+    pop_count0 = 3'd0;
+    pop_count1 = 3'd0;
+    for (int i = 1; i <= LANES; i++) begin
+      if (u_dut.pop_onehot0[i]) pop_count0 = 3'(i);
+      if (u_dut.pop_onehot1[i]) pop_count1 = 3'(i);
+    end
+  end
+
   // Check that T1 holds under hold, and the queue interface
   always_ff @(posedge clk) begin
     if (started && !rst) begin
       if (hold_q && !rst_q) begin
-        assert ((t1_valid == t1_valid_q) && (t1_kind == t1_kind_q) &&
-                (t1_stack == t1_stack_q) && (t1_sep == t1_sep_q));
+        assert ((t1_valid == t1_valid_q) && (t1_kind == t1_kind_q) && (t1_stack == t1_stack_q));
       end
-      assert (u_dut.pop_count0 <= u_dut.head_count0);
-      assert (u_dut.pop_count1 <= u_dut.head_count1);
-      if (stack_flush[0]) assert (u_dut.pop_count0 == 3'd0);
-      if (stack_flush[1]) assert (u_dut.pop_count1 == 3'd0);
+      assert ((u_dut.pop_onehot0 != 5'd0) && ((u_dut.pop_onehot0 & (u_dut.pop_onehot0 - 5'd1)) == 5'd0));
+      assert ((u_dut.pop_onehot1 != 5'd0) && ((u_dut.pop_onehot1 & (u_dut.pop_onehot1 - 5'd1)) == 5'd0));
+      assert (pop_count0 <= u_dut.head_count0);
+      assert (pop_count1 <= u_dut.head_count1);
+      if (stack_flush[0]) assert (pop_count0 == 3'd0);
+      if (stack_flush[1]) assert (pop_count1 == 3'd0);
       if (!fmt_68b) begin
-        assert ((u_dut.pop_count0 == 3'd0) || (u_dut.pop_count0 == 3'd4));
-        assert ((u_dut.pop_count1 == 3'd0) || (u_dut.pop_count1 == 3'd4));
+        assert ((pop_count0 == 3'd0) || (pop_count0 == 3'd4));
+        assert ((pop_count1 == 3'd0) || (pop_count1 == 3'd4));
       end
     end
   end

@@ -19,8 +19,6 @@ module lk_txcredit (
     input  logic [ 2:0] rx_credit_low,
     input  logic        rx_credit_full_valid,
     input  logic [15:0] rx_credit_full,
-    input  logic        refund_valid,
-    input  logic [ 8:0] refund_chunks,
     output logic        credit_ok,
     output logic        fill_ok
 );

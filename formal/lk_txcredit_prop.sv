@@ -14,7 +14,6 @@ module lk_txcredit_prop (
     input logic want_fill,
     input logic want_replay,
     input logic word_aligned,
-    input logic [8:0] refund,
     input logic [2:0] free_credits,
     input logic report_low,
     input logic report_full
@@ -32,8 +31,6 @@ module lk_txcredit_prop (
   logic [2:0] rx_credit_low;
   logic rx_credit_full_valid;
   logic [15:0] rx_credit_full;
-  logic refund_valid;
-  logic [8:0] refund_chunks;
 
   lk_txcredit u_dut (
       .clk                 (clk),
@@ -52,8 +49,6 @@ module lk_txcredit_prop (
       .rx_credit_low       (rx_credit_low),
       .rx_credit_full_valid(rx_credit_full_valid),
       .rx_credit_full      (rx_credit_full),
-      .refund_valid        (refund_valid),
-      .refund_chunks       (refund_chunks),
       .credit_ok           (credit_ok),
       .fill_ok             (fill_ok)
   );
@@ -122,9 +117,8 @@ module lk_txcredit_prop (
   assign charge_chunks = cost;
 
   // Model the partner
-  // The debt is every charged chunk not yet refunded or returned in a report. Of it, the
-  // partner may free any part that was not refunded, a credit of 16 chunks at a time, and
-  // reports its cumulative count of freed credits in full or modulo 8. While the raw interface
+  // The debt is every charged chunk not yet returned in a report. Of it, the partner may free
+  // any part, a credit of 16 chunks at a time, and reports its cumulative count of freed credits in full or modulo 8. While the raw interface
   // is down the partner empties its buffer and restarts its count at zero.
   logic [15:0] debt_q;
   logic [15:0] unreported_q;
@@ -137,18 +131,16 @@ module lk_txcredit_prop (
   assign initial_units = {3'd0, cfg_credits, 4'd0};
   assign unreported_units = unreported_q << CHUNK_SHIFT;
   assign report = report_low || report_full;
-  assign refund_valid = live && (refund != 9'd0);
-  assign refund_chunks = refund;
   assign rx_credit_valid = live && report_low;
   assign rx_credit_low = freed_q[2:0];
   assign rx_credit_full_valid = live && report_full;
   assign rx_credit_full = freed_q;
-  assign debt_next = debt_q + (charge_valid ? {11'd0, cost} : 16'd0) - {7'd0, refund} -
+  assign debt_next = debt_q + (charge_valid ? {11'd0, cost} : 16'd0) -
       ((live && report) ? unreported_units : 16'd0);
 
   always_comb begin
     if (started && !rst) begin
-      assume (({7'd0, refund} + unreported_units + {9'd0, free_credits, 4'd0}) <= debt_q);
+      assume ((unreported_units + {9'd0, free_credits, 4'd0}) <= debt_q);
       if (report_low && !report_full) assume (unreported_q <= 16'd7);
       if (!cfg_retimer) assume (free_credits == 3'd0);
     end
@@ -268,14 +260,14 @@ module lk_txcredit_prop (
         assert (!t1_q && !charge_q);
         assert ((debt_q == 16'd0) && (unreported_q == 16'd0) && (freed_q == 16'd0));
         assert (in_flight_q == 16'd0);
-        assert ((u_dut.return_units_reg == 13'd0) && (u_dut.refund_units_reg == 9'd0));
+        assert (u_dut.return_units_reg == 13'd0);
       end
       if (!raw_active_q) begin
         assert (!t1_q && !charge_q);
         assert ((debt_q == 16'd0) && (unreported_q == 16'd0) && (freed_q == 16'd0));
         assert (in_flight_q == 16'd0);
         assert (!u_dut.full_valid_reg && !u_dut.low_valid_reg && (u_dut.returned_reg == 16'd0));
-        assert ((u_dut.return_units_reg == 13'd0) && (u_dut.refund_units_reg == 9'd0));
+        assert (u_dut.return_units_reg == 13'd0);
         if (cfg_valid_q && cfg_retimer) assert (!credit_ok && !fill_ok);
       end
       if (cfg_valid && cfg_valid_q && !cfg_retimer) begin
@@ -283,8 +275,7 @@ module lk_txcredit_prop (
       end
       if (loaded) begin
         assert (({3'd0, u_dut.units_reg} + {3'd0, u_dut.return_units_reg} +
-                 {7'd0, u_dut.refund_units_reg} + (in_flight_q << CHUNK_SHIFT) + debt_q) ==
-                initial_units);
+                 (in_flight_q << CHUNK_SHIFT) + debt_q) == initial_units);
         assert (unreported_q <= {7'd0, cfg_credits});
         assert (unreported_units <= debt_q);
         assert ((pending + debt_q) <= initial_units);
@@ -301,7 +292,7 @@ module lk_txcredit_prop (
       cover (issue_fill && fmt_68b);
       cover (emit_replay && (avail < (reserve + {11'd0, cost} + {11'd0, cost})));
       cover (report_low && !report_full && (unreported_q == 16'd7));
-      cover (refund_valid && charge_valid);
+      cover (report_full && charge_valid);
       cover (quiet_q && credit_ok && (freed_q == 16'd3));
       cover (raw_active && !raw_active_q && (debt_q == 16'd0) && (cfg_credits == 9'd8));
       cover (issue_credited && (freed_q == 16'd2) && $past(!raw_active, 6));

@@ -42,7 +42,7 @@ module lk_txqueue_prop (
       .s_ready          (s_ready),
       .s_data           (s_data),
       .s_lane_valid     (s_lane_valid),
-      .pop_count        (pop_count),
+      .pop_onehot       (5'd1 << pop_count),
       .head_data        (head_data),
       .head_count       (head_count),
       .head_count_onehot(head_count_onehot),

@@ -7,7 +7,6 @@ module lk_txretry_prop (
     input logic [2047:0] t1_data,
     input logic [7:0] t1_kind,
     input logic [3:0] t1_stack,
-    input logic t1_sep,
     input logic hold,
     input logic [2:0] cfg_fmt,
     input logic cfg_retry,
@@ -27,6 +26,7 @@ module lk_txretry_prop (
   localparam [2:0] FMT_RAW = 3'd0;
   localparam [1:0] KIND_PAYLOAD = 2'd2;
   localparam [7:0] WIN_UNITS = 8'd64;
+  localparam [1:0] PH_UNIT = 2'd3;
 
   logic t2_valid;
   logic [2047:0] t2_data;
@@ -56,7 +56,6 @@ module lk_txretry_prop (
       .t1_data          (t1_data),
       .t1_kind          (t1_kind),
       .t1_stack         (t1_stack),
-      .t1_sep           (t1_sep),
       .t1_unit_stack    (t1_unit_stack),
       .hold             (hold),
       .cfg_fmt          (cfg_fmt),
@@ -123,7 +122,6 @@ module lk_txretry_prop (
   logic t1_valid_q;
   logic [7:0] t1_kind_q;
   logic [3:0] t1_stack_q;
-  logic t1_sep_q;
   logic may_issue_q;
   logic [6:0] win_used_q;
   logic t1_unit_q;
@@ -150,7 +148,6 @@ module lk_txretry_prop (
     t1_valid_q  <= t1_valid;
     t1_kind_q   <= t1_kind;
     t1_stack_q  <= t1_stack;
-    t1_sep_q    <= t1_sep;
     may_issue_q <= !hold && tx_may_send && !replay_busy;
     win_used_q  <= win_used;
     t1_unit_q   <= t1_unit;
@@ -162,8 +159,7 @@ module lk_txretry_prop (
     if (rst || rst_q) assume (!t1_valid);
     if (started && !rst_q) begin
       if (hold_q) begin
-        assume ((t1_valid == t1_valid_q) && (t1_kind == t1_kind_q) &&
-                (t1_stack == t1_stack_q) && (t1_sep == t1_sep_q));
+        assume ((t1_valid == t1_valid_q) && (t1_kind == t1_kind_q) && (t1_stack == t1_stack_q));
       end else if (t1_valid) begin
         assume (may_issue_q);
         if (t1_unit) assume (({1'b0, win_used_q} + {7'd0, t1_unit_q}) < WIN_UNITS);
@@ -253,6 +249,7 @@ module lk_txretry_prop (
       end
       if (!clear && u_dut.emit_trail) assert (replay_next_q == next_q);
       if (!clear && u_dut.do_skip) assert (want_acked);
+      if (t1_valid) assert (u_dut.phase_reg != PH_UNIT);
     end
   end
 
@@ -290,8 +287,8 @@ module lk_txretry_prop (
     if (started && !rst) begin
       assert (u_dut.next_seq_reg == next_q);
       assert (u_dut.una_reg == una_q);
-      assert (u_dut.ptr_off_reg == (u_dut.rp_ptr_reg - u_dut.una_reg));
       assert (u_dut.acked_reg == (una_q - 8'd1));
+      assert ((u_dut.retry_on == retry_on) && (u_dut.fmt_reg == cfg_fmt));
       assert (replay_busy == (u_dut.phase_reg != PH_IDLE));
       if (!retry_on) assert (u_dut.phase_reg == PH_IDLE);
       if (replaying) assert (u_dut.rp_ptr_reg == replay_next_q);

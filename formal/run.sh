@@ -65,7 +65,7 @@ limit=${3:-300}
 
 # Check the tools
 missing=""
-for tool in sby yosys yosys-abc yices-smt2; do
+for tool in sby yosys yosys-abc yices-smt2 bitwuzla; do
   command -v $tool > /dev/null || missing="$missing $tool"
 done
 if [ -n "$missing" ]; then
