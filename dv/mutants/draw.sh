@@ -38,18 +38,41 @@ perl -ne '
     $kind = ($name =~ $ctl) ? "control" : "datapath";
   } else { next; }
   print "$ARGV\t$line\t$kind\t$t\n";
-' "${sources[@]}" > "$work/candidates"
+' "${sources[@]}" > "$work/lines"
+
+# Name each line by its context
+# A line that no context reaches alone cannot be named by a row, so it is no
+# candidate. The context goes last, after the text.
+: > "$work/candidates"
+for file in "${sources[@]}"; do
+  awk -F'\t' -v file="$file" '$1 == file { print $2 }' "$work/lines" > "$work/wanted"
+  test -s "$work/wanted" || continue
+  xargs perl dv/mutants/place.pl name "$file" < "$work/wanted" > "$work/named" || true
+  awk -F'\t' -v file="$file" 'NR == FNR { context[$1] = $2; next } $1 == file && ($2 in context) { print $0 "\t" context[$2] }' \
+    "$work/named" "$work/lines" >> "$work/candidates"
+done
+echo "draw: $(wc -l < "$work/candidates") of $(wc -l < "$work/lines") lines can be named by a context"
 
 # Drop lines that the table already holds
-# A row is matched by its place and also by its file and old text, because
-# edits above a line move it. New ids follow the highest id in the table.
+# A row takes the line that its place finds, and also every line of its file
+# with its old text, so that no two rows share a text. New ids follow the
+# highest id in the table.
 if test -f "$table"; then
   awk '
-    function flush() { if (n == 8) { split(f[2], place, ":"); print place[1] ":" place[2]; print place[1] "\t" f[6] } n = 0 }
+    function flush() { if (n == 8) printf "%s\t%s\n", f[2], f[6]; n = 0 }
     /^   \* - / { flush(); n = 1; f[1] = substr($0, 8); next }
     n > 0 && /^     -( |$)/ { n++; f[n] = substr($0, 8); next }
     END { flush() }
-  ' "$table" | sed -e 's/``//g' > "$work/taken"
+  ' "$table" | sed -e 's/``//g' | tail -n +2 > "$work/rows"
+  : > "$work/taken"
+  while IFS=$'\t' read -r place old; do
+    file=${place%% below *}
+    printf '%s\t%s\n' "$file" "$old" >> "$work/taken"
+    test -f "$file" || continue
+    if line=$(perl dv/mutants/place.pl find "$file" "${place#* below }" "$old"); then
+      echo "$file:$line" >> "$work/taken"
+    fi
+  done < "$work/rows"
   awk -F'\t' 'NR == FNR { taken[$0] = 1; next } !(($1 ":" $2) in taken) && !(($1 "\t" $4) in taken)' \
     "$work/taken" "$work/candidates" > "$work/free"
   next_id=$(( $(sed -n 's/^   \* - \([0-9][0-9]*\)$/\1/p' "$table" | sort -n | tail -n 1) + 1 ))
@@ -139,6 +162,34 @@ draws only add rows. The test column names the test that catches the fault
 top-level test and seed), or says ``equivalent`` with the proof or
 ``waived`` with the reason. At most two rows are waived.
 
+Places
+------
+
+A row names its statement by file, by one line of context above it and by its old text,
+never by line number (``rtl/lk_sb.v`` below ``if (rst) begin`` with
+``out_valid_reg <= 1'b0;``). From every line that holds the context, the statement is the
+first line that holds the old text, after any blank lines and before the next blank line.
+Lines are compared without leading and trailing white space. The context is the nearest
+line above the drawn line that reaches it and no other line: a line of the same step, or
+the last line above the blank lines that open the step.
+
+The runner finds the statement of every selected row before any test runs, equivalent and
+waived rows included. A row whose context reaches no statement or more than one, or whose
+line, indentation aside, does not hold the old text exactly, is not decided and fails the
+run. A row whose old text is nowhere in its file has lost its line.
+
+When a statement moves unchanged to another file or below other lines, its row follows it
+with a new place, and nothing else in the row changes. The unit column keeps the unit whose
+tests select the row. ``dv/mutants/place.pl name FILE LINE`` prints the line and its
+context, and the place becomes ``FILE`` below that context, which is one line of the table.
+A statement whose text has changed has lost its line. Because the search ends at a blank
+line and not at the end of the statement's block, a row whose statement is deleted takes
+the next line of the step with the same text, if there is one. Such a row must be removed
+by hand.
+
+Rows
+----
+
 .. list-table::
    :header-rows: 1
 
@@ -155,13 +206,13 @@ fi
 
 # Pick each fault and add its row
 id=$next_id
-while IFS=$'\t' read -r file line kind text; do
+while IFS=$'\t' read -r file line kind text context; do
   operator=$(mutate list "$text" | shuf -n 1 --random-source=<(random_source "$file:$line"))
   new=$(mutate "$operator" "$text")
   test "$new" != "$text" || { echo "draw: $operator leaves $file:$line unchanged"; exit 1; }
   unit=$(basename "$file" .v)
-  printf '   * - %s\n     - ``%s:%s``\n     - %s\n     - %s\n     - %s\n     - ``%s``\n     - ``%s``\n     -\n' \
-    "$id" "$file" "$line" "$unit" "$kind" "$operator" "$text" "$new" >> "$table"
+  printf '   * - %s\n     - ``%s`` below ``%s``\n     - %s\n     - %s\n     - %s\n     - ``%s``\n     - ``%s``\n     -\n' \
+    "$id" "$file" "$context" "$unit" "$kind" "$operator" "$text" "$new" >> "$table"
   echo "draw: $id $file:$line $kind $operator"
   id=$((id + 1))
 done < "$work/drawn"

@@ -30,28 +30,40 @@ for id in "$@"; do
   if test -z "$row"; then echo "prove: no row $id in $table"; failed=$((failed + 1)); continue; fi
   if ! test -f "$script"; then echo "prove: row $id has no $script"; failed=$((failed + 1)); continue; fi
   IFS=$'\t' read -r _ place old new <<< "$row"
-  file=${place%:*} line=${place##*:}
+  file=${place%% below *}
+  context=${place#* below }
+  if test "$file below $context" != "$place" || test -z "$context" || [[ $file != rtl/*.v || $file == *[[:space:]]* ]]; then
+    echo "prove: row $id: place not in the form rtl/FILE.v below CONTEXT"; failed=$((failed + 1)); continue
+  fi
+
+  # Find the statement by its context and old text
+  if ! test -f "$file"; then echo "prove: row $id: $file missing"; failed=$((failed + 1)); continue; fi
+  if ! line=$(perl dv/mutants/place.pl find "$file" "$context" "$old"); then
+    echo "prove: row $id: not proved, $line"; failed=$((failed + 1)); continue
+  fi
 
   # Copy the design twice and mutate the second copy
-  # The old text is looked for at its line first, then at its nearest other place.
+  # The line must hold the old text exactly, apart from indentation, and the
+  # mutant must differ in that line alone.
   work=$out/row-$id
   rm -rf "$work" && mkdir -p "$work/gold" "$work/gate"
   cp -r rtl "$work/gold/" && cp -r rtl "$work/gate/" && cp -r dv/mutants/equiv "$work/"
-  found=$(OLD="$old" awk -v n="$line" '
-    { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text) }
-    text == ENVIRON["OLD"] { d = (NR > n) ? NR - n : n - NR; if (best == "" || d < bestd) { best = NR; bestd = d } }
-    END { print best }' "$file")
-  if test -z "$found"; then echo "prove: row $id: line gone from $file"; failed=$((failed + 1)); continue; fi
-  NEW="$new" awk -v n="$found" 'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
+  text=$(sed -n "${line}p" "$work/gold/$file")
+  text=${text#"${text%%[![:space:]]*}"}
+  if test "$text" != "$old"; then
+    echo "prove: row $id: line $line of $file does not hold the old text"; failed=$((failed + 1)); continue
+  fi
+  NEW="$new" awk -v n="$line" 'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
     "$file" > "$work/gate/$file"
-  if cmp -s "$work/gold/$file" "$work/gate/$file"; then
-    echo "prove: row $id: the mutation left $file unchanged"; failed=$((failed + 1)); continue
+  if test "$(diff "$work/gold/$file" "$work/gate/$file" | grep -c '^[<>]')" != 2 ||
+     test "$(diff "$work/gold/$file" "$work/gate/$file" | head -n 1)" != "${line}c${line}"; then
+    echo "prove: row $id: the mutant does not change line $line of $file alone"; failed=$((failed + 1)); continue
   fi
 
   # Run the proof
   # Only a finished run that reports equivalence counts. A time-out or an
   # unproved partition fails the row.
-  echo "prove: row $id $place, $script"
+  echo "prove: row $id $file:$line, $script"
   start=$(date +%s)
   cp "$script" "$work/row.eqy"
   (cd "$work" && timeout --kill-after=10 "$limit" eqy -j "$jobs" -d eqy -f row.eqy > eqy.log 2>&1)

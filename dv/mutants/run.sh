@@ -82,6 +82,28 @@ for unit in $units; do
 done
 test -s "$out/selected.tsv" || { echo "mutants: no row selected"; exit 1; }
 
+# Find the statement of every selected row
+# A place reads FILE below CONTEXT, and dv/mutants/place.pl finds the line
+# that the context and the old text name. A row whose statement is not found
+# exactly once is not decided, equivalent and waived rows included.
+declare -A row_file row_line row_miss
+while IFS=$'\t' read -r id place unit kind operator old new test; do
+  file=${place%% below *}
+  context=${place#* below }
+  row_file[$id]=$file
+  if test "$file below $context" != "$place" || test -z "$context" || [[ $file != rtl/*.v || $file == *[[:space:]]* ]]; then
+    row_miss[$id]="place not in the form rtl/FILE.v below CONTEXT"; continue
+  fi
+  if ! test -f "$file"; then row_miss[$id]="$file missing"; continue; fi
+  found=$(perl dv/mutants/place.pl find "$file" "$context" "$old")
+  case $? in
+    0) row_line[$id]=$found ;;
+    1) row_miss[$id]="line gone, $found" ;;
+    *) row_miss[$id]="statement not found exactly once, $found" ;;
+  esac
+done < "$out/selected.tsv"
+echo "mutants: $(( ${#row_line[@]} )) of $(wc -l < "$out/selected.tsv") selected rows found in their files"
+
 # Copy the tree without .git and build output
 # The copy takes files that git tracks or does not ignore, including changes
 # that are not committed, and never the scratch folder itself.
@@ -120,40 +142,43 @@ run_clean() {
 }
 
 # Apply one row to a copy and run its test
-# The old text is looked for at its line first, then at its nearest other
-# place in the file, because edits above a row move its line.
+# The copy's line must hold the old text exactly, apart from indentation,
+# and the mutant must differ from it in that line alone.
 run_row() {
-  local id=$1 place=$2 operator=$3 old=$4 new=$5 name=$6 seed=${7:-}
-  local file=${place%:*} line=${place##*:} tree=$out/$id start outcome found detail=""
+  local id=$1 file=$2 line=$3 operator=$4 old=$5 new=$6 name=$7 seed=${8:-}
+  local tree=$out/$id start outcome text detail=""
   start=$(date +%s)
 
-  # Find the line in a copy
+  # Check the line in a copy
   copy_tree "$tree"
-  found=$(OLD="$old" awk -v n="$line" '
-    { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text) }
-    text == ENVIRON["OLD"] { d = (NR > n) ? NR - n : n - NR; if (best == "" || d < bestd) { best = NR; bestd = d } }
-    END { print best }' "$tree/$file" 2> /dev/null)
+  text=$(sed -n "${line}p" "$tree/$file" 2> /dev/null)
+  text=${text#"${text%%[![:space:]]*}"}
 
   # Apply the fault and run the test
-  if test -z "$found"; then
-    outcome="line gone"
+  if test "$text" != "$old"; then
+    outcome="not decided"
+    detail="line $line of the copy does not hold the old text"
+  elif ! NEW="$new" awk -v n="$line" 'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
+      "$tree/$file" > "$tree/$file.mutant" ||
+    test "$(diff "$tree/$file" "$tree/$file.mutant" | grep -c '^[<>]')" != 2 ||
+    test "$(diff "$tree/$file" "$tree/$file.mutant" | head -n 1)" != "${line}c${line}"; then
+    outcome="not decided"
+    detail="the mutant does not change line $line alone"
   else
-    NEW="$new" awk -v n="$found" 'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
-      "$tree/$file" > "$tree/$file.mutant" && mv "$tree/$file.mutant" "$tree/$file"
+    mv "$tree/$file.mutant" "$tree/$file"
     outcome=$(run_test "$tree" "$name" "$seed")
     case $outcome in
       failed) outcome=killed
               detail=$(sed -n 's/^FAIL [^:]*: \(.*\) (.*/\1/p' "$tree"/build/test/*.result | head -n 1) ;;
       passed) outcome=survived ;;
     esac
-    test "$found" = "$line" || detail="${detail:+$detail, }moved to line $found"
   fi
   echo "$outcome" > "$out/$id.outcome"
   test "$outcome" != killed || rm -rf "$tree"
 
   # Report progress
   test "$outcome" = killed && outcome="killed by" || outcome="$outcome,"
-  echo "mutants: [$(ls "$out" | grep -c '^[0-9]*\.outcome$') of $ROWS] row $id $place $operator:" \
+  echo "mutants: [$(ls "$out" | grep -c '^[0-9]*\.outcome$') of $ROWS] row $id $file:$line $operator:" \
     "$outcome $name${seed:+ $seed}${detail:+ ($detail)}, $(( $(date +%s) - start )) s"
 }
 
@@ -164,6 +189,7 @@ export out root sim limit
 : > "$out/clean.tsv"
 while IFS=$'\t' read -r id place unit kind operator old new test; do
   case $test in equivalent* | waived* | "") continue ;; esac
+  test -z "${row_miss[$id]:-}" || continue
   read -r name seed _ <<< "$test"
   [[ $seed =~ ^[0-9]+$ ]] || seed=""
   printf '%s\t%s\t%s\n' "$name${seed:+.$seed}" "$name" "$seed" >> "$out/clean.tsv"
@@ -187,13 +213,17 @@ done < "$out/clean.tsv"
 killed=0 survived=0 other=0 skipped=0
 : > "$out/runs.tsv"
 while IFS=$'\t' read -r id place unit kind operator old new test; do
+  where=${row_file[$id]}${row_line[$id]:+:${row_line[$id]}}
+  if test -n "${row_miss[$id]:-}"; then
+    echo "mutants: row $id $where $operator: not decided, ${row_miss[$id]}"; other=$((other + 1)); continue
+  fi
   case $test in
     equivalent?* | waived?*)
-      echo "mutants: row $id $place $operator: $test"; skipped=$((skipped + 1)); continue ;;
+      echo "mutants: row $id $where $operator: $test"; skipped=$((skipped + 1)); continue ;;
     equivalent | waived)
-      echo "mutants: row $id $place $operator: $test without a reason"; other=$((other + 1)); continue ;;
+      echo "mutants: row $id $where $operator: $test without a reason"; other=$((other + 1)); continue ;;
     "")
-      echo "mutants: row $id $place $operator: no test named in the table"; other=$((other + 1)); continue ;;
+      echo "mutants: row $id $where $operator: no test named in the table"; other=$((other + 1)); continue ;;
   esac
   read -r name seed _ <<< "$test"
   [[ $seed =~ ^[0-9]+$ ]] || seed=""
@@ -202,16 +232,16 @@ while IFS=$'\t' read -r id place unit kind operator old new test; do
     test "${clean[$check]:-no result}" = passed || held="$held $check (${clean[$check]:-no result})"
   done
   if test -n "$held"; then
-    echo "mutants: row $id $place $operator: not run, fails on the clean tree:$held"; other=$((other + 1)); continue
+    echo "mutants: row $id $where $operator: not run, fails on the clean tree:$held"; other=$((other + 1)); continue
   fi
-  printf '%s\n' "$id" "$place" "$operator" "$old" "$new" "$name" "${seed:--}" >> "$out/runs.tsv"
+  printf '%s\n' "$id" "${row_file[$id]}" "${row_line[$id]}" "$operator" "$old" "$new" "$name" "${seed:--}" >> "$out/runs.tsv"
 done < "$out/selected.tsv"
 
 # Run the rows in parallel
-rows=$(( $(wc -l < "$out/runs.tsv") / 7 ))
+rows=$(( $(wc -l < "$out/runs.tsv") / 8 ))
 export ROWS=$rows
 echo "mutants: $rows rows to run, $jobs at a time, results in $out"
-xargs -r -d '\n' -n 7 -P "$jobs" bash -c 'run_row "$1" "$2" "$3" "$4" "$5" "$6" "${7#-}"' _ < "$out/runs.tsv"
+xargs -r -d '\n' -n 8 -P "$jobs" bash -c 'run_row "$1" "$2" "$3" "$4" "$5" "$6" "$7" "${8#-}"' _ < "$out/runs.tsv"
 
 # Count the outcomes
 for file in "$out"/[0-9]*.outcome; do
