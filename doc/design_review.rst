@@ -48,7 +48,7 @@ R2. A known failure is a test listed in ``dv/tests/known_failures.txt``.
    * - DR-7
      - Replays and fill NOPs are not charged against retimer credits, and beats flushed at a retrain are never refunded.
      - data loss
-     - One credit counter charged at the T2 select for every slot, with refunds for flushed beats.
+     - One credit counter charged at the T2 select for every slot. It restarts from the advertised credits at every ACTIVE entry, so flushed beats need no refund.
      - ``retimer_credits`` and ``retimer_credits_68b``, with ``retimer_retrain_drain``, ``retimer_retrain_drain_68b`` and ``retimer_retrain_in_flight`` for the retrain. Credits now restart at ACTIVE entry, so beats lost in flight cost nothing.
    * - DR-8
      - Idle only at phase 0 forces hundreds of NOPs with parity on, past any credit count.
@@ -215,3 +215,52 @@ idle-link latency. It showed no fault in the RTL. The rows marked C are what it 
      - spec gap
      - The rule names only units that the arbiter first issues behind a replay's NOP slots.
      - The separator model of the stream monitor, in every replay test.
+
+Units for layout
+----------------
+
+A block is laid out alone only up to 40,000 cells, so every module that holds logic of its own
+must stay under that size, and a larger module may hold only instances and wiring. The transmit
+gearbox, the arbiter, the transmit formatter and the receive deformatter were re-cut for this.
+The gearbox became a control unit and four slices of four byte columns each, because every byte
+column of a chunk passes the same muxes and a parity class never leaves its column. The arbiter's
+T1 data path became bit slices with their own select pick, and the formatter and deformatter keep
+only instances. The change was reviewed before its RTL by a reader who had no part in it, working
+parity blocks at N of 1, 2 and 4 at several window positions, 68B groups across beats, late header
+and CRC bytes in the residue, replays, flushes, a full output buffer and the arbiter's straight
+path. The rows marked U are what it found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - U-1
+     - 68B with N of 4, a residue of 15 chunks and a block one chunk into the group. The slices keep the residue parity patch, but the flag that says a block sits in the residue stays in the control unit. Two drains later the patch flips bit 0 of two payload bytes of flit 3, whose CRC then fails.
+     - data corruption
+     - Each slice receives the residue block flag with the other geometry.
+     - ``parity_68b_n4`` and ``parity_68b_random``, and the transmit formatter unit testbench.
+   * - U-2
+     - The PHY's ready is low with one beat in the output buffer when a unit is consumed. With only the consume, drain and pop strobes a slice cannot tell which entry to write.
+     - data corruption
+     - The control unit gives the slices one write enable for each output buffer entry.
+     - ``std_ready15`` and every test with PHY backpressure.
+   * - U-3
+     - The slices need the format and parity decode (late byte chunks, the accumulator clear, the parity class fold of N of 1 and 2), which the proposal left in the control unit.
+     - data corruption
+     - The slices receive the decode flops from the control unit.
+     - ``latency_parity``, ``parity_std`` and ``parity_lat_split``.
+   * - U-4
+     - The CRC check unit of the deformatter reads the format from a port that the unit constraints start at 30% of the period. Through the first CRC stage this misses by 97.5 ps, and merged with the R0 unit it passes 40,000 cells.
+     - timing
+     - The check unit keeps its own format flop, and the R0 unit stays separate.
+     - ``make synth UNIT=`` of both units.
+   * - U-5
+     - The layout models a unit's minimum input delay as a flop on the unit's own clock tree. Units laid out alone have different tree latencies, so a path from a unit with a short tree into one with a long tree can pass both checks and still fail hold in the adapter.
+     - timing
+     - Not fixed in the units. The model assumes that the adapter's top-level clock tree balances insertion delay across units, and the layout table reports each unit's clock latency so that the balance is known. The assumption is a known issue.
+     - ``make pnr``, latency columns of the layout table.

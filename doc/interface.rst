@@ -460,25 +460,66 @@ Transmit latency with parity
    Replayed groups and NOP groups can contain a block. In the 256B formats no such rule is
    needed, because a flit and the block ahead of it always fit in two beats.
 
+Flit port ready near a block
+   The transmitter applies the rule above to its own stream end, which leads the raw TX port.
+   In cycle t both ``s_flitN_ready`` are low if the stream end of cycle t-2 leaves fewer than 544
+   data bytes before the next block. The stream end includes every group that the transmitter
+   has sent or taken into its pipeline, new, replayed or NOP, and it can be up to seven groups
+   ahead of the port: three in the pipeline registers and four whose first bytes wait behind the
+   beat on ``m_raw_data``. The ports do not show where in that range it is, so the cycles in
+   which the ready must be low cannot be computed exactly from them, and the bounds below are
+   the tightest that they give. Groups are numbered from ACTIVE entry, and A(k) is the first
+   cycle in which a byte of group k is valid on ``m_raw_data``.
+
+   ======================================= ====================================================
+   Bound                                   Reason
+   ======================================= ====================================================
+   Group k is in the stream end by cycle   A new group reaches ``m_raw_data`` 4 cycles after it
+   A(k) - 2                                is taken into the pipeline, a replayed group 2
+                                           cycles after it enters the stream end, and both
+                                           later under backpressure
+   Group k is not in the stream end before At most seven groups of the stream end have had no
+   cycle A(k - 7)                          byte on ``m_raw_data``
+   Both readies are low in at least one    G is the last group that ends at or before the
+   cycle t with A(G - 7) + 2 <= t <= A(G)  block. For one cycle the stream end is the end of
+                                           G, which is within 544 data bytes of the block
+   ======================================= ====================================================
+
+   The last row holds when groups G - 7 to G are sent in one ACTIVE period. The ready can be low
+   in other cycles for other reasons, and no cycle is named in which it must be high.
+
 Negotiation
    Parity is negotiated during RETRAIN only. To enable it, set PARITY.enable on both adapters and
    request a retrain. During the retrain each adapter with the enable set sends PAR_REQ, which
-   carries its PARITY N code (code 3 is sent as 2). The partner answers every PAR_REQ, with
-   PAR_ACK if its own enable is set and PAR_NAK otherwise. A direction inserts parity only after
-   its request was acked, and a receiver expects parity, with the N of the request it acked,
-   only after it acked. The requester sends PAR_REQ again every 2048 ticks until it gets an
-   answer, because a lost answer would leave the two sides disagreeing. The adapter does not
-   request the retrain exit until its request is answered. When 8192 ticks pass after the first
-   request became due without an answer, it requests LINKERROR and logs a handshake timeout (UE
-   bit 2).
+   carries its PARITY N code (code 3 is sent as 2) and its request number. The partner answers
+   PAR_REQ with PAR_ACK if its own enable is set and PAR_NAK otherwise, and the answer carries the
+   request number of the PAR_REQ that it answers. A direction inserts parity only after its
+   request was acked, and a receiver expects parity, with the N of the request it acked, only
+   after it acked. The requester sends PAR_REQ again every 2048 ticks until it gets an answer,
+   because a lost answer would leave the two sides disagreeing. The adapter does not request the
+   retrain exit until its request is answered. When 8192 ticks pass after the first request
+   became due without an answer, it requests LINKERROR and logs a handshake timeout (UE bit 2).
+
+   The request number is 8 bits. It is 0 in the first request after reset and advances by one,
+   modulo 256, with every new request. A new request becomes due once per retrain, in its first
+   cycle with the enable set, and it keeps its number even when the retrain ends before its
+   PAR_REQ has left. The resends of a request carry its number. An answer counts when it arrives
+   in RETRAIN while a request is outstanding whose first PAR_REQ has left, and carries that
+   request's number. One that arrives before that PAR_REQ has left can be dropped. Any other
+   PAR_ACK or PAR_NAK is dropped without a log and changes nothing. An answer that waited in the
+   sideband through a retrain therefore never answers the next request. Only the 256th request
+   after its own carries the same number again.
 
    Parity states clear when the raw interface enters RETRAIN and whenever it is in a state other
    than ACTIVE or RETRAIN, so each retrain negotiates them again. A PAR_REQ that arrives while
    the raw interface is still ACTIVE (the partner's PHY entered RETRAIN first) is held and
    answered when RETRAIN is entered, or with PAR_NAK if the raw interface goes to another state
-   instead. One that arrives in any other state is answered with PAR_NAK. An answer that arrives while no request is outstanding is ignored. STATE bits 12 and
-   13 show the states. Because L1 and L2 clear the states, a link that wakes from a power state
-   runs without parity until the next retrain.
+   instead. When more than one arrives in ACTIVE, the answer carries the N code and number of the
+   last one. One that arrives in any other state is answered with PAR_NAK. A PAR_REQ that arrives
+   while this adapter's answer to an earlier one has not yet been sent can go without an answer
+   of its own, because the requester's next resend gets one. STATE bits 12 and 13 show the
+   states. Because L1 and L2 clear the states, a link that wakes from a power state runs without
+   parity until the next retrain.
 
 Sideband messages
 -----------------
@@ -501,18 +542,19 @@ Opcode  Name         Payload
 0x02    FIN_CAP      Bits 23:0 the resolved capability word
 0x03    ADV_STALL    None. Restarts the partner's exchange timer
 0x04    FIN_STALL    None. Restarts the partner's exchange timer
+0x05    CAP_RESTART  None. The sender's reset has ended or its raw interface has entered RESET
 0x08    LM_REQ       Bits 3:0 the requested stack state
 0x09    LM_RSP       Bits 3:0 the granted stack state
 0x0A    LM_PMNAK     Bits 3:0 the refused power state
-0x10    PAR_REQ      Bits 1:0 the sender's PARITY N code
-0x11    PAR_ACK      None
-0x12    PAR_NAK      None
+0x10    PAR_REQ      Bits 1:0 the sender's PARITY N code, bits 9:2 its request number
+0x11    PAR_ACK      Bits 9:2 the request number of the answered PAR_REQ
+0x12    PAR_NAK      Bits 9:2 the request number of the answered PAR_REQ
 ======= ============ =========================================================================
 
 A received message with bad parity or an unknown opcode is dropped and logged as a correctable
 error. Link management and parity messages are sent before stall messages, and stall messages
-before ADV_CAP and FIN_CAP. When both a link management and a parity message wait, they take
-turns.
+before ADV_CAP, FIN_CAP and CAP_RESTART, which leave in the order in which they arose. When both a
+link management and a parity message wait, they take turns.
 
 Capability exchange
 -------------------
@@ -557,11 +599,18 @@ Sequence
 
    An ADV_CAP that arrives while the local raw interface is still in RESET is kept for the
    exchange, so a small skew between the two sides costs nothing. A kept ADV_CAP belongs to the
-   partner's current exchange only. It is dropped when the local raw interface passes through
-   any state other than RESET and ACTIVE, and when it has waited 8192 ticks with the local raw
-   interface in RESET, because the partner's exchange has timed out by then. A later ADV_CAP
-   replaces it and starts the wait again. An ADV_CAP or FIN_CAP that the current step does not
-   expect fails the exchange.
+   partner's current session only, and a later ADV_CAP replaces it. It is dropped when a
+   CAP_RESTART arrives, when the local raw interface passes through any state other than RESET
+   and ACTIVE, and when it has waited 8192 ticks with the local raw interface in RESET, because
+   the partner's exchange has timed out by then. A replacing ADV_CAP starts the wait again. An
+   ADV_CAP or FIN_CAP that the current step does not expect fails the exchange.
+
+   The adapter sends CAP_RESTART when its reset ends and whenever its raw interface enters RESET
+   from another state, and it sends its next ADV_CAP or FIN_CAP only after that CAP_RESTART. A
+   partner that resets and returns therefore announces itself before its new ADV_CAP, and the
+   first exchange after its return resolves on its new capabilities, however soon it returns. A
+   received CAP_RESTART drops a kept ADV_CAP and has no other effect. When a CAP_RESTART is lost
+   to a sideband error, only the other rules above drop the kept word.
 
    With CTRL.cap_hold set the adapter holds its ADV_CAP back and sends ADV_STALL every 2048
    ticks, the first 2048 ticks after the hold starts, until the bit is cleared. The period is a
