@@ -89,6 +89,7 @@ class tb_monitor;
   bit           trail_nak;
   bit           trail_ack;
   bit           trail_idle;
+  bit           trail_held;        // empty cycle behind the last replayed unit within two groups of a block
   longint       replay_end_left[$];
   longint       replay_end_at[$];
   int           trail_repeats;     // replay ends whose NOP group was repeated near a block
@@ -96,6 +97,7 @@ class tb_monitor;
   int           trail_naks;        // NAKs seen while the NOP groups behind a replay went out
   int           trail_repeats_ack;
   int           trail_repeats_idle;
+  int           trail_repeats_held;
 
   // Counters
   int           beats;
@@ -189,6 +191,7 @@ class tb_monitor;
     entry_edge = tb_log::cyc;
     entry_bound_valid = 1'b0;
     entry_unsure = 1'b0;
+    trail_held = 1'b0;
     if (par_on) tb_log::note(name, $sformatf("parity insertion expected, N=%0d", par_n));
   endfunction
 
@@ -389,6 +392,7 @@ class tb_monitor;
     expect_ack_kind = explicit_num;
     nop_since_payload = 1'b0;
     nops_since_payload = 0;
+    trail_held = 1'b0;
     return is_new;
   endfunction
 
@@ -442,6 +446,7 @@ class tb_monitor;
     if (trail_nak) trail_repeats_nak++;
     if (trail_ack) trail_repeats_ack++;
     if (trail_idle) trail_repeats_idle++;
+    if (trail_held) trail_repeats_held++;
   endfunction
 
   // Transmit latency counts to the beat with the last byte of the flit (of each 68B flit), receive
@@ -861,6 +866,20 @@ class tb_monitor;
     end
   endfunction
 
+  // The wire stands behind the last unit of a replay in 68B, with the NOP group on it ending within
+  // two groups of a block. The wire rests only at a beat boundary, so that group is usually partly
+  // sent, and its end counts for the distance to the block.
+  function bit behind_replay_near_block();
+    longint end_at;
+    hdr_t   hdr;
+    if (cfg.fmt != `LK_FMT_68B || !parity_on || !in_replay || !have_prev || prev_num != newest) return 1'b0;
+    if (nops_since_payload == 0 && ub_len == 0) return 1'b0;
+    hdr = {ub[1], ub[0]};
+    if (ub_len > 0 && hdr.typ != `LK_TYPE_NOP) return 1'b0;
+    end_at = (ub_len > 0) ? data_count - ub_len + `LK_68B_GROUP_BYTES : data_count;
+    return end_at % block_data == 0 || block_data - end_at % block_data < 2 * `LK_68B_GROUP_BYTES;
+  endfunction
+
   // Raw cycle left empty by the transmitter
   function void on_idle();
     hdr_t hdr;
@@ -868,6 +887,7 @@ class tb_monitor;
     if (parity_blocks > 0 && stream_phase() != 0) idles_off_phase++;
     rest_phases[stream_phase() / 16]++;
     if (in_replay && nops_since_payload > 0 && ub_len == 0) trail_idle = 1'b1;
+    if (behind_replay_near_block()) trail_held = 1'b1;
 
     // In 68B with parity the stream never rests within two groups of a block. A retimer receiver
     // is exempt because credit pacing may hold the stream there.

@@ -32,6 +32,7 @@ class tb_partner;
   bit                credit_nop_first;      // a changed count goes out in a NOP ahead of payload
   bit                retrain_drain;         // the whole buffer is freed on RETRAIN entry
   bit                exact_credits;         // one credit per 256 received bytes, 68B groups included
+  int                credit_cap = -1;       // returns stop at this cumulative count while it is not negative
   int                stall_count;
   int                stall_period = 1024;
   bit [5:0]          stall_opc = `LK_OPC_ADV_STALL;
@@ -1204,8 +1205,11 @@ class tb_partner;
     end
     if (retimer && rt_pending > 0 && rt_reported >= 0 &&
         (rt_pending >= credit_step || (rt_exact() ? rt_chunks < 16 : rt_fill == 0))) begin
-      rt_returned += rt_pending;
-      rt_pending = 0;
+      int step;
+      step = rt_pending;
+      if (credit_cap >= 0 && rt_returned + step > credit_cap) step = (credit_cap > rt_returned) ? credit_cap - rt_returned : 0;
+      rt_returned += step;
+      rt_pending -= step;
     end
 
     if (cfg_valid && res.fmt == `LK_FMT_RAW) begin

@@ -1220,8 +1220,9 @@ endclass
 // allows one residue, and one corruption per block is timed from the running mean of the
 // distance between the corruption and the replay end. On the other blocks a second corruption
 // follows at a random delay, so that some NAKs arrive while a replay ends. With a retimer as B,
-// only N=1 is run over fewer blocks. Credit pacing moves the replay ends too far to aim them, so
-// that test needs a repeated NOP group with the stream held for credit instead.
+// only N=1 is run over fewer blocks, and each replay that ends where its NOP group repeats is held
+// there by stopping the retimer's credit returns (steer_hold). The second corruption is left out
+// once the hold is aimed at the replay end, because it would move that end.
 class test_parity_replay_end extends test_parity;
   int targets[10] = '{0, 1, 16, 17, 18, 33, 34, 35, 50, 51};
   int block_budget[3] = '{200, 120, 70};
@@ -1237,6 +1238,29 @@ class test_parity_replay_end extends test_parity;
   bit     retimer;
   int     min_reached = 6;
   int     modes = 3;
+
+  // Credit hold against a retimer
+  int     hold_cycles = 24;  // cycles without a beat that end a hold
+  int     hold_ahead = 2048; // data bytes that the returns are fed ahead of the wire before the aim
+  int     hold_limit = 400;  // cycles without a beat that end a hold short of the replay end
+  bit     hold_set;
+  bit     hold_done;
+  longint hold_end;          // replay end that the hold is aimed at
+  int     hold_cap;
+  int     hold_still;
+  int     hold_beats;
+  longint hold_stop;
+  int     hold_stop_len;
+  bit     hold_behind;       // the wire stopped behind the last replayed unit near a block
+  int     hold_starts;       // replay starts seen when the wire stopped
+  int     hold_aimed;
+  int     hold_stopped;
+  int     hold_late;
+  int     hold_reached;
+  int     hold_kept;         // second corruptions left out to keep an aimed replay end
+  int     hold_ready_checked;
+  int     hold_ready_high;
+  int     min_held = 3;
 
   function new(tb_env env, string name);
     super.new(env, name);
@@ -1269,12 +1293,134 @@ class test_parity_replay_end extends test_parity;
     int r;
     int pick;
     r = block_residue(k);
+
+    // Against a retimer, the position nearest the middle of the repeat, for the credit hold
+    if (retimer) return (r < 8) ? r + 34 : r + 17;
     pick = -1;
     foreach (targets[i])
       if (targets[i] % 17 == r && (pick < 0 || (reached.exists(pick) && !reached.exists(targets[i])))) pick = targets[i];
     if (pick < 0) pick = r + 17 * (attempt % 3);
     return pick;
   endfunction
+
+  // Data bytes up to the end of the running replay, from the units that it has still to send and
+  // their separator NOP groups, or -1 outside a replay
+  function longint replay_end_now();
+    tb_monitor m;
+    longint    at;
+    m = env.mon[0];
+    if (!m.in_replay || !m.have_prev) return -1;
+    if (m.prev_num == m.newest && m.nops_since_payload > 0) return m.trail_at;
+    at = m.data_count - m.ub_len;
+    for (bit [7:0] u = 8'(m.prev_num + 1); u != 8'(m.newest + 1); u++)
+      at += (m.store_sep[u] && !(u == 8'(m.prev_num + 1) && m.nops_since_payload > 0)) ? 2 * `LK_68B_GROUP_BYTES :
+            `LK_68B_GROUP_BYTES;
+    return at;
+  endfunction
+
+  // Data bytes from a stream position to the next block
+  function longint left_from(longint at);
+    return env.mon[0].block_data - (at % env.mon[0].block_data);
+  endfunction
+
+  function void hold_clear();
+    env.partner[1].credit_cap = -1;
+    hold_set = 1'b0;
+    hold_done = 1'b0;
+    hold_still = 0;
+    hold_stop = -1;
+  endfunction
+
+  // Stop the retimer's credit returns at a count that pays for the first trailing NOP group of the
+  // replay and not for the next, when the replay ends where its NOP group repeats. Until that end is
+  // known the returns are fed only hold_ahead data bytes ahead of the wire, so the count is not yet
+  // spent when the end becomes known. The count follows the replay end as the replayed units reach
+  // the wire, and the hold ends after hold_cycles cycles without a beat.
+  function void steer_hold();
+    tb_monitor m;
+    tb_partner p;
+    longint    e;
+    longint    pay;
+    int        cap;
+    m = env.mon[0];
+    p = env.partner[1];
+    if (hold_done) return;
+    if (hold_set) begin
+      if (m.beats == hold_beats) hold_still++;
+      else begin
+        hold_still = 0;
+        hold_beats = m.beats;
+      end
+      if (hold_still == 1) begin
+        hold_stop = m.data_count;
+        hold_stop_len = m.ub_len;
+        hold_behind = m.behind_replay_near_block();
+        hold_starts = m.restart_num.size();
+      end
+
+      // The flit port ready stays low while credit holds the stream where the NOP group repeats
+      if (hold_behind && hold_still >= 3)
+        for (int k = 0; k < 2; k++)
+          if (env.vif[0].flit_state_sts[k] == `LK_ST_ACTIVE) begin
+            hold_ready_checked++;
+            if (env.vif[0].s_flit_ready[k] !== 1'b0) begin
+              hold_ready_high++;
+              if (hold_ready_high <= 3)
+                tb_log::error(name, $sformatf("A's stack %0d flit port ready high at edge %0d while credit held the stream behind a trailing NOP group near a block",
+                                              k, tb_log::cyc));
+            end
+          end
+
+      // End the hold behind the replay, or a long stop anywhere else
+      if ((hold_behind && hold_still >= hold_cycles) || hold_still >= hold_limit) begin
+        tb_log::note(name, $sformatf("credit hold: replay end %0d (%0d chunks before a block), returns stopped at %0d (%0d data bytes), wire stopped at %0d with %0d bytes of a unit %s, released at edge %0d",
+                                     hold_end, left_from(hold_end) / 16, hold_cap, 256 * (hold_cap + p.credits),
+                                     hold_stop, hold_stop_len, hold_behind ? "behind the replay" : "elsewhere",
+                                     tb_log::cyc));
+        p.credit_cap = -1;
+        hold_done = 1'b1;
+        hold_stopped++;
+        return;
+      end
+    end
+
+    // Aim at the replay end when it lies where the NOP group repeats, else feed the returns
+    e = replay_end_now();
+    if (e < 0 || left_from(e) < 17 * 16 || left_from(e) > 50 * 16) begin
+      if (hold_set) tb_log::note(name, $sformatf("credit hold dropped, the replay end moved to data byte %0d", e));
+      hold_set = 1'b0;
+      p.credit_cap = int'((m.data_count + hold_ahead) / 256) - p.credits;
+      return;
+    end
+    pay = ((e + `LK_68B_GROUP_BYTES + 255) / 256) * 256;
+    cap = int'(pay / 256) - p.credits;
+    if (cap < p.rt_returned) begin
+      hold_late++;
+      tb_log::note(name, $sformatf("credit hold too late: the replay end at data byte %0d needs a count of %0d, %0d returned",
+                                   e, cap, p.rt_returned));
+      p.credit_cap = -1;
+      hold_set = 1'b0;
+      hold_done = 1'b1;
+      return;
+    end
+    if (!hold_set) begin
+      hold_aimed++;
+      hold_beats = m.beats;
+      hold_still = 0;
+    end
+    hold_set = 1'b1;
+    hold_end = e;
+    hold_cap = cap;
+    p.credit_cap = cap;
+  endfunction
+
+  // Run cycles, steering the credit hold against a retimer
+  task automatic run_held(int n);
+    for (int i = 0; i < n; i++) begin
+      if (retimer) steer_hold();
+      run_cycles(1);
+    end
+  endtask
 
   // Corrupt a group so that its replay ends near the next suitable block, and record where it ended
   task automatic one_block(int ni, ref longint blocks_left);
@@ -1286,7 +1432,10 @@ class test_parity_replay_end extends test_parity;
     int        target;
     int        ends_then;
     int        hits_then;
+    int        held_then;
+    int        stopped_then;
     int        n;
+    int        delay;
     bit        second;
     m = env.mon[0];
     k = m.data_count / m.block_data + 1;
@@ -1305,10 +1454,13 @@ class test_parity_replay_end extends test_parity;
     attempts++;
     ends_then = m.replay_end_left.size();
     hits_then = env.chan[0].corrupted;
+    if (retimer) hold_clear();
+    held_then = m.trail_repeats_held;
+    stopped_then = hold_stopped;
     env.chan[0].add_hit(HIT_STREAM, 3);
     n = 0;
     while (env.chan[0].corrupted == hits_then && n < 200) begin
-      run_cycles(1);
+      run_held(1);
       n++;
     end
     if (env.chan[0].corrupted == hits_then) begin
@@ -1319,25 +1471,39 @@ class test_parity_replay_end extends test_parity;
     issue_at = m.data_count;
     n = 0;
 
-    // Corrupt a replayed group, or one sent after the replay
+    // Corrupt a replayed group, or one sent after the replay, unless the credit hold aims at the replay
     second = !useful(k) && samples > 0;
     if (second) begin
-      int delay;
       delay = $urandom_range(end_cycles, end_cycles / 4);
-      run_cycles(delay);
+      run_held(delay);
       n = delay;
+      if (hold_set) begin
+        second = 1'b0;
+        hold_kept++;
+      end
+    end
+    if (second) begin
       hits_then = env.chan[0].corrupted;
       env.chan[0].add_hit(HIT_STREAM, 3);
       while (env.chan[0].corrupted == hits_then && n < delay + 200) begin
-        run_cycles(1);
+        run_held(1);
         n++;
       end
       if (env.chan[0].corrupted == hits_then) env.chan[0].hits.delete();
       else doubles++;
     end
     while (m.replay_end_left.size() == ends_then && n < 4000) begin
-      run_cycles(1);
+      run_held(1);
       n++;
+    end
+    if (retimer) hold_clear();
+
+    // A stream held behind the last replayed unit repeats its NOP group after the release
+    if (hold_stopped != stopped_then && hold_behind && m.restart_num.size() == hold_starts) begin
+      if (m.trail_repeats_held == held_then)
+        tb_log::error(name, $sformatf("the stream was held for credit behind the replay ending at data byte %0d and no repeated NOP group followed",
+                                      hold_end));
+      else hold_reached++;
     end
     if (m.replay_end_left.size() == ends_then) begin
       tb_log::error(name, $sformatf("no replay ended within 4000 cycles of the corruption at data byte %0d", issue_at));
@@ -1403,11 +1569,18 @@ class test_parity_replay_end extends test_parity;
     foreach (targets[i]) list = {list, $sformatf(" %0d:%0d", targets[i], reached.exists(targets[i]) ? reached[targets[i]] : 0)};
     tb_log::note(name, $sformatf("%0d corruptions (%0d with a second one), %0d replay ends, %0d of 10 positions reached (chunks:hits)%s",
                                  attempts, doubles, replay_ends, reached.num(), list));
-    tb_log::note(name, $sformatf("%s: %0d replay ends with a repeated NOP group, %0d with a NAK, %0d with an ack, %0d with an empty cycle, %0d NAKs behind a replay",
+    tb_log::note(name, $sformatf("%s: %0d replay ends with a repeated NOP group, %0d with a NAK, %0d with an ack, %0d with an empty cycle at a group boundary, %0d held near a block, %0d NAKs behind a replay",
                                  env.mon[0].name, env.mon[0].trail_repeats, env.mon[0].trail_repeats_nak,
-                                 env.mon[0].trail_repeats_ack, env.mon[0].trail_repeats_idle, env.mon[0].trail_naks));
-    if (retimer)
-      expect_true(env.mon[0].trail_repeats_idle > 0, "no repeated NOP group behind a replay with the stream held for credit");
+                                 env.mon[0].trail_repeats_ack, env.mon[0].trail_repeats_idle,
+                                 env.mon[0].trail_repeats_held, env.mon[0].trail_naks));
+    if (retimer) begin
+      tb_log::note(name, $sformatf("credit holds: %0d aimed, %0d too late, %0d stopped the stream, %0d held a repeating NOP group, %0d second corruptions left out for them, flit port ready checked low in %0d stack cycles",
+                                   hold_aimed, hold_late, hold_stopped, hold_reached, hold_kept, hold_ready_checked));
+      expect_true(hold_ready_checked > 0, "the flit port ready was never checked during a credit hold");
+      expect_true(env.mon[0].trail_repeats_held > 0, "no repeated NOP group behind a replay with the stream held for credit");
+      expect_true(hold_reached >= min_held, $sformatf("%0d replay ends held for credit while the NOP group repeated, the test needs %0d",
+                                                      hold_reached, min_held));
+    end
     expect_true(reached.num() >= min_reached, $sformatf("%0d of the 10 replay end positions reached, the test needs %0d",
                                                         reached.num(), min_reached));
     if (reached.exists(17) || reached.exists(18) || reached.exists(33) || reached.exists(34) || reached.exists(35) ||

@@ -56,17 +56,6 @@ The specification (Parity, Negotiation) numbers requests so that a requester dro
 but it lets the answering side take a late request as a new one, so this outcome follows the
 specification as written. The stale answer cases `parity_stale_ack` and `parity_stale_nak` pass.
 
-## A replay end held for credit is not reached in the Verilator build
-
-`retimer_parity_68b_replay_end 1` ends replays at chosen distances before a parity block against
-a retimer and expects at least one repeated NOP group behind a replay while the stream waits for
-credit. In the Verilator build of `make coverage` seeds 1 and 2 end with "no repeated NOP group
-behind a replay with the stream held for credit", while seeds 3 and 4 pass there and seed 1 passes
-in the default simulator. The case is reached by chance, and the re-cut of the arbiter and the
-transmit retry unit moved where the replay ends fall. Nothing on the wire was reported wrong. The
-test needs a way to aim the credit hold at the replay end, as `parity_68b_trail_restart` aims the
-PHY hold.
-
 ## Resolved
 
 These were reported against earlier versions of the RTL or the specification and no longer fail.
