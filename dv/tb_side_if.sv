@@ -64,4 +64,5 @@ interface tb_side_if (
   // Hits of the cover points that tests must reach, from the bound checkers
   logic [31:0]           hits_nak_in_replay;
   logic [31:0]           hits_trail_restart;
+  logic [31:0]           hits_trail_restart_credit;
 endinterface

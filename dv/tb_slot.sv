@@ -28,6 +28,7 @@ module tb_slot (
   logic                dut_irq;
   logic [31:0]         hits_nak_in_replay;
   logic [31:0]         hits_trail_restart;
+  logic [31:0]         hits_trail_restart_credit;
 
   // Hold the adapter in reset while the partner stands in
   assign use_partner = env.use_partner;
@@ -119,4 +120,5 @@ module tb_slot (
   // Cover point hits, driven by dv/checkers/tb_slot_hits.sv where the checkers are bound
   assign env.hits_nak_in_replay = hits_nak_in_replay;
   assign env.hits_trail_restart = hits_trail_restart;
+  assign env.hits_trail_restart_credit = hits_trail_restart_credit;
 endmodule

@@ -28,7 +28,9 @@ module lk_adapter_chk (
     r3_valid,
     r3_lane_deliver,
     m_flit0_lane_valid,
-    m_flit1_lane_valid
+    m_flit1_lane_valid,
+    trail_repeating,
+    trail_replay_start
 );
   `include "lk_defs.vh"
 
@@ -60,6 +62,8 @@ module lk_adapter_chk (
   input logic [`LK_LANES-1:0] r3_lane_deliver;
   input logic [`LK_LANES-1:0] m_flit0_lane_valid;
   input logic [`LK_LANES-1:0] m_flit1_lane_valid;
+  input logic trail_repeating;
+  input logic trail_replay_start;
 
   localparam int STREAM_BEATS = 32;
 
@@ -212,6 +216,36 @@ module lk_adapter_chk (
     end
   end
 
+  // Replay start while credit holds a repeated trailing NOP group
+  // The hold counts from the first cycle without credit in the repeat until the repeat ends.
+  logic credit_held;
+  logic repeat_held_reg;
+  logic repeat_held_start;
+  logic [31:0] repeat_held_start_hits;
+
+  assign credit_held = cfg_valid && cfg_retimer && tx_may_send && !credit_ok;
+  assign repeat_held_start = (cfg_fmt == `LK_FMT_68B) && trail_repeating && trail_replay_start &&
+      (repeat_held_reg || credit_held);
+
+  always_ff @(posedge clk) begin
+    if (rst || !trail_repeating) begin
+      repeat_held_reg <= 1'b0;
+    end else if (credit_held) begin
+      repeat_held_reg <= 1'b1;
+    end
+  end
+
+  c_trail_repeat_credit_replay_start :
+  cover property (repeat_held_start);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      repeat_held_start_hits <= '0;
+    end else if (repeat_held_start) begin
+      repeat_held_start_hits <= repeat_held_start_hits + 32'd1;
+    end
+  end
+
   // Received parity blocks per N
   c_rx_block_n1 :
   cover property (par_rx_en && rx_par_block && (par_rx_n == `LK_PAR_N1));
@@ -255,5 +289,7 @@ bind lk_adapter lk_adapter_chk u_lk_adapter_chk (
     .r3_valid(r3_valid),
     .r3_lane_deliver(r3_lane_deliver),
     .m_flit0_lane_valid(m_flit0_lane_valid),
-    .m_flit1_lane_valid(m_flit1_lane_valid)
+    .m_flit1_lane_valid(m_flit1_lane_valid),
+    .trail_repeating(u_txretry.u_lk_txretry_chk.repeating_reg),
+    .trail_replay_start(u_txretry.u_lk_txretry_chk.replay_start)
 );

@@ -1243,6 +1243,7 @@ class test_parity_replay_end extends test_parity;
   int     hold_cycles = 24;  // cycles without a beat that end a hold
   int     hold_ahead = 2048; // data bytes that the returns are fed ahead of the wire before the aim
   int     hold_limit = 400;  // cycles without a beat that end a hold short of the replay end
+  bit     hold_external;     // the test ends a hold behind the replay itself
   bit     hold_set;
   bit     hold_done;
   longint hold_end;          // replay end that the hold is aimed at
@@ -1372,7 +1373,7 @@ class test_parity_replay_end extends test_parity;
           end
 
       // End the hold behind the replay, or a long stop anywhere else
-      if ((hold_behind && hold_still >= hold_cycles) || hold_still >= hold_limit) begin
+      if ((hold_behind && hold_still >= hold_cycles && !hold_external) || hold_still >= hold_limit) begin
         tb_log::note(name, $sformatf("credit hold: replay end %0d (%0d chunks before a block), returns stopped at %0d (%0d data bytes), wire stopped at %0d with %0d bytes of a unit %s, released at edge %0d",
                                      hold_end, left_from(hold_end) / 16, hold_cap, 256 * (hold_cap + p.credits),
                                      hold_stop, hold_stop_len, hold_behind ? "behind the replay" : "elsewhere",

@@ -352,6 +352,206 @@ class test_trail_restart extends test_parity_replay_end;
   endtask
 endclass
 
+// A replay started while credit holds the trailing NOP group of the previous replay near a parity
+// block, against a retimer in 68B. Each try aims a replay end 17 to 50 chunks before a block, where
+// the NOP group repeats, and stops the retimer's credit returns at a count that pays for the first
+// trailing NOP group and not for the next. A group one to four groups before the replay end is
+// corrupted on the wire, and the returns stay stopped until B's NAK has reached A, so the NAK
+// arrives while the stream is held in the repeat.
+class test_retimer_trail_restart extends test_parity_replay_end;
+  int lead;
+  int tries;
+  int in_window;
+  int reached;
+  int want_reached = 3;
+
+  function new(tb_env env, string name);
+    super.new(env, name);
+    retimer = 1'b1;
+    block_budget[0] = 120;
+  endfunction
+
+  // Corrupt the next payload group on the wire while the credit hold is steered
+  task automatic corrupt_held(string what, output bit done);
+    int hits_then;
+    int n;
+    hits_then = env.chan[0].corrupted;
+    env.chan[0].add_hit(HIT_STREAM, 3);
+    n = 0;
+    while (env.chan[0].corrupted == hits_then && n < 200) begin
+      run_held(1);
+      n++;
+    end
+    done = (env.chan[0].corrupted != hits_then);
+    if (!done) begin
+      env.chan[0].hits.delete();
+      tb_log::error(name, $sformatf("no payload group on the wire to corrupt for %s within 200 cycles", what));
+      return;
+    end
+    tb_log::note(name, $sformatf("group %0d corrupted on the wire for %s", 8'(env.mon[0].prev_num + 1), what));
+  endtask
+
+  // Let the stream pass block k with the returns flowing
+  task automatic next_block(longint k, ref longint blocks_left);
+    hold_clear();
+    hold_done = 1'b1;
+    while (env.mon[0].data_count / env.mon[0].block_data + 1 == k) run_cycles(1);
+    blocks_left--;
+  endtask
+
+  task automatic one_try(ref longint blocks_left);
+    tb_monitor m;
+    longint    k;
+    longint    end_at;
+    longint    issue_at;
+    int        starts_then;
+    int        naks_then;
+    bit [31:0] hits_then;
+    bit [31:0] credit_hits_then;
+    int        n;
+    int        second;
+    int        index;
+    bit        done;
+    bit        behind;
+    int        still;
+    bit [7:0]  first;
+    bit [7:0]  last;
+    m = env.mon[0];
+    k = m.data_count / m.block_data + 1;
+    lead = $urandom_range(4, 1);
+
+    // Aim the replay end at the middle of the repeat, 33 chunks before block k
+    end_at = k * m.block_data - 16 * 33;
+    issue_at = end_at - distance;
+    if (m.data_count > issue_at - 512) begin
+      next_block(k, blocks_left);
+      return;
+    end
+    while (m.data_count < issue_at) run_cycles(1);
+    tries++;
+    starts_then = m.restart_num.size();
+    naks_then = m.nak_num.size();
+    hits_then = env.vif[0].hits_trail_restart;
+    credit_hits_then = env.vif[0].hits_trail_restart_credit;
+    hold_clear();
+    hold_external = 1'b1;
+    issue_at = m.data_count;
+    corrupt_held("the first NAK", done);
+    if (!done) return;
+    n = 0;
+    while (m.restart_num.size() == starts_then && n < 3000) begin
+      run_held(1);
+      n++;
+    end
+    if (m.restart_num.size() == starts_then) begin
+      tb_log::error(name, "no replay within 3000 cycles of the first corruption");
+      next_block(k, blocks_left);
+      return;
+    end
+
+    // The replay's end is known once its first unit is on the wire
+    first = 8'(m.restart_num[starts_then] - 1);
+    last = m.newest;
+    run_held(1);
+    end_at = replay_end_now();
+    if (end_at >= 0) distance = (tries == 1) ? end_at - issue_at : (3 * distance + end_at - issue_at) / 4;
+    if (!hold_set || 8'(last - m.prev_num) <= lead) begin
+      tb_log::note(name, $sformatf("try %0d: the replay from %0d to %0d ends at data byte %0d, %0d chunks before a block, %s",
+                                   tries, 8'(first + 1), last, end_at, (end_at >= 0) ? left_from(end_at) / 16 : -1,
+                                   hold_set ? "too few groups left to corrupt one" : "no credit hold"));
+      next_block(k, blocks_left);
+      return;
+    end
+    in_window++;
+
+    // Corrupt a group near the end of the replay, then keep the returns stopped until B's NAK has
+    // reached A
+    while (m.prev_num != 8'(last - lead - 1) && m.prev_num != last && m.in_replay) run_held(1);
+    if (m.prev_num == last || !m.in_replay) begin
+      tb_log::note(name, $sformatf("try %0d: the replay passed group %0d before it could be corrupted", tries,
+                                   8'(last - lead)));
+      next_block(k, blocks_left);
+      return;
+    end
+    corrupt_held("the second NAK", done);
+    if (!done) return;
+    n = 0;
+    second = other_nak(m, naks_then, first);
+    while (second < 0 && n < 1000) begin
+      run_held(1);
+      n++;
+      second = other_nak(m, naks_then, first);
+    end
+    if (second < 0) begin
+      tb_log::error(name, $sformatf("B sent no NAK other than %0d within 1000 cycles of the second corruption", first));
+      next_block(k, blocks_left);
+      return;
+    end
+    while (tb_log::cyc < m.nak_due[second]) run_held(1);
+
+    // Where the stream stands when the NAK reaches A
+    behind = m.behind_replay_near_block() && m.newest == last;
+    still = hold_still;
+    while (tb_log::cyc < m.nak_due[second] + 16) run_held(1);
+    tb_log::note(name, $sformatf("try %0d: group %0d corrupted, NAK %0d reached A at edge %0d with the wire %s, %0d cycles without a beat, returns stopped at %0d of %0d",
+                                 tries, 8'(last - lead), m.nak_num[second], m.nak_due[second],
+                                 behind ? "behind the replay's last group" : "elsewhere", still, hold_cap,
+                                 env.partner[1].rt_returned));
+    hold_clear();
+    hold_done = 1'b1;
+    check_restart(env, name, second, 1'b0, index);
+    if (index >= 0)
+      tb_log::note(name, $sformatf("try %0d: replay from %0d to %0d, %0d chunks before block %0d: %s, the next replay followed %s",
+                                   tries, 8'(first + 1), last, left_from(hold_end) / 16, k,
+                                   env.vif[0].hits_trail_restart_credit != credit_hits_then ?
+                                   "started during the repeat under a credit hold" :
+                                   env.vif[0].hits_trail_restart != hits_then ? "started during the repeat without a credit hold" :
+                                   "missed the repeat",
+                                   m.restart_left[index] >= 0 ?
+                                   $sformatf("trailing NOP groups %0d chunks before a block", m.restart_left[index] / 16) :
+                                   m.restart_cut[index] ? "a replayed unit" : "other NOP groups"));
+
+    // The case is reached when the checker counts the start and the wire was held behind the replay
+    if (env.vif[0].hits_trail_restart_credit != credit_hits_then && behind && still > 0) reached++;
+    while (m.data_count / m.block_data + 1 == k) run_cycles(1);
+    blocks_left--;
+  endtask
+
+  virtual task body();
+    longint blocks_left;
+    env.set_partner(1, 1'b1);
+    env.partner[1].retimer = 1'b1;
+    env.partner[1].credits = 24;
+    env.partner[1].drain_period = 3;
+    start_reset();
+    bring_up();
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 2; k++) env.proto[s][k].enabled = 1'b1;
+    env.proto[0][0].lanes_68b = 4;
+    distance = 40 * `LK_68B_GROUP_BYTES;
+    corrupting = 1'b1;
+    for (int s = 0; s < 2; s++) program_parity(s, 1'b1, `LK_PAR_N1);
+    negotiate();
+    run_cycles(200);
+    blocks_left = block_budget[0];
+    while (blocks_left > 0 && reached < want_reached) one_try(blocks_left);
+    hold_clear();
+
+    // Stop offering flits, then drain
+    env.proto[0][0].to_send = env.proto[0][0].sent;
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+    require_blocks();
+    check_parity_log();
+    tb_log::note(name, $sformatf("%0d tries, %0d replays held for credit where the trailing NOP repeats, %0d replay starts there under a credit hold (checker counts %0d during a repeat, %0d under a credit hold), flit port ready checked low in %0d stack cycles",
+                                 tries, in_window, reached, env.vif[0].hits_trail_restart,
+                                 env.vif[0].hits_trail_restart_credit, hold_ready_checked));
+    if (reached < want_reached)
+      tb_log::error(name, $sformatf("%0d replay starts while credit held the repeated trailing NOP group, the test needs %0d",
+                                    reached, want_reached));
+  endtask
+endclass
+
 function automatic tb_test make_replay_test(tb_env env, string name);
   case (name)
     "nak_mid_replay_std", "nak_mid_replay_lat", "nak_mid_replay_68b": begin
@@ -371,6 +571,13 @@ function automatic tb_test make_replay_test(tb_env env, string name);
           q.want_fmt = `LK_FMT_68B;
         end
       endcase
+      return q;
+    end
+    "retimer_parity_68b_trail_restart": begin
+      test_retimer_trail_restart q;
+      q = new(env, name);
+      set_caps(env, 12'h130);
+      set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
       return q;
     end
     "parity_68b_trail_restart": begin
