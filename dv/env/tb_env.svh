@@ -239,7 +239,8 @@ class tb_env;
       stack_active[k] = !vif[d].rst && (vif[d].flit_state_sts[k] == `LK_ST_ACTIVE);
     end
     mon[d].port_watch = !use_partner[d] || watch_partner_port[d];
-    mon[d].note_port(ready, stack_active, chan[d].obs_valid);
+    mon[d].note_port(ready, stack_active);
+    mon[d].note_raw(vif[d].m_raw_valid === 1'b1, chan[d].obs_valid);
   endfunction
 
   // Outputs stay quiet in reset and in the first cycle after it
@@ -466,9 +467,9 @@ class tb_env;
       tb_monitor m;
       m = mon[d];
       if (m.ready_rule || m.ready_checked > 0)
-        tb_log::note("summary", $sformatf("%s: flit port ready near 68B parity blocks checked %0d times (%0d low cycles found), skipped %0d for a stack not Active, %0d for a payload group at the block, %0d for short history",
+        tb_log::note("summary", $sformatf("%s: flit port readies before 68B parity blocks checked at %0d blocks (%0d cycles with both low found), %0d windows with no stack Active, %0d blocks within eight groups of Active entry, %0d windows past the history",
                                           m.name, m.ready_checked, m.ready_low_cycles, m.ready_skip_active,
-                                          m.ready_skip_group, m.ready_skip_history));
+                                          m.ready_skip_early, m.ready_skip_history));
       if (m.ready_rule && m.ready_checked == 0)
         tb_log::error(m.name, "the flit port ready was never checked near a 68B parity block");
     end

@@ -1,10 +1,11 @@
 // Raw stream reference model, one direction
 
-// Cycles of flit port history kept for the 68B ready rule, and the beats taken on the wire that
-// the window spans. The group that carries a block is chosen by the transmitter before its first
-// byte reaches the wire, and its ready is registered, so the ready falls inside that window.
-localparam int READY_HISTORY = 64;
-localparam int READY_WINDOW_BEATS = 8;
+// Cycles of flit port history kept for the 68B ready rule, and the groups whose first beats are
+// remembered. The window of a block reaches back to the group seven before the last one ahead of
+// it, so a credit or PHY hold can stretch it over many cycles.
+localparam int READY_HISTORY = 4096;
+localparam int GROUP_HISTORY = 16;
+localparam int READY_LEAD_GROUPS = 7;
 
 class tb_monitor;
   string        name;
@@ -135,13 +136,15 @@ class tb_monitor;
   bit           port_watch;        // the sender is an adapter, not the scripted partner
   bit [1:0]     port_ready[READY_HISTORY];
   bit [1:0]     port_active[READY_HISTORY];
-  bit           port_beat[READY_HISTORY];
-  int           block_edge;        // beat that held the first byte of a block not yet judged
-  bit           block_open;
-  int           ready_checked;     // stack and block pairs checked
-  int           ready_low_cycles;  // cycles with ready low found in the checked windows
-  int           ready_skip_active;
-  int           ready_skip_group;
+  bit           raw_valid_prev;
+  bit           raw_taken_prev;
+  int           valid_since;       // first cycle in which the beat on m_raw_data was valid
+  int           group_count;       // 68B groups begun since Active entry
+  int           group_first[GROUP_HISTORY];  // A(k): first valid cycle of the beat with the first byte of group k
+  int           ready_checked;     // blocks checked with a stack Active through the window
+  int           ready_low_cycles;  // cycles with both readies low found in those windows
+  int           ready_skip_active; // windows in which no stack was Active throughout
+  int           ready_skip_early;  // blocks with fewer than eight groups ahead of them since Active entry
   int           ready_skip_history;
 
   function new(string name, int src_side);
@@ -172,7 +175,7 @@ class tb_monitor;
     par_pending = 1'b0;
     par_acc = '0;
     after_block = 1'b0;
-    block_open = 1'b0;
+    group_count = 0;
     parity_on = par_on;
     parity_n = par_n;
     par_block_len = 64 * par_n;
@@ -586,11 +589,6 @@ class tb_monitor;
       rev.ack_in(hdr[3].num, hdr[3].nak, tb_log::cyc);
     end
     if (parity_on && unit_left < `LK_68B_GROUP_BYTES) near_block_groups++;
-    if (block_open) begin
-      block_open = 1'b0;
-      if (npay == 0) check_ready_near_block();
-      else ready_skip_group++;
-    end
     if (npay == 0) begin
       // The first NOP group after Active entry carries the next unused number, so every unit below
       // it was numbered before the entry and belongs to the replay
@@ -760,10 +758,7 @@ class tb_monitor;
         if (par_got == 0) begin
           par_offset = offset - 1;
           if (ub_len != 0) blocks_in_units++;
-          if (cfg.fmt == `LK_FMT_68B && !block_open) begin
-            block_open = 1'b1;
-            block_edge = tb_log::cyc;
-          end
+          if (cfg.fmt == `LK_FMT_68B) check_ready_near_block();
         end
         after_block = 1'b1;
         par_rx[par_got*8+:8] = b;
@@ -778,6 +773,10 @@ class tb_monitor;
         unit_phase = (offset - 1) % 256;
         unit_left = left_before_block();
         unit_start = data_count;
+        if (unit_len == 272) begin
+          group_first[group_count % GROUP_HISTORY] = valid_since;
+          group_count++;
+        end
       end
       if (ub_len % ((unit_len == 272) ? 68 : 256) == 0) begin
         first_edge[ub_len / 68] = tb_log::cyc;
@@ -804,60 +803,66 @@ class tb_monitor;
   endfunction
 
   // Flit port state of the sending side in this cycle
-  function void note_port(bit [1:0] ready, bit [1:0] stack_active, bit beat_taken);
+  function void note_port(bit [1:0] ready, bit [1:0] stack_active);
     int i;
     i = tb_log::cyc % READY_HISTORY;
     port_ready[i] = ready;
     port_active[i] = stack_active;
-    port_beat[i] = beat_taken;
   endfunction
 
-  // The NOP group that carries a block is sent while fewer than 544 data bytes remain, so the
-  // sender's flit port ready is low in at least one cycle before that group reaches the wire.
-  // The window ends at the beat with the block's first byte and reaches back over
-  // READY_WINDOW_BEATS beats taken, since empty cycles do not move the stream.
+  // Raw transmit port in this cycle. A beat is held while valid and not taken, so a new beat
+  // becomes valid after a cycle without valid or after a taken beat.
+  function void note_raw(bit valid, bit taken);
+    if (valid && (!raw_valid_prev || raw_taken_prev)) valid_since = tb_log::cyc;
+    raw_valid_prev = valid;
+    raw_taken_prev = taken;
+  endfunction
+
+  // Called at the first byte of every block in 68B. G is the last group that ends at or before
+  // the block. When groups G - 7 to G were sent in this Active period, both readies are low in at
+  // least one cycle t with A(G - 7) + 2 <= t <= A(G), whichever group carries the block.
   function void check_ready_near_block();
-    int       first;
-    int       beats_seen;
+    int       last;
+    int       first_cycle;
+    int       last_cycle;
     bit [1:0] all_active;
-    bit [1:0] any_low;
     int       lows;
-    if (!port_watch) return;
-    beats_seen = 0;
-    first = block_edge;
-    while (beats_seen < READY_WINDOW_BEATS && block_edge - first < READY_HISTORY - 1 && first > 1) begin
-      if (port_beat[first % READY_HISTORY]) beats_seen++;
-      if (beats_seen < READY_WINDOW_BEATS) first--;
-    end
-    if (beats_seen < READY_WINDOW_BEATS || tb_log::cyc - first >= READY_HISTORY) begin
-      ready_skip_history++;
+    if (!port_watch || !parity_on) return;
+    last = (ub_len == 0) ? group_count - 1 : group_count - 2;
+    if (last < READY_LEAD_GROUPS) begin
+      ready_skip_early++;
       return;
     end
+    first_cycle = group_first[(last - READY_LEAD_GROUPS) % GROUP_HISTORY] + 2;
+    last_cycle = group_first[last % GROUP_HISTORY];
+    if (tb_log::cyc - first_cycle >= READY_HISTORY) begin
+      ready_skip_history++;
+      tb_log::error(name, $sformatf("parity block %0d: the ready window from cycle %0d is past the %0d cycles kept, so it cannot be checked",
+                                    parity_blocks + 1, first_cycle, READY_HISTORY));
+      return;
+    end
+
+    // Count the cycles with both readies low
     all_active = 2'b11;
-    any_low = 2'b00;
     lows = 0;
-    for (int c = first; c <= block_edge; c++) begin
+    for (int c = first_cycle; c <= last_cycle; c++) begin
       all_active &= port_active[c % READY_HISTORY];
-      any_low |= ~port_ready[c % READY_HISTORY];
+      if (port_ready[c % READY_HISTORY] == 2'b00) lows++;
     end
-    for (int k = 0; k < 2; k++) begin
-      if (!all_active[k]) begin
-        ready_skip_active++;
-        continue;
-      end
+    if (all_active != 0) begin
       ready_checked++;
-      for (int c = first; c <= block_edge; c++) if (!port_ready[c % READY_HISTORY][k]) lows++;
-      if (!any_low[k])
-        tb_log::error(name, $sformatf("stack %0d flit port ready high in every cycle from %0d to %0d, the beat of parity block %0d carried by a NOP group",
-                                      k, first, block_edge, parity_blocks));
-    end
-    ready_low_cycles += lows;
+      ready_low_cycles += lows;
+    end else ready_skip_active++;
+    if (lows == 0)
+      tb_log::error(name, $sformatf("a flit port ready high in every cycle from %0d to %0d, A(G - 7) + 2 to A(G) of parity block %0d with G = group %0d",
+                                    first_cycle, last_cycle, parity_blocks + 1, last));
     if (trace) begin
       string text;
       text = "";
-      for (int c = first; c <= block_edge; c++)
-        text = {text, $sformatf(" %0d:%b%b", c, port_ready[c % READY_HISTORY], port_beat[c % READY_HISTORY])};
-      tb_log::note(name, $sformatf("ready and beats before parity block %0d:%s", parity_blocks, text));
+      for (int c = first_cycle; c <= last_cycle; c++)
+        text = {text, $sformatf(" %0d:%b", c, port_ready[c % READY_HISTORY])};
+      tb_log::note(name, $sformatf("readies from A(%0d) + 2 to A(%0d) before parity block %0d:%s", last - READY_LEAD_GROUPS,
+                                   last, parity_blocks + 1, text));
     end
   endfunction
 

@@ -1214,6 +1214,65 @@ class test_parity_raw extends test_parity;
   endtask
 endclass
 
+// Light traffic in 68B with N=1: A sends one full group per flit port beat, at most one beat in
+// three cycles, and both PHYs take every beat. The lane queue never fills, so near each block
+// the flit port rule is what holds the readies low.
+class test_parity_ready_light extends test_parity;
+  int want_blocks = 8;
+  int beat_gap = 3;
+
+  function new(tb_env env, string name);
+    super.new(env, name);
+    count = 12000;
+  endfunction
+
+  virtual task body();
+    int n;
+    int low_cycles;
+    int held_cycles;
+    tb_monitor m;
+    m = env.mon[0];
+    low_cycles = 0;
+    held_cycles = 0;
+    start_reset();
+    bring_up();
+    negotiate();
+
+    // Offer the traffic and count the cycles in which A's ready was low while stack 0 was Active
+    tb_log::note(name, $sformatf("A sends full groups, one flit port beat at most every %0d cycles, until %0d blocks",
+                                 beat_gap, want_blocks));
+    env.proto[0][0].lanes_68b = 4;
+    env.proto[0][0].min_gap = beat_gap;
+    env.start_traffic(0, 0, count, 100);
+    n = 0;
+    while (m.parity_blocks < want_blocks && n < 60000) begin
+      env.cycles(1);
+      n++;
+      if (env.vif[0].flit_state_sts[0] != `LK_ST_ACTIVE) continue;
+      if (env.vif[0].s_flit_ready[0] !== 1'b1) begin
+        low_cycles++;
+        if (env.vif[0].s_flit_valid[0] === 1'b1) held_cycles++;
+      end
+    end
+    env.proto[0][0].withdraw();
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+    require_blocks();
+    check_parity_log();
+
+    // Every block of the A to B stream must have been checked with stack 0 Active
+    tb_log::note(name, $sformatf("%s: %0d blocks, %0d checked, %0d cycles with both readies low in their windows, %0d cycles with stack 0's ready low while Active in all, %0d of them with a beat offered",
+                                 m.name, m.parity_blocks, m.ready_checked, m.ready_low_cycles, low_cycles,
+                                 held_cycles));
+    expect_true(m.parity_blocks >= want_blocks, $sformatf("%s carried %0d blocks, the test needs %0d", m.name,
+                                                          m.parity_blocks, want_blocks));
+    expect_true(m.ready_checked == m.parity_blocks,
+                $sformatf("%s: readies checked at %0d of %0d blocks", m.name, m.ready_checked, m.parity_blocks));
+    expect_true(env.chan[0].ready_cycles > 0 && env.chan[0].ready_mode == READY_ALWAYS,
+                "the A to B PHY did not take every beat");
+  endtask
+endclass
+
 // Build a parity test by name, or return null
 // Replays of the A to B stream that end a few chunks before a parity block, in 68B with N of 1, 2
 // and 4. A group boundary lies a fixed number of chunks modulo 17 before each block, so every block
@@ -1680,6 +1739,7 @@ function automatic tb_test make_parity_test(tb_env env, string name);
     end
     "parity_68b_retrain": begin
       t = new(env, name);
+      for (int d = 0; d < 2; d++) env.mon[d].ready_rule = 1'b1;
       set_caps(env, 12'h130);
       set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
       t.count = 5000;
@@ -1694,7 +1754,17 @@ function automatic tb_test make_parity_test(tb_env env, string name);
       test_parity_replay_end q;
       q = new(env, name);
       q.retimer = (name == "retimer_parity_68b_replay_end");
-      for (int d = 0; d < 2; d++) env.mon[d].ready_rule = !q.retimer;
+      // The retimer partner's own flit port is not held to the rule
+      env.mon[0].ready_rule = 1'b1;
+      env.mon[1].ready_rule = !q.retimer;
+      set_caps(env, 12'h130);
+      set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
+      return q;
+    end
+    "parity_68b_ready_light": begin
+      test_parity_ready_light q;
+      q = new(env, name);
+      for (int d = 0; d < 2; d++) env.mon[d].ready_rule = 1'b1;
       set_caps(env, 12'h130);
       set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
       return q;
@@ -1709,7 +1779,10 @@ function automatic tb_test make_parity_test(tb_env env, string name);
       test_parity_retimer q;
       q = new(env, name);
       q.count = 2000;
-      if (name == "retimer_credits_parity_68b") set_caps(env, 12'h130);
+      if (name == "retimer_credits_parity_68b") begin
+        set_caps(env, 12'h130);
+        env.mon[0].ready_rule = 1'b1;
+      end
       return q;
     end
     "parity_byte_error": begin
