@@ -241,6 +241,15 @@ class tb_env;
     mon[d].port_watch = !use_partner[d] || watch_partner_port[d];
     mon[d].note_port(ready, stack_active);
     mon[d].note_raw(vif[d].m_raw_valid === 1'b1, chan[d].obs_valid);
+
+    // Lane queues of an adapter, for the replay after Active entry
+    if (use_partner[d]) return;
+    for (int k = 0; k < 2; k++) begin
+      bit taken;
+      taken = ready[k] && vif[d].s_flit_valid[k] === 1'b1 && proto[d][k].cur_valid && proto[d][k].cur_items.size() != 0;
+      mon[d].note_queue(k, ready[k], stack_active[k], vif[d].flit_state_req[k] == `LK_ST_ACTIVE, taken,
+                        taken ? proto[d][k].cur_items[$].idx : -1);
+    end
   endfunction
 
   // Outputs stay quiet in reset and in the first cycle after it

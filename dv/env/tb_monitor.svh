@@ -7,6 +7,10 @@ localparam int READY_HISTORY = 4096;
 localparam int GROUP_HISTORY = 16;
 localparam int READY_LEAD_GROUPS = 7;
 
+// Cycles a stack must be Active before its ready counts as a full lane queue, because the ready
+// and the status are registered separately
+localparam int QUEUE_SETTLE = 4;
+
 class tb_monitor;
   string        name;
   int           src_side;
@@ -71,6 +75,22 @@ class tb_monitor;
   bit           entry_bound_valid;
   bit [7:0]     entry_bound;     // 68B: number of the first NOP group after Active entry
   bit           entry_unsure;    // the replay after Active entry passed a NOP that may be a credit fill
+  bit           entry_after_retrain;  // the entry follows an earlier Active period of this raw epoch
+  bit           active_seen;
+  bit           fill_nop;        // the first NOP after the last payload unit began at a nonzero phase
+
+  // Lane queue of each stack as its flit port shows it (256B formats). Tags are in port order.
+  int           queue_taken[2];  // tag of the last flit taken by the port
+  int           queue_seen[2];   // highest tag of a unit seen on the wire
+  int           queue_out[2];    // every flit up to this tag has left the lane queue
+  int           queue_out_lag[2];
+  int           queue_reset[2];  // last tag taken before the raw interface entered RESET
+  int           queue_settle[2];
+  bit           queue_req_off[2];
+  bit           queue_low[2];
+  int           queue_low_out[2];
+  int           queue_low_taken[2];
+  int           entry_out[2];    // queue_out at Active entry
   int           ack_due[$];
   bit [7:0]     ack_num_q[$];
 
@@ -152,6 +172,12 @@ class tb_monitor;
     this.src_side = src_side;
     trace = $test$plusargs("trace_stream");
     cfg = new();
+    for (int k = 0; k < 2; k++) begin
+      queue_taken[k] = -1;
+      queue_seen[k] = -1;
+      queue_out[k] = -1;
+      queue_out_lag[k] = -1;
+    end
     link_reset();
   endfunction
 
@@ -165,6 +191,14 @@ class tb_monitor;
     ack_num_q.delete();
     have_prev = 1'b0;
     in_replay = 1'b0;
+    active_seen = 1'b0;
+
+    // Flits taken before the reset may stay queued, so the queue head is known again only once
+    // all of them have left
+    for (int k = 0; k < 2; k++) begin
+      queue_reset[k] = queue_taken[k];
+      queue_low[k] = 1'b0;
+    end
   endfunction
 
   function void enter_active(bit par_on, int par_n);
@@ -192,11 +226,23 @@ class tb_monitor;
     entry_edge = tb_log::cyc;
     entry_bound_valid = 1'b0;
     entry_unsure = 1'b0;
+    entry_after_retrain = active_seen;
+    active_seen = 1'b1;
+    for (int k = 0; k < 2; k++) entry_out[k] = queue_out[k];
     if (par_on) tb_log::note(name, $sformatf("parity insertion expected, N=%0d", par_n));
   endfunction
 
   function void leave_active();
     if (ub_len != 0) tb_log::info(name, $sformatf("%0d bytes of a partial unit dropped at Active exit", ub_len));
+
+    // A payload flit that reached the wire in part was numbered, and so left its lane queue
+    if (cfg.fmt inside {`LK_FMT_STD, `LK_FMT_LAT, `LK_FMT_LATSPARE} && ub_len >= 7 && ub[0][1:0] == `LK_TYPE_PAYLOAD) begin
+      hdr_t hdr;
+      int   idx;
+      hdr = {ub[1], ub[0]};
+      idx = tag_index(ub_vec(0, 7), 2);
+      if (idx > queue_out[hdr.stack_id]) queue_out[hdr.stack_id] = idx;
+    end
     active = 1'b0;
     ub_len = 0;
   endfunction
@@ -344,10 +390,13 @@ class tb_monitor;
       member = entry_phase ? entry_member(n, image, kinds, stacks) : 0;
       sep_unknown = 1'b0;
       if (member >= 0) part_of_replay = member;
-      else if (!in_replay) part_of_replay = 1'b0;
-      else if (!nop_since_payload) part_of_replay = (n == 8'(prev_num + 1));
+      else if (!in_replay) begin
+        // A NOP ahead of it may be a replay's leading NOP or one that carried an ack
+        part_of_replay = 1'b0;
+        sep_unknown = nop_since_payload;
+      end else if (!nop_since_payload) part_of_replay = (n == 8'(prev_num + 1));
       else if (prev_num != newest) part_of_replay = 1'b1;
-      else if (rev != null && rev.sender_retimer) begin
+      else if (rev != null && rev.sender_retimer && fill_nop) begin
         // Behind a NOP that may be a credit fill the unit may still belong to the replay
         part_of_replay = 1'b1;
         entry_unsure = 1'b1;
@@ -382,7 +431,7 @@ class tb_monitor;
       store_stacks[n] = stacks;
       // Set the separator for a unit issued behind NOP slots, the replay's trailing NOP included. A
       // unit first sent inside a replay has none.
-      store_sep[n] = have_prev && nop_since_payload && !part_of_replay;
+      store_sep[n] = have_prev && nop_since_payload && !part_of_replay && !sep_unknown;
       sent_edge[n] = tb_log::cyc;
       newest = n;
       new_units++;
@@ -406,16 +455,55 @@ class tb_monitor;
   // Place a unit never seen before against the replay after Active entry: 1 numbered before the
   // entry and sent by the replay, 0 new traffic, -1 unknown. In 68B the first NOP group after the
   // entry gives the boundary. Otherwise a unit that holds a flit the port took after the entry is
-  // new, because only units taken before it can have been numbered.
+  // new, because only units taken before it can have been numbered, and a flit known to have left
+  // its lane queue before the entry was numbered then.
   function int entry_member(bit [7:0] n, beat_t image, bit [7:0] kinds, bit [3:0] stacks);
+    int idx;
     if (entry_bound_valid) return (8'(n - entry_bound) < 128) ? 0 : 1;
     if (cfg.fmt == `LK_FMT_68B) begin
       for (int f = 0; f < 4; f++)
         if (kinds[f*2+:2] == `LK_KIND_PAYLOAD && accept_edge(stacks[f], image[f*512+8+:32]) > entry_edge) return 0;
       return -1;
     end
-    if (accept_edge(stacks[0], tag_index(image, 2)) > entry_edge) return 0;
+    idx = tag_index(image, 2);
+    if (accept_edge(stacks[0], idx) > entry_edge) return 0;
+    if (entry_after_retrain && idx <= entry_out[stacks[0]]) return 1;
     return -1;
+  endfunction
+
+  // Lane queue of one stack in this cycle, from its flit port. While the stack is Active and its
+  // protocol layer requests ACTIVE, a low ready means that the queue cannot take a beat, so it
+  // holds the flits after the last one known to have left it. A high ready later in the same
+  // Active stretch means that a flit has left the queue since, and the queue keeps its order, so
+  // that is the next flit. Only LINKRESET and DISABLED discard queued flits, and they end the
+  // stretch. A flit that left the queue before Active entry was numbered before it.
+  function void note_queue(int k, bit ready, bit stack_active, bit req_active, bit taken, int idx);
+    bit tracked;
+    tracked = cfg.valid && !cfg.fail && cfg.retry && cfg.fmt inside {`LK_FMT_STD, `LK_FMT_LAT, `LK_FMT_LATSPARE};
+    if (!stack_active || !tracked) begin
+      queue_settle[k] = 0;
+      queue_req_off[k] = 1'b0;
+      queue_low[k] = 1'b0;
+    end else begin
+      if (!req_active) queue_req_off[k] = 1'b1;
+      if (queue_settle[k] < QUEUE_SETTLE) queue_settle[k]++;
+      else if (!queue_req_off[k] && !ready) begin
+        queue_low[k] = 1'b1;
+        queue_low_out[k] = queue_out_lag[k];
+        queue_low_taken[k] = queue_taken[k];
+      end else if (!queue_req_off[k] && queue_low[k]) begin
+        queue_low[k] = 1'b0;
+        if (queue_low_out[k] < queue_low_taken[k] && queue_low_out[k] >= queue_reset[k] &&
+            queue_low_out[k] + 1 > queue_out[k]) begin
+          queue_out[k] = queue_low_out[k] + 1;
+          if (trace) tb_log::note(name, $sformatf("stack %0d flit #%0d has left its lane queue", k, queue_out[k]));
+        end
+      end
+    end
+
+    // Use what the wire showed a cycle earlier, to stay behind the queue
+    queue_out_lag[k] = (queue_seen[k] > queue_out[k]) ? queue_seen[k] : queue_out[k];
+    if (taken) queue_taken[k] = idx;
   endfunction
 
   // Record the first NOP group after a replayed unit, and count the ones behind it near a block
@@ -453,6 +541,7 @@ class tb_monitor;
                           int edge_rx, int part);
     int idx;
     idx = tag_index(image, offset);
+    if (cfg.fmt != `LK_FMT_68B && idx > queue_seen[stack_id]) queue_seen[stack_id] = idx;
     if (is_new && measure) begin
       phase_units[unit_phase / 16]++;
       note_first_byte(stack_id, idx, part);
@@ -528,6 +617,7 @@ class tb_monitor;
       if (hdr.numkind != `LK_NUMKIND_ACK) tb_log::error(name, "NOP without ack");
       if (sender_retimer) body[31:16] = '0;
       if (body != 0) tb_log::error(name, "NOP body not zero");
+      if (nops_since_payload == 0) fill_nop = (unit_phase != 0);
       nop_since_payload = 1'b1;
       nops_since_payload++;
       if (trace) tb_log::note(name, $sformatf("NOP ack %0d nak %0d", hdr.num, hdr.nak));
@@ -602,6 +692,7 @@ class tb_monitor;
         tb_log::error(name, $sformatf("NOP group numbered %0d, next unassigned is %0d", hdr[0].num, 8'(newest + 1)));
       for (int f = 0; f < 4; f++) slot(-1);
       if (in_replay) note_trail_nop();
+      if (nops_since_payload == 0) fill_nop = (unit_phase != 0);
       nop_since_payload = 1'b1;
       nops_since_payload++;
       return;
