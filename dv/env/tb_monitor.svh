@@ -1,10 +1,15 @@
 // Raw stream reference model, one direction
 
-// Cycles of flit port history kept for the 68B ready rule, and the beats taken on the wire that
-// the window spans. The group that carries a block is chosen by the transmitter before its first
-// byte reaches the wire, and its ready is registered, so the ready falls inside that window.
-localparam int READY_HISTORY = 64;
-localparam int READY_WINDOW_BEATS = 8;
+// Cycles of flit port history kept for the 68B ready rule, and the groups whose first beats are
+// remembered. The window of a block reaches back to the group seven before the last one ahead of
+// it, so a credit or PHY hold can stretch it over many cycles.
+localparam int READY_HISTORY = 4096;
+localparam int GROUP_HISTORY = 16;
+localparam int READY_LEAD_GROUPS = 7;
+
+// Cycles a stack must be Active before its ready counts as a full lane queue, because the ready
+// and the status are registered separately
+localparam int QUEUE_SETTLE = 4;
 
 class tb_monitor;
   string        name;
@@ -70,6 +75,22 @@ class tb_monitor;
   bit           entry_bound_valid;
   bit [7:0]     entry_bound;     // 68B: number of the first NOP group after Active entry
   bit           entry_unsure;    // the replay after Active entry passed a NOP that may be a credit fill
+  bit           entry_after_retrain;  // the entry follows an earlier Active period of this raw epoch
+  bit           active_seen;
+  bit           fill_nop;        // the first NOP after the last payload unit began at a nonzero phase
+
+  // Lane queue of each stack as its flit port shows it (256B formats). Tags are in port order.
+  int           queue_taken[2];  // tag of the last flit taken by the port
+  int           queue_seen[2];   // highest tag of a unit seen on the wire
+  int           queue_out[2];    // every flit up to this tag has left the lane queue
+  int           queue_out_lag[2];
+  int           queue_reset[2];  // last tag taken before the raw interface entered RESET
+  int           queue_settle[2];
+  bit           queue_req_off[2];
+  bit           queue_low[2];
+  int           queue_low_out[2];
+  int           queue_low_taken[2];
+  int           entry_out[2];    // queue_out at Active entry
   int           ack_due[$];
   bit [7:0]     ack_num_q[$];
 
@@ -137,13 +158,15 @@ class tb_monitor;
   bit           port_watch;        // the sender is an adapter, not the scripted partner
   bit [1:0]     port_ready[READY_HISTORY];
   bit [1:0]     port_active[READY_HISTORY];
-  bit           port_beat[READY_HISTORY];
-  int           block_edge;        // beat that held the first byte of a block not yet judged
-  bit           block_open;
-  int           ready_checked;     // stack and block pairs checked
-  int           ready_low_cycles;  // cycles with ready low found in the checked windows
-  int           ready_skip_active;
-  int           ready_skip_group;
+  bit           raw_valid_prev;
+  bit           raw_taken_prev;
+  int           valid_since;       // first cycle in which the beat on m_raw_data was valid
+  int           group_count;       // 68B groups begun since Active entry
+  int           group_first[GROUP_HISTORY];  // A(k): first valid cycle of the beat with the first byte of group k
+  int           ready_checked;     // blocks checked with a stack Active through the window
+  int           ready_low_cycles;  // cycles with both readies low found in those windows
+  int           ready_skip_active; // windows in which no stack was Active throughout
+  int           ready_skip_early;  // blocks with fewer than eight groups ahead of them since Active entry
   int           ready_skip_history;
 
   function new(string name, int src_side);
@@ -151,6 +174,12 @@ class tb_monitor;
     this.src_side = src_side;
     trace = $test$plusargs("trace_stream");
     cfg = new();
+    for (int k = 0; k < 2; k++) begin
+      queue_taken[k] = -1;
+      queue_seen[k] = -1;
+      queue_out[k] = -1;
+      queue_out_lag[k] = -1;
+    end
     link_reset();
   endfunction
 
@@ -164,6 +193,14 @@ class tb_monitor;
     ack_num_q.delete();
     have_prev = 1'b0;
     in_replay = 1'b0;
+    active_seen = 1'b0;
+
+    // Flits taken before the reset may stay queued, so the queue head is known again only once
+    // all of them have left
+    for (int k = 0; k < 2; k++) begin
+      queue_reset[k] = queue_taken[k];
+      queue_low[k] = 1'b0;
+    end
   endfunction
 
   function void enter_active(bit par_on, int par_n);
@@ -174,7 +211,7 @@ class tb_monitor;
     par_pending = 1'b0;
     par_acc = '0;
     after_block = 1'b0;
-    block_open = 1'b0;
+    group_count = 0;
     parity_on = par_on;
     parity_n = par_n;
     par_block_len = 64 * par_n;
@@ -192,11 +229,23 @@ class tb_monitor;
     entry_bound_valid = 1'b0;
     entry_unsure = 1'b0;
     trail_held = 1'b0;
+    entry_after_retrain = active_seen;
+    active_seen = 1'b1;
+    for (int k = 0; k < 2; k++) entry_out[k] = queue_out[k];
     if (par_on) tb_log::note(name, $sformatf("parity insertion expected, N=%0d", par_n));
   endfunction
 
   function void leave_active();
     if (ub_len != 0) tb_log::info(name, $sformatf("%0d bytes of a partial unit dropped at Active exit", ub_len));
+
+    // A payload flit that reached the wire in part was numbered, and so left its lane queue
+    if (cfg.fmt inside {`LK_FMT_STD, `LK_FMT_LAT, `LK_FMT_LATSPARE} && ub_len >= 7 && ub[0][1:0] == `LK_TYPE_PAYLOAD) begin
+      hdr_t hdr;
+      int   idx;
+      hdr = {ub[1], ub[0]};
+      idx = tag_index(ub_vec(0, 7), 2);
+      if (idx > queue_out[hdr.stack_id]) queue_out[hdr.stack_id] = idx;
+    end
     active = 1'b0;
     ub_len = 0;
   endfunction
@@ -344,10 +393,13 @@ class tb_monitor;
       member = entry_phase ? entry_member(n, image, kinds, stacks) : 0;
       sep_unknown = 1'b0;
       if (member >= 0) part_of_replay = member;
-      else if (!in_replay) part_of_replay = 1'b0;
-      else if (!nop_since_payload) part_of_replay = (n == 8'(prev_num + 1));
+      else if (!in_replay) begin
+        // A NOP ahead of it may be a replay's leading NOP or one that carried an ack
+        part_of_replay = 1'b0;
+        sep_unknown = nop_since_payload;
+      end else if (!nop_since_payload) part_of_replay = (n == 8'(prev_num + 1));
       else if (prev_num != newest) part_of_replay = 1'b1;
-      else if (rev != null && rev.sender_retimer) begin
+      else if (rev != null && rev.sender_retimer && fill_nop) begin
         // Behind a NOP that may be a credit fill the unit may still belong to the replay
         part_of_replay = 1'b1;
         entry_unsure = 1'b1;
@@ -382,7 +434,7 @@ class tb_monitor;
       store_stacks[n] = stacks;
       // Set the separator for a unit issued behind NOP slots, the replay's trailing NOP included. A
       // unit first sent inside a replay has none.
-      store_sep[n] = have_prev && nop_since_payload && !part_of_replay;
+      store_sep[n] = have_prev && nop_since_payload && !part_of_replay && !sep_unknown;
       sent_edge[n] = tb_log::cyc;
       newest = n;
       new_units++;
@@ -407,16 +459,55 @@ class tb_monitor;
   // Place a unit never seen before against the replay after Active entry: 1 numbered before the
   // entry and sent by the replay, 0 new traffic, -1 unknown. In 68B the first NOP group after the
   // entry gives the boundary. Otherwise a unit that holds a flit the port took after the entry is
-  // new, because only units taken before it can have been numbered.
+  // new, because only units taken before it can have been numbered, and a flit known to have left
+  // its lane queue before the entry was numbered then.
   function int entry_member(bit [7:0] n, beat_t image, bit [7:0] kinds, bit [3:0] stacks);
+    int idx;
     if (entry_bound_valid) return (8'(n - entry_bound) < 128) ? 0 : 1;
     if (cfg.fmt == `LK_FMT_68B) begin
       for (int f = 0; f < 4; f++)
         if (kinds[f*2+:2] == `LK_KIND_PAYLOAD && accept_edge(stacks[f], image[f*512+8+:32]) > entry_edge) return 0;
       return -1;
     end
-    if (accept_edge(stacks[0], tag_index(image, 2)) > entry_edge) return 0;
+    idx = tag_index(image, 2);
+    if (accept_edge(stacks[0], idx) > entry_edge) return 0;
+    if (entry_after_retrain && idx <= entry_out[stacks[0]]) return 1;
     return -1;
+  endfunction
+
+  // Lane queue of one stack in this cycle, from its flit port. While the stack is Active and its
+  // protocol layer requests ACTIVE, a low ready means that the queue cannot take a beat, so it
+  // holds the flits after the last one known to have left it. A high ready later in the same
+  // Active stretch means that a flit has left the queue since, and the queue keeps its order, so
+  // that is the next flit. Only LINKRESET and DISABLED discard queued flits, and they end the
+  // stretch. A flit that left the queue before Active entry was numbered before it.
+  function void note_queue(int k, bit ready, bit stack_active, bit req_active, bit taken, int idx);
+    bit tracked;
+    tracked = cfg.valid && !cfg.fail && cfg.retry && cfg.fmt inside {`LK_FMT_STD, `LK_FMT_LAT, `LK_FMT_LATSPARE};
+    if (!stack_active || !tracked) begin
+      queue_settle[k] = 0;
+      queue_req_off[k] = 1'b0;
+      queue_low[k] = 1'b0;
+    end else begin
+      if (!req_active) queue_req_off[k] = 1'b1;
+      if (queue_settle[k] < QUEUE_SETTLE) queue_settle[k]++;
+      else if (!queue_req_off[k] && !ready) begin
+        queue_low[k] = 1'b1;
+        queue_low_out[k] = queue_out_lag[k];
+        queue_low_taken[k] = queue_taken[k];
+      end else if (!queue_req_off[k] && queue_low[k]) begin
+        queue_low[k] = 1'b0;
+        if (queue_low_out[k] < queue_low_taken[k] && queue_low_out[k] >= queue_reset[k] &&
+            queue_low_out[k] + 1 > queue_out[k]) begin
+          queue_out[k] = queue_low_out[k] + 1;
+          if (trace) tb_log::note(name, $sformatf("stack %0d flit #%0d has left its lane queue", k, queue_out[k]));
+        end
+      end
+    end
+
+    // Use what the wire showed a cycle earlier, to stay behind the queue
+    queue_out_lag[k] = (queue_seen[k] > queue_out[k]) ? queue_seen[k] : queue_out[k];
+    if (taken) queue_taken[k] = idx;
   endfunction
 
   // Record the first NOP group after a replayed unit, and count the ones behind it near a block
@@ -455,6 +546,7 @@ class tb_monitor;
                           int edge_rx, int part);
     int idx;
     idx = tag_index(image, offset);
+    if (cfg.fmt != `LK_FMT_68B && idx > queue_seen[stack_id]) queue_seen[stack_id] = idx;
     if (is_new && measure) begin
       phase_units[unit_phase / 16]++;
       note_first_byte(stack_id, idx, part);
@@ -530,6 +622,7 @@ class tb_monitor;
       if (hdr.numkind != `LK_NUMKIND_ACK) tb_log::error(name, "NOP without ack");
       if (sender_retimer) body[31:16] = '0;
       if (body != 0) tb_log::error(name, "NOP body not zero");
+      if (nops_since_payload == 0) fill_nop = (unit_phase != 0);
       nop_since_payload = 1'b1;
       nops_since_payload++;
       if (trace) tb_log::note(name, $sformatf("NOP ack %0d nak %0d", hdr.num, hdr.nak));
@@ -591,11 +684,6 @@ class tb_monitor;
       rev.ack_in(hdr[3].num, hdr[3].nak, tb_log::cyc);
     end
     if (parity_on && unit_left < `LK_68B_GROUP_BYTES) near_block_groups++;
-    if (block_open) begin
-      block_open = 1'b0;
-      if (npay == 0) check_ready_near_block();
-      else ready_skip_group++;
-    end
     if (npay == 0) begin
       // The first NOP group after Active entry carries the next unused number, so every unit below
       // it was numbered before the entry and belongs to the replay
@@ -609,6 +697,7 @@ class tb_monitor;
         tb_log::error(name, $sformatf("NOP group numbered %0d, next unassigned is %0d", hdr[0].num, 8'(newest + 1)));
       for (int f = 0; f < 4; f++) slot(-1);
       if (in_replay) note_trail_nop();
+      if (nops_since_payload == 0) fill_nop = (unit_phase != 0);
       nop_since_payload = 1'b1;
       nops_since_payload++;
       return;
@@ -765,10 +854,7 @@ class tb_monitor;
         if (par_got == 0) begin
           par_offset = offset - 1;
           if (ub_len != 0) blocks_in_units++;
-          if (cfg.fmt == `LK_FMT_68B && !block_open) begin
-            block_open = 1'b1;
-            block_edge = tb_log::cyc;
-          end
+          if (cfg.fmt == `LK_FMT_68B) check_ready_near_block();
         end
         after_block = 1'b1;
         par_rx[par_got*8+:8] = b;
@@ -783,6 +869,10 @@ class tb_monitor;
         unit_phase = (offset - 1) % 256;
         unit_left = left_before_block();
         unit_start = data_count;
+        if (unit_len == 272) begin
+          group_first[group_count % GROUP_HISTORY] = valid_since;
+          group_count++;
+        end
       end
       if (ub_len % ((unit_len == 272) ? 68 : 256) == 0) begin
         first_edge[ub_len / 68] = tb_log::cyc;
@@ -809,60 +899,66 @@ class tb_monitor;
   endfunction
 
   // Flit port state of the sending side in this cycle
-  function void note_port(bit [1:0] ready, bit [1:0] stack_active, bit beat_taken);
+  function void note_port(bit [1:0] ready, bit [1:0] stack_active);
     int i;
     i = tb_log::cyc % READY_HISTORY;
     port_ready[i] = ready;
     port_active[i] = stack_active;
-    port_beat[i] = beat_taken;
   endfunction
 
-  // The NOP group that carries a block is sent while fewer than 544 data bytes remain, so the
-  // sender's flit port ready is low in at least one cycle before that group reaches the wire.
-  // The window ends at the beat with the block's first byte and reaches back over
-  // READY_WINDOW_BEATS beats taken, since empty cycles do not move the stream.
+  // Raw transmit port in this cycle. A beat is held while valid and not taken, so a new beat
+  // becomes valid after a cycle without valid or after a taken beat.
+  function void note_raw(bit valid, bit taken);
+    if (valid && (!raw_valid_prev || raw_taken_prev)) valid_since = tb_log::cyc;
+    raw_valid_prev = valid;
+    raw_taken_prev = taken;
+  endfunction
+
+  // Called at the first byte of every block in 68B. G is the last group that ends at or before
+  // the block. When groups G - 7 to G were sent in this Active period, both readies are low in at
+  // least one cycle t with A(G - 7) + 2 <= t <= A(G), whichever group carries the block.
   function void check_ready_near_block();
-    int       first;
-    int       beats_seen;
+    int       last;
+    int       first_cycle;
+    int       last_cycle;
     bit [1:0] all_active;
-    bit [1:0] any_low;
     int       lows;
-    if (!port_watch) return;
-    beats_seen = 0;
-    first = block_edge;
-    while (beats_seen < READY_WINDOW_BEATS && block_edge - first < READY_HISTORY - 1 && first > 1) begin
-      if (port_beat[first % READY_HISTORY]) beats_seen++;
-      if (beats_seen < READY_WINDOW_BEATS) first--;
-    end
-    if (beats_seen < READY_WINDOW_BEATS || tb_log::cyc - first >= READY_HISTORY) begin
-      ready_skip_history++;
+    if (!port_watch || !parity_on) return;
+    last = (ub_len == 0) ? group_count - 1 : group_count - 2;
+    if (last < READY_LEAD_GROUPS) begin
+      ready_skip_early++;
       return;
     end
+    first_cycle = group_first[(last - READY_LEAD_GROUPS) % GROUP_HISTORY] + 2;
+    last_cycle = group_first[last % GROUP_HISTORY];
+    if (tb_log::cyc - first_cycle >= READY_HISTORY) begin
+      ready_skip_history++;
+      tb_log::error(name, $sformatf("parity block %0d: the ready window from cycle %0d is past the %0d cycles kept, so it cannot be checked",
+                                    parity_blocks + 1, first_cycle, READY_HISTORY));
+      return;
+    end
+
+    // Count the cycles with both readies low
     all_active = 2'b11;
-    any_low = 2'b00;
     lows = 0;
-    for (int c = first; c <= block_edge; c++) begin
+    for (int c = first_cycle; c <= last_cycle; c++) begin
       all_active &= port_active[c % READY_HISTORY];
-      any_low |= ~port_ready[c % READY_HISTORY];
+      if (port_ready[c % READY_HISTORY] == 2'b00) lows++;
     end
-    for (int k = 0; k < 2; k++) begin
-      if (!all_active[k]) begin
-        ready_skip_active++;
-        continue;
-      end
+    if (all_active != 0) begin
       ready_checked++;
-      for (int c = first; c <= block_edge; c++) if (!port_ready[c % READY_HISTORY][k]) lows++;
-      if (!any_low[k])
-        tb_log::error(name, $sformatf("stack %0d flit port ready high in every cycle from %0d to %0d, the beat of parity block %0d carried by a NOP group",
-                                      k, first, block_edge, parity_blocks));
-    end
-    ready_low_cycles += lows;
+      ready_low_cycles += lows;
+    end else ready_skip_active++;
+    if (lows == 0)
+      tb_log::error(name, $sformatf("a flit port ready high in every cycle from %0d to %0d, A(G - 7) + 2 to A(G) of parity block %0d with G = group %0d",
+                                    first_cycle, last_cycle, parity_blocks + 1, last));
     if (trace) begin
       string text;
       text = "";
-      for (int c = first; c <= block_edge; c++)
-        text = {text, $sformatf(" %0d:%b%b", c, port_ready[c % READY_HISTORY], port_beat[c % READY_HISTORY])};
-      tb_log::note(name, $sformatf("ready and beats before parity block %0d:%s", parity_blocks, text));
+      for (int c = first_cycle; c <= last_cycle; c++)
+        text = {text, $sformatf(" %0d:%b", c, port_ready[c % READY_HISTORY])};
+      tb_log::note(name, $sformatf("readies from A(%0d) + 2 to A(%0d) before parity block %0d:%s", last - READY_LEAD_GROUPS,
+                                   last, parity_blocks + 1, text));
     end
   endfunction
 
