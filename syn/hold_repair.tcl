@@ -38,10 +38,16 @@ proc input_delays {file} {
   return $delays
 }
 
-# Find the unit's earliest register clock pin
+# Find the unit's earliest flop clock pin
+# Skip the clock pins of RAM macros. The tree may clock a macro far earlier
+# than the flops, and no other unit launches from a macro.
 set earliest ""
 set earliest_arrival 1e30
 foreach pin [all_registers -clock_pins] {
+  set cell [get_lib_cells -of_objects [get_cells -of_objects $pin]]
+  if {[get_property $cell is_memory]} {
+    continue
+  }
   set arrival [get_property $pin arrival_min_rise]
   if {$arrival < $earliest_arrival} {
     set earliest $pin
