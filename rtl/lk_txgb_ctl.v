@@ -48,6 +48,15 @@ module lk_txgb_ctl (
   localparam [BLOCK_W-1:0] BLOCK_N1 = 5'd4;
   localparam [BLOCK_W-1:0] BLOCK_N2 = 5'd8;
   localparam [BLOCK_W-1:0] BLOCK_N4 = 5'd16;
+  localparam SHIFT_W = 4;
+  localparam [SHIFT_W-1:0] SHIFT_68B_UNIT = RES_68B_UNIT[SHIFT_W-1:0];
+  localparam [SHIFT_W-1:0] SHIFT_256B_UNIT = RES_256B_UNIT[SHIFT_W-1:0];
+  localparam [SHIFT_W-1:0] SHIFT_N1 = BLOCK_N1[SHIFT_W-1:0];
+  localparam [SHIFT_W-1:0] SHIFT_N2 = BLOCK_N2[SHIFT_W-1:0];
+  localparam [SHIFT_W-1:0] SHIFT_N4 = BLOCK_N4[SHIFT_W-1:0];
+  localparam [RES_CHUNKS-1:0] BLOCK_ONES_N1 = {{RES_CHUNKS - BLOCK_N1{1'b0}}, {BLOCK_N1{1'b1}}};
+  localparam [RES_CHUNKS-1:0] BLOCK_ONES_N2 = {{RES_CHUNKS - BLOCK_N2{1'b0}}, {BLOCK_N2{1'b1}}};
+  localparam [RES_CHUNKS-1:0] BLOCK_ONES_N4 = {{RES_CHUNKS - BLOCK_N4{1'b0}}, {BLOCK_N4{1'b1}}};
   localparam [GAP_W-1:0] GAP_N1 = 15'd4096;
   localparam [GAP_W-1:0] GAP_N2 = 15'd8192;
   localparam [GAP_W-1:0] GAP_N4 = 15'd16384;
@@ -114,6 +123,7 @@ module lk_txgb_ctl (
   reg stream_start_reg;
   reg block_now_reg;
   reg [RES_W-1:0] block_start_reg;
+  reg [SHIFT_W-1:0] shift_reg;
 
   reg [OBUF_CNT_W-1:0] obuf_count_reg;
   reg obuf_valid_reg;
@@ -166,9 +176,13 @@ module lk_txgb_ctl (
   // is loaded every cycle, because the capability exchange sets the format
   // after the raw interface enters ACTIVE. The slices load their select
   // flops from this decode.
+  // A flush loads the start geometry one cycle late, from the stream start
+  // flop, which keeps the reset input off the select flops of the slices.
+  // That is safe because the unit stage is flushed too, so no unit can be
+  // consumed in the cycle after a flush.
   wire geo_start_run = stream_start_reg && !consume;
-  assign geo_start = flush || geo_start_run;
-  assign geo_load = geo_start || consume;
+  assign geo_start = geo_start_run;
+  assign geo_load = stream_start_reg || consume;
   assign after_block = par_on && (par_left_after < unit_gap);
 
   // Count the data left after the next unit a cycle ahead
@@ -191,12 +205,37 @@ module lk_txgb_ctl (
     par_left_reg <= flush ? start_gap : par_left_run;
   end
 
+  // Keep the shift of the next step in a flop
+  // The shift is the residue modulo a beat after the next unit and the block
+  // ahead of it. It is loaded from the next residue and block flag, and from
+  // the format and parity inputs that load their own flops, so it equals the
+  // low bits of res_chunks_after in every cycle that can consume. The
+  // three-operand add then stays off the block selects.
+  wire [SHIFT_W-1:0] res_shift_next = flush ? {SHIFT_W{1'b0}} :
+      (consume ? shift_reg : res_chunks_reg[SHIFT_W-1:0]);
+  wire block_now_next = geo_load ? (!geo_start && after_block) : block_now_reg;
+  wire [SHIFT_W-1:0] unit_shift_next = (cfg_fmt == `LK_FMT_68B) ? SHIFT_68B_UNIT : SHIFT_256B_UNIT;
+  wire [SHIFT_W-1:0] block_shift_next = (par_tx_n == `LK_PAR_N1) ? SHIFT_N1 :
+      ((par_tx_n == `LK_PAR_N2) ? SHIFT_N2 : SHIFT_N4);
+
+  always @(posedge clk) begin
+    shift_reg <= res_shift_next + unit_shift_next +
+        (block_now_next ? block_shift_next : {SHIFT_W{1'b0}});
+  end
+
   wire [RES_W-1:0] after_cut = after_block ? {1'b0, par_left_after[BLOCK_W-1:0]} : unit_chunks;
-  wire [RES_W-1:0] after_shift = {2'b00, res_chunks_after[3:0]};
+  wire [RES_W-1:0] after_shift = {{RES_W - SHIFT_W{1'b0}}, shift_reg};
   wire [RES_W-1:0] after_far_shift = after_shift + {1'b0, block_chunks};
   wire [RES_W-1:0] after_block_start = after_shift + after_cut;
-  wire [RES_W-1:0] after_block_end = after_block_start + {1'b0, block_chunks};
   integer geo_index;
+
+  // Place the block by two shifts
+  // The block starts par_left_after chunks into the unit, which starts at the
+  // shift. Both amounts come from flops, so no add precedes the selects.
+  wire [RES_CHUNKS-1:0] block_ones = par_n1 ? BLOCK_ONES_N1 :
+      (par_n2 ? BLOCK_ONES_N2 : BLOCK_ONES_N4);
+  wire [RES_CHUNKS-1:0] block_unit_mask = block_ones << par_left_after[BLOCK_W-1:0];
+  wire [WIN_CHUNKS-1:0] block_win_mask = {{BEAT_CHUNKS{1'b0}}, block_unit_mask} << shift_reg;
 
   always @(*) begin
     for (geo_index = 0; geo_index < UNIT_CHUNKS; geo_index = geo_index + 1) begin
@@ -208,15 +247,12 @@ module lk_txgb_ctl (
     for (geo_index = 0; geo_index < RES_CHUNKS; geo_index = geo_index + 1) begin
       after_far[geo_index] = (after_far_shift == geo_index[RES_W-1:0]);
     end
-    for (geo_index = 0; geo_index < WIN_CHUNKS; geo_index = geo_index + 1) begin
-      after_block_sel[geo_index] = after_block &&
-          (geo_index[RES_W-1:0] >= after_block_start) && (geo_index[RES_W-1:0] < after_block_end);
-    end
+    after_block_sel = block_win_mask & {WIN_CHUNKS{after_block}};
   end
 
   always @(posedge clk) begin
     if (geo_load) begin
-      block_now_reg   <= !geo_start && after_block;
+      block_now_reg   <= block_now_next;
       block_start_reg <= after_block_start;
     end
   end

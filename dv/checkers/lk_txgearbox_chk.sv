@@ -14,6 +14,7 @@ module lk_txgearbox_chk (
     block_start_reg,
     block_chunks,
     res_chunks_reg,
+    shift_reg,
     res_block_reg,
     obuf_count_reg,
     obuf_load,
@@ -51,6 +52,7 @@ module lk_txgearbox_chk (
   input logic [5:0] block_start_reg;
   input logic [4:0] block_chunks;
   input logic [5:0] res_chunks_reg;
+  input logic [3:0] shift_reg;
   input logic res_block_reg;
   input logic [1:0] obuf_count_reg;
   input logic [1:0] obuf_load;
@@ -76,6 +78,8 @@ module lk_txgearbox_chk (
   logic [1:0] obuf_block_reg;
   logic obuf_head_block;
   logic obuf_tail_block;
+  logic flush_prev_reg;
+  logic [5:0] res_after;
 
   // Find the chunk where the placed unit starts
   // A block ahead of the unit moves the unit behind it. Only a 68B group can
@@ -127,9 +131,25 @@ module lk_txgearbox_chk (
   assign obuf_head_block = (obuf_count_reg != 2'd0) && !obuf_pop && obuf_block_reg[0];
   assign obuf_tail_block = (obuf_count_reg == ObufFull) && obuf_block_reg[1];
 
+  // Note a flush of the last cycle
+  always_ff @(posedge clk) flush_prev_reg <= rst || !raw_active;
+
+  assign res_after = res_chunks_reg + (fmt_68b ? 6'd17 : 6'd16) +
+      (block_now_reg ? {1'b0, block_chunks} : 6'd0);
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (rst);
+
+  // No unit is consumed in the cycle after a flush
+  // The geometry flops take the start geometry in that cycle, from the stream
+  // start flag alone, so a consume there would place the unit wrongly.
+  a_idle_after_flush :
+  assert property (flush_prev_reg |-> !consume);
+
+  // The shift flop holds the residue phase after the unit
+  a_shift :
+  assert property (consume |-> shift_reg == res_after[3:0]);
 
   // Only one block is in flight
   a_one_block :
@@ -205,6 +225,7 @@ bind lk_txgearbox lk_txgearbox_chk u_lk_txgearbox_chk (
     .block_start_reg(u_ctl.block_start_reg),
     .block_chunks   (u_ctl.block_chunks),
     .res_chunks_reg (u_ctl.res_chunks_reg),
+    .shift_reg      (u_ctl.shift_reg),
     .res_block_reg  (u_ctl.res_block_reg),
     .obuf_count_reg (u_ctl.obuf_count_reg),
     .obuf_load      (obuf_load),
