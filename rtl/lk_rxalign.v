@@ -5,7 +5,6 @@ module lk_rxalign (
     rst,
     s_raw_valid,
     s_raw_data,
-    cfg_fmt,
     raw_active,
     par_rx_en,
     par_rx_n,
@@ -16,7 +15,6 @@ module lk_rxalign (
     beat_valid,
     beat_clear,
     beat_data,
-    beat_fmt,
     next_skip,
     next_skip_chunk,
     next_skip_chunks
@@ -41,7 +39,6 @@ module lk_rxalign (
   input wire rst;
   input wire s_raw_valid;
   input wire [`LK_DATA_W-1:0] s_raw_data;
-  input wire [`LK_FMT_W-1:0] cfg_fmt;
   input wire raw_active;
   input wire par_rx_en;
   input wire [`LK_PAR_N_W-1:0] par_rx_n;
@@ -52,12 +49,10 @@ module lk_rxalign (
   output wire beat_valid;
   output wire beat_clear;
   output wire [`LK_DATA_W-1:0] beat_data;
-  output wire [`LK_FMT_W-1:0] beat_fmt;
   output wire next_skip;
   output wire [`LK_PHASE_W-1:0] next_skip_chunk;
   output wire [FILL_W-1:0] next_skip_chunks;
 
-  reg [`LK_FMT_W-1:0] fmt_reg;
   reg r0_valid_reg;
   reg r0_active_reg;
   reg [`LK_DATA_W-1:0] r0_data_reg;
@@ -74,16 +69,6 @@ module lk_rxalign (
   wire next_block;
   wire [`LK_PHASE_W-1:0] next_block_chunk;
   wire [FILL_W-1:0] block_end;
-
-  // Copy the format locally so the gearbox selects start from a flop. The
-  // format only changes while the link is down.
-  always @(posedge clk) begin
-    if (rst) begin
-      fmt_reg <= `LK_FMT_RAW;
-    end else begin
-      fmt_reg <= cfg_fmt;
-    end
-  end
 
   assign beat_take = s_raw_valid && raw_active;
 
@@ -168,7 +153,6 @@ module lk_rxalign (
   assign beat_valid = r0_valid_reg;
   assign beat_clear = !r0_active_reg;
   assign beat_data = r0_data_reg;
-  assign beat_fmt = fmt_reg;
   assign next_skip = next_block;
   assign next_skip_chunk = next_block_chunk;
   assign next_skip_chunks = par_chunks;

@@ -49,7 +49,6 @@ module lk_rxdefmt (
   wire beat_valid;
   wire beat_clear;
   wire [`LK_DATA_W-1:0] beat_data;
-  wire [`LK_FMT_W-1:0] beat_fmt;
   wire next_skip;
   wire [`LK_PHASE_W-1:0] next_skip_chunk;
   wire [FILL_W-1:0] next_skip_chunks;
@@ -63,7 +62,6 @@ module lk_rxdefmt (
       .rst               (rst),
       .s_raw_valid       (s_raw_valid),
       .s_raw_data        (s_raw_data),
-      .cfg_fmt           (cfg_fmt),
       .raw_active        (raw_active),
       .par_rx_en         (par_rx_en),
       .par_rx_n          (par_rx_n),
@@ -74,7 +72,6 @@ module lk_rxdefmt (
       .beat_valid        (beat_valid),
       .beat_clear        (beat_clear),
       .beat_data         (beat_data),
-      .beat_fmt          (beat_fmt),
       .next_skip         (next_skip),
       .next_skip_chunk   (next_skip_chunk),
       .next_skip_chunks  (next_skip_chunks)
@@ -85,7 +82,7 @@ module lk_rxdefmt (
       .clk             (clk),
       .rst             (rst),
       .clear           (beat_clear),
-      .cfg_fmt         (beat_fmt),
+      .cfg_fmt         (cfg_fmt),
       .in_valid        (beat_valid),
       .in_data         (beat_data),
       .next_skip       (next_skip),

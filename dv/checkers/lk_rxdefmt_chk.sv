@@ -11,7 +11,7 @@ module lk_rxdefmt_chk (
     input logic       rx_par_block,
     input logic [3:0] rx_par_block_chunk,
     input logic [2:0] cfg_fmt,
-    input logic [2:0] align_fmt,
+    input logic [2:0] gearbox_fmt,
     input logic       r1_valid,
     input logic       r2_valid,
     input logic [1:0] r2_part,
@@ -55,7 +55,7 @@ module lk_rxdefmt_chk (
   always @(posedge clk) loaded <= 1'b1;
 
   a_fmt_copies :
-  assert property (@(posedge clk) disable iff (1'b0) loaded |-> align_fmt == cfg_fmt);
+  assert property (@(posedge clk) disable iff (1'b0) loaded |-> gearbox_fmt == cfg_fmt);
 
   // Known values
   a_no_x_valid :
@@ -125,7 +125,7 @@ bind lk_rxdefmt lk_rxdefmt_chk u_lk_rxdefmt_chk (
     .rx_par_block      (rx_par_block),
     .rx_par_block_chunk(rx_par_block_chunk),
     .cfg_fmt           (u_check.fmt_reg),
-    .align_fmt         (u_align.fmt_reg),
+    .gearbox_fmt       (u_gearbox.fmt_reg),
     .r1_valid          (u_check.r1_valid_reg),
     .r2_valid          (r2_valid),
     .r2_part           (r2_part),

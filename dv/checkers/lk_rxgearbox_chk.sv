@@ -12,12 +12,13 @@ module lk_rxgearbox_chk (
     input logic         unit_valid,
     input logic [  1:0] unit_part,
     input logic [  4:0] fill_reg,
-    input logic [  4:0] chunks_reg,
+    input logic [  5:0] sum_reg,
     input logic [255:0] source_reg,
-    input logic [ 15:0] held_reg,
+    input logic [ 15:0] from_residue_reg,
     input logic         flit_full_reg,
     input logic         group_full_reg,
-    input logic         next_first_reg
+    input logic         unit_full_reg,
+    input logic         group_fmt_reg
 );
 
   `include "lk_defs.vh"
@@ -31,6 +32,7 @@ module lk_rxgearbox_chk (
   logic skip_seen;
   logic [3:0] skip_chunk_seen;
   logic [4:0] skip_chunks_seen;
+  logic [4:0] chunks_reg;
   int offset;
   logic [9:0] next_skip_info;
 
@@ -41,6 +43,12 @@ module lk_rxgearbox_chk (
     skip_seen <= next_skip;
     skip_chunk_seen <= next_skip_chunk;
     skip_chunks_seen <= next_skip_chunks;
+  end
+
+  // Count the data chunks of the beat, as the gearbox adds them to its fill
+  always_ff @(posedge clk) begin
+    if (rst) chunks_reg <= 5'd16;
+    else chunks_reg <= next_skip ? 5'd16 - next_skip_chunks : 5'd16;
   end
 
   // Derive the selects and merge mask from the fill level and block
@@ -93,15 +101,17 @@ module lk_rxgearbox_chk (
   // Registered selects and chunk count agree with the fill level and block
   a_source_matches_fill :
   assert property (!$past(rst) |-> source_reg == source_expect);
-  a_chunks_match_block :
-  assert property (!$past(rst) |-> chunks_reg == (skip_seen ? 5'd16 - skip_chunks_seen : 5'd16));
-  a_held_matches_fill :
-  assert property (held_reg == held_expect);
+  a_merge_matches_fill :
+  assert property (from_residue_reg == (held_expect & ~((fmt_lat && sum >= 24) ? 16'h00ff : 16'h0000)));
+  a_sum_matches_fill :
+  assert property (sum_reg == 6'(sum));
+  a_wide_selects :
+  assert property (unit_full_reg == (fmt_68b ? group_full_reg : flit_full_reg) &&
+                   group_fmt_reg == fmt_68b);
   a_ends_match_fill :
   assert property (!$past(
       rst
-  ) |-> flit_full_reg == (sum >= 16) && group_full_reg == (sum >= 17) &&
-      next_first_reg == (sum >= 24));
+  ) |-> flit_full_reg == (sum >= 16) && group_full_reg == (sum >= 17));
 
   // Unit reports
   a_unit_needs_beat :
@@ -131,7 +141,7 @@ bind lk_rxgearbox lk_rxgearbox_chk u_lk_rxgearbox_chk (
     .clk             (clk),
     .rst             (rst),
     .clear           (clear),
-    .cfg_fmt         (cfg_fmt),
+    .cfg_fmt         (fmt_reg),
     .in_valid        (in_valid),
     .next_skip       (next_skip),
     .next_skip_chunk (next_skip_chunk),
@@ -139,10 +149,11 @@ bind lk_rxgearbox lk_rxgearbox_chk u_lk_rxgearbox_chk (
     .unit_valid      (unit_valid),
     .unit_part       (unit_part),
     .fill_reg        (fill_reg),
-    .chunks_reg      (chunks_reg),
+    .sum_reg         (sum_reg),
     .source_reg      (source_reg),
-    .held_reg        (held_reg),
+    .from_residue_reg(from_residue_reg),
     .flit_full_reg   (flit_full_reg),
     .group_full_reg  (group_full_reg),
-    .next_first_reg  (next_first_reg)
+    .unit_full_reg   (unit_full_reg),
+    .group_fmt_reg   (group_fmt_reg)
 );
