@@ -34,6 +34,7 @@ module lk_rxcheck (
   localparam FLIT68_PAYLOAD_LSB = 16;
   localparam FLIT68_CRC_LSB = FLIT68_PAYLOAD_LSB + `LK_LANE_W;
   localparam TYPE_W = 2;
+  localparam CHUNK_W = 8 * `LK_CHUNK_BYTES;
 
   input wire clk;
   input wire rst;
@@ -90,9 +91,9 @@ module lk_rxcheck (
   wire [CRC_RX_W-1:0] calc_crc;
 
   // Keep a format flop of its own
-  // A format input would reach the first CRC stage too late, so the
-  // unpacking and the CRC selects start from this flop. The format only
-  // changes while the link is down.
+  // A format input would reach the first CRC stage too late, so the CRC
+  // selects start from this flop. The format only changes while the link is
+  // down.
   always @(posedge clk) begin
     if (rst) begin
       fmt_reg <= `LK_FMT_RAW;
@@ -120,7 +121,29 @@ module lk_rxcheck (
     end
   endgenerate
 
-  assign unit_payload = fmt_68b ? group_payload : unit_data[`LK_DATA_W-1:0];
+  // Select the payload chunk by chunk
+  // The payload select feeds the CRC trees as well as R1, so every chunk
+  // takes its select from a flop of its own and not from one decode that
+  // needs buffers for 2048 loads. Each flop loads a kept copy of the
+  // format, which keeps synthesis from joining the flops.
+  genvar chunk;
+  generate
+    for (chunk = 0; chunk < `LK_CHUNKS; chunk = chunk + 1) begin : g_chunk
+      (* dont_touch = "true" *)
+      wire [`LK_FMT_W-1:0] chunk_fmt;
+      reg chunk_68b_reg;
+
+      assign chunk_fmt = cfg_fmt;
+
+      always @(posedge clk) begin
+        chunk_68b_reg <= !rst && (chunk_fmt == `LK_FMT_68B);
+      end
+
+      assign unit_payload[chunk*CHUNK_W+:CHUNK_W] = chunk_68b_reg ?
+          group_payload[chunk*CHUNK_W+:CHUNK_W] : unit_data[chunk*CHUNK_W+:CHUNK_W];
+    end
+  endgenerate
+
   assign unit_hdr = fmt_68b ? group_hdr : {{(HDR4_W - `LK_HDR_W) {1'b0}}, unit_data[`LK_HDR_W-1:0]};
 
   // Collect the received CRC fields
