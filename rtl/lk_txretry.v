@@ -152,6 +152,7 @@ module lk_txretry (
   reg [SEQ_W-1:0] t2_seq_reg;
   reg t2_explicit_reg;
   reg [PART_W-1:0] t2_crc_part_reg;
+  reg t2_blank_reg;
 
   // Event pulses
   reg charge_valid_reg;
@@ -721,8 +722,8 @@ module lk_txretry (
 
   // Select the word for T2 and start its CRC
   // The sequencer's NOP decision comes from the replay pointer late in the
-  // cycle, so it clears the word and its CRC part after the CRC instead of
-  // steering the data into it. The CRC part of a zero word is zero. The
+  // cycle, so it clears the word and its CRC part behind the T2 flops instead
+  // of steering the data into it. The CRC part of a zero word is zero. The
   // arbiter issues no word while a replay runs and the leading NOP waits for
   // an empty T1, so T1 is empty in the unit phase. The phase flop therefore
   // picks the data, which keeps the late T1 valid off the CRC inputs.
@@ -745,10 +746,13 @@ module lk_txretry (
     end
   end
 
+  // A flag loaded with the word clears a NOP word at the outputs, so the
+  // NOP decision drives one flop and not every data and CRC bit.
   always @(posedge clk) begin
     if (load_t2) begin
-      t2_data_reg     <= sel_data & {`LK_DATA_W{!emit_nop}};
-      t2_crc_part_reg <= sel_crc_part & {PART_W{!emit_nop}};
+      t2_data_reg     <= sel_data;
+      t2_crc_part_reg <= sel_crc_part;
+      t2_blank_reg    <= emit_nop;
       if (emit_unit) begin
         t2_kind_reg     <= ptr_tag[TAG_KIND_LSB+:KIND_BITS];
         t2_stack_reg    <= ptr_tag[TAG_STACK_LSB+:LANES];
@@ -793,13 +797,13 @@ module lk_txretry (
   end
 
   assign t2_valid = t2_valid_reg;
-  assign t2_data = t2_data_reg;
+  assign t2_data = t2_data_reg & {`LK_DATA_W{!t2_blank_reg}};
   assign t2_kind = t2_kind_reg;
   assign t2_stack = t2_stack_reg;
   assign t2_unit = t2_unit_reg;
   assign t2_seq = t2_seq_reg;
   assign t2_explicit = t2_explicit_reg;
-  assign t2_crc_part = t2_crc_part_reg;
+  assign t2_crc_part = t2_crc_part_reg & {PART_W{!t2_blank_reg}};
   assign win_used = win_used_reg;
   assign replay_busy = replay_busy_reg;
   assign replay_tail = rp_tail_reg;
