@@ -2,6 +2,7 @@
 rtl/lk_adapter.v
 rtl/lk_txarb.v
 rtl/lk_txarb_ctl.v
+rtl/lk_txarb_place.v
 rtl/lk_txarb_slice.v
 rtl/lk_txqueue.v
 rtl/lk_txcredit.v
