@@ -63,6 +63,15 @@ module lk_txarb_ctl (
   localparam KINDS = 4;
   localparam [COUNTS-1:0] POP_NONE = 1;
 
+  // Slot states whose first slot is decided ahead: the eight that a placed word can leave, given
+  // as payload, stack and grant bits, then the state after a NOP word and the state kept
+  localparam WORD_SLOTS = 8;
+  localparam SLOT_NOP = WORD_SLOTS;
+  localparam SLOT_KEPT = WORD_SLOTS + 1;
+  localparam SLOTS = WORD_SLOTS + 2;
+  localparam [2:0] SLOT_RESET = 3'b001;
+  localparam FIRST_W = 3 * KINDS;
+
   // Modes of the placement: bit 0 68B format, bits 1 and 2 stacks allowed, bits 3 and 4 stacks
   // limited to 50% of the slots
   localparam MODE_W = 5;
@@ -184,9 +193,21 @@ module lk_txarb_ctl (
   wire restrict0;
   wire restrict1;
   wire [MODE_W-1:0] mode_next;
-  wire [KINDS-1:0] first_none;
-  wire [KINDS-1:0] first_stack0;
-  wire [KINDS-1:0] first_stack1;
+  wire allow0_next;
+  wire allow1_next;
+  wire restrict0_next;
+  wire restrict1_next;
+  wire [SLOTS-1:0] slot_payload;
+  wire [SLOTS-1:0] slot_stack;
+  wire [SLOTS-1:0] slot_grant;
+  wire [SLOTS*FIRST_W-1:0] first_of_slot;
+  reg [FIRST_W-1:0] first_of_word;
+  integer word_slot;
+  wire [FIRST_W-1:0] first_next;
+  wire nop_issue;
+  reg [KINDS-1:0] first_none_reg;
+  reg [KINDS-1:0] first_stack0_reg;
+  reg [KINDS-1:0] first_stack1_reg;
   wire [COUNTS-1:0] place_pop0;
   wire [COUNTS-1:0] place_pop1;
   wire chain_payload;
@@ -228,12 +249,16 @@ module lk_txarb_ctl (
   // The configuration and the parity setting only change while nothing is sent, before the
   // stacks open or while the raw interface is down, so the decode follows them a cycle late and
   // needs no reset.
-  assign fmt_68b_cfg   = (cfg_fmt == `LK_FMT_68B);
-  assign fmt_raw_cfg   = (cfg_fmt == `LK_FMT_RAW);
-  assign mode_static   = (cfg_mux == `LK_MUX_STATIC) && !fmt_raw_cfg;
-  assign mode_dynamic  = (cfg_mux == `LK_MUX_DYNAMIC) && !fmt_raw_cfg;
-  assign mode_single   = !mode_static && !mode_dynamic;
+  assign fmt_68b_cfg = (cfg_fmt == `LK_FMT_68B);
+  assign fmt_raw_cfg = (cfg_fmt == `LK_FMT_RAW);
+  assign mode_static = (cfg_mux == `LK_MUX_STATIC) && !fmt_raw_cfg;
+  assign mode_dynamic = (cfg_mux == `LK_MUX_DYNAMIC) && !fmt_raw_cfg;
+  assign mode_single = !mode_static && !mode_dynamic;
   assign single_stack1 = !cfg_stack_en[0];
+  assign allow0_next = mode_single ? !single_stack1 : cfg_stack_en[0];
+  assign allow1_next = mode_single ? single_stack1 : cfg_stack_en[1];
+  assign restrict0_next = mode_static || (mode_dynamic && cfg_partner_limit[0]);
+  assign restrict1_next = mode_static || (mode_dynamic && cfg_partner_limit[1]);
 
   always @* begin
     case (par_tx_n)
@@ -255,10 +280,10 @@ module lk_txarb_ctl (
   always @(posedge clk) begin
     fmt_68b_reg    <= fmt_68b_cfg;
     fmt_raw_reg    <= fmt_raw_cfg;
-    allow0_reg     <= mode_single ? !single_stack1 : cfg_stack_en[0];
-    allow1_reg     <= mode_single ? single_stack1 : cfg_stack_en[1];
-    restrict0_reg  <= mode_static || (mode_dynamic && cfg_partner_limit[0]);
-    restrict1_reg  <= mode_static || (mode_dynamic && cfg_partner_limit[1]);
+    allow0_reg     <= allow0_next;
+    allow1_reg     <= allow1_next;
+    restrict0_reg  <= restrict0_next;
+    restrict1_reg  <= restrict1_next;
     parity_reg     <= par_tx_en && !fmt_raw_cfg;
     parity_68b_reg <= par_tx_en && fmt_68b_cfg;
     block_data_reg <= block_data_next;
@@ -275,13 +300,7 @@ module lk_txarb_ctl (
 
   // Decode the mode into a one-hot
   // The placement table ORs its constants by the mode one-hot.
-  assign mode_next = {
-    mode_static || (mode_dynamic && cfg_partner_limit[1]),
-    mode_static || (mode_dynamic && cfg_partner_limit[0]),
-    mode_single ? single_stack1 : cfg_stack_en[1],
-    mode_single ? !single_stack1 : cfg_stack_en[0],
-    fmt_68b_cfg
-  };
+  assign mode_next = {restrict1_next, restrict0_next, allow1_next, allow0_next, fmt_68b_cfg};
 
   always @(posedge clk) begin
     mode_onehot_reg <= {{(MODES - 1) {1'b0}}, 1'b1} << mode_next;
@@ -290,24 +309,66 @@ module lk_txarb_ctl (
   // Decide the first slot for every kind of head counts
   // Kind k has lanes of stack 0 when bit 0 is set and of stack 1 when bit 1 is set. A stack that
   // is limited and had the last slot is passed over, and when both may go, the one that did not
-  // have the last grant goes.
+  // have the last grant goes. The decision is registered, so the placement table and the T1 data
+  // behind it start from flops. The slot state that it needs comes from the placement, which the
+  // head counts pick late in the cycle, so it is made for every state that the cycle can leave,
+  // and the issue picks one last. A NOP word clears the payload flag, and the state of the last
+  // unit returns while the raw interface is down.
+  assign nop_issue = may_issue && nop_wanted;
+  assign slot_payload[SLOT_NOP] = 1'b0;
+  assign slot_stack[SLOT_NOP] = prev_stack_reg;
+  assign slot_grant[SLOT_NOP] = grant_stack_reg;
+  assign slot_payload[SLOT_KEPT] = raw_active ? prev_payload_reg : unit_payload_reg;
+  assign slot_stack[SLOT_KEPT] = raw_active ? prev_stack_reg : unit_stack_reg;
+  assign slot_grant[SLOT_KEPT] = grant_stack_reg;
+
+  genvar slot;
   genvar kind;
   generate
-    for (kind = 0; kind < KINDS; kind = kind + 1) begin : g_kind
-      wire eligible0;
-      wire eligible1;
-      wire pick1;
+    for (slot = 0; slot < WORD_SLOTS; slot = slot + 1) begin : g_word_slot
+      localparam [2:0] STATE = slot;
 
-      assign eligible0 = (kind % 2 == 1) && allow0 &&
-          !(restrict0 && prev_payload_reg && !prev_stack_reg);
-      assign eligible1 = (kind >= 2) && allow1 &&
-          !(restrict1 && prev_payload_reg && prev_stack_reg);
-      assign pick1 = eligible1 && (!eligible0 || !grant_stack_reg);
-      assign first_none[kind] = !eligible0 && !eligible1;
-      assign first_stack0[kind] = eligible0 && !pick1;
-      assign first_stack1[kind] = pick1;
+      assign slot_payload[slot] = STATE[2];
+      assign slot_stack[slot]   = STATE[1];
+      assign slot_grant[slot]   = STATE[0];
+    end
+
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      for (kind = 0; kind < KINDS; kind = kind + 1) begin : g_kind
+        wire eligible0;
+        wire eligible1;
+        wire pick1;
+
+        assign eligible0 = (kind % 2 == 1) && allow0_next &&
+            !(restrict0_next && slot_payload[slot] && !slot_stack[slot]);
+        assign eligible1 = (kind >= 2) && allow1_next &&
+            !(restrict1_next && slot_payload[slot] && slot_stack[slot]);
+        assign pick1 = eligible1 && (!eligible0 || !slot_grant[slot]);
+        assign first_of_slot[slot*FIRST_W+kind] = !eligible0 && !eligible1;
+        assign first_of_slot[slot*FIRST_W+KINDS+kind] = eligible0 && !pick1;
+        assign first_of_slot[slot*FIRST_W+2*KINDS+kind] = pick1;
+      end
     end
   endgenerate
+
+  always @* begin
+    first_of_word = {FIRST_W{1'b0}};
+    for (word_slot = 0; word_slot < WORD_SLOTS; word_slot = word_slot + 1) begin
+      if ({chain_payload, chain_stack, chain_grant} == word_slot[2:0]) begin
+        first_of_word = first_of_slot[word_slot*FIRST_W+:FIRST_W];
+      end
+    end
+  end
+
+  assign first_next = rst ? first_of_slot[SLOT_RESET*FIRST_W+:FIRST_W] :
+      (issue_payload ? first_of_word : (nop_issue ? first_of_slot[SLOT_NOP*FIRST_W+:FIRST_W] :
+      first_of_slot[SLOT_KEPT*FIRST_W+:FIRST_W]));
+
+  always @(posedge clk) begin
+    first_none_reg   <= first_next[KINDS-1:0];
+    first_stack0_reg <= first_next[KINDS+:KINDS];
+    first_stack1_reg <= first_next[2*KINDS+:KINDS];
+  end
 
   // Gate the selects of the data slices
   assign send_ok = tx_may_send && !replay_busy && !replay_busy_prev_reg;
@@ -321,9 +382,9 @@ module lk_txarb_ctl (
   // selects from the same table.
   lk_txarb_place u_place (
       .mode_onehot  (mode_onehot_reg),
-      .first_none   (first_none),
-      .first_stack0 (first_stack0),
-      .first_stack1 (first_stack1),
+      .first_none   (first_none_reg),
+      .first_stack0 (first_stack0_reg),
+      .first_stack1 (first_stack1_reg),
       .head_onehot0 (head_onehot0),
       .head_onehot1 (head_onehot1),
       .select_table (select_table),

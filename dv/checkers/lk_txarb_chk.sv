@@ -63,7 +63,17 @@ module lk_txarb_chk (
     input logic [4:0] head_onehot1,
     input logic [12:0] credit_units,
     input logic credit_full_valid,
-    input logic credit_full_ok
+    input logic credit_full_ok,
+    input logic [3:0] first_none,
+    input logic [3:0] first_stack0,
+    input logic [3:0] first_stack1,
+    input logic allow0,
+    input logic allow1,
+    input logic restrict0,
+    input logic restrict1,
+    input logic slot_payload,
+    input logic slot_stack,
+    input logic slot_grant
 );
 
   localparam logic [2:0] FMT_RAW = 3'd0;
@@ -923,6 +933,32 @@ module lk_txarb_chk (
     $error("lk_txarb: partner's full credit count out of range");
   end
 
+  // The first slot, registered a cycle ahead, follows the slot flops
+  logic [3:0] first_none_expect;
+  logic [3:0] first_stack0_expect;
+  logic [3:0] first_stack1_expect;
+
+  always_comb begin
+    for (int kind = 0; kind < 4; kind++) begin
+      logic may0;
+      logic may1;
+      may0 = kind[0] && allow0 && !(restrict0 && slot_payload && !slot_stack);
+      may1 = kind[1] && allow1 && !(restrict1 && slot_payload && slot_stack);
+      first_none_expect[kind] = !may0 && !may1;
+      first_stack1_expect[kind] = may1 && (!may0 || !slot_grant);
+      first_stack0_expect[kind] = may0 && !first_stack1_expect[kind];
+    end
+  end
+
+  a_first_slot :
+  assert property (@(posedge clk) disable iff (rst)
+      {first_none, first_stack0, first_stack1} ==
+      {first_none_expect, first_stack0_expect, first_stack1_expect})
+  else begin
+    failures++;
+    $error("lk_txarb: registered first slot differs from the slot state");
+  end
+
 endmodule
 
 bind lk_txarb lk_txarb_chk u_lk_txarb_chk (
@@ -988,5 +1024,15 @@ bind lk_txarb lk_txarb_chk u_lk_txarb_chk (
     .head_onehot1      (head_onehot1),
     .credit_units      (u_credit.units_reg),
     .credit_full_valid (u_credit.full_valid_reg),
-    .credit_full_ok    (u_credit.full_ok)
+    .credit_full_ok    (u_credit.full_ok),
+    .first_none        (u_ctl.first_none_reg),
+    .first_stack0      (u_ctl.first_stack0_reg),
+    .first_stack1      (u_ctl.first_stack1_reg),
+    .allow0            (u_ctl.allow0_reg),
+    .allow1            (u_ctl.allow1_reg),
+    .restrict0         (u_ctl.restrict0_reg),
+    .restrict1         (u_ctl.restrict1_reg),
+    .slot_payload      (u_ctl.prev_payload_reg),
+    .slot_stack        (u_ctl.prev_stack_reg),
+    .slot_grant        (u_ctl.grant_stack_reg)
 );
