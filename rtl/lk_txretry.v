@@ -329,7 +329,12 @@ module lk_txretry (
   assign emit_fill = fill_idle && !t1_valid;
   assign emit_unit = unit_idle && !t1_valid;
   assign emit_nop = nop_idle && !t1_valid;
-  assign load_t2 = raw_active && (t1_valid ? !hold : (nop_idle || unit_idle));
+
+  // Load T2 whenever the sequencer may send in the lead or unit phase
+  // It then sends either a NOP or a unit, so the load, which enables every
+  // bit of T2, leaves out the pointer that picks between them.
+  assign load_t2 = raw_active && (t1_valid ? !hold :
+      (seq_nop_go_idle && ((phase_reg == PH_LEAD) || (phase_reg == PH_UNIT))));
 
   // Check the partner's ack against the window
   // The window runs from the acked number to the last unit, a sum of registers with a carry where

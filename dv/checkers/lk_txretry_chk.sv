@@ -32,7 +32,9 @@ module lk_txretry_chk (
     input logic       do_skip,
     input logic [7:0] rp_seq,
     input logic       t1_valid,
-    input logic       unit_phase
+    input logic       unit_phase,
+    input logic       load_t2,
+    input logic       emit_nop
 );
 
   localparam int WINDOW = 64;
@@ -118,6 +120,12 @@ module lk_txretry_chk (
   assert property (@(posedge clk) disable iff (rst) t2_valid && t2_unit && fmt_68b && retry_on |->
       t2_explicit)
   else $error("lk_txretry: 68B group without an explicit number");
+
+  // A sequencer load of T2 carries a NOP or a unit
+  // The load leaves out the pointer, which only picks between the two.
+  a_sequencer_word :
+  assert property (@(posedge clk) disable iff (rst) load_t2 && !t1_valid |-> emit_unit || emit_nop)
+  else $error("lk_txretry: T2 loaded by the sequencer without a word");
 
   // Every new unit is written at its own entry, with room in the window
   a_ram_write :
@@ -237,5 +245,7 @@ bind lk_txretry lk_txretry_chk u_lk_txretry_chk (
     .do_skip       (do_skip),
     .rp_seq        (rp_ptr_reg),
     .t1_valid      (t1_valid),
-    .unit_phase    (phase_reg == 2'd3)
+    .unit_phase    (phase_reg == 2'd3),
+    .load_t2       (load_t2),
+    .emit_nop      (emit_nop)
 );
