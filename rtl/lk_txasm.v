@@ -17,6 +17,7 @@ module lk_txasm (
     hold,
     unit_valid,
     unit_image,
+    unit_image_par,
     unit_late,
     unit_late_par,
     unit_must,
@@ -56,6 +57,7 @@ module lk_txasm (
   input wire hold;
   output wire unit_valid;
   output wire [UNIT_W-1:0] unit_image;
+  output wire [UNIT_BYTES-1:0] unit_image_par;
   output wire [LATE_W-1:0] unit_late;
   output wire [LATE_BYTES-1:0] unit_late_par;
   output wire unit_must;
@@ -95,6 +97,7 @@ module lk_txasm (
   // Pipeline state
   reg t3_valid_reg;
   reg [UNIT_W-1:0] t3_image_reg;
+  reg [UNIT_BYTES-1:0] t3_image_par_reg;
   reg [HDR4_W-1:0] t3_hdr_reg;
   reg [`LK_LANES-1:0] t3_hdr_ack_reg;
   reg t3_must_reg;
@@ -197,6 +200,20 @@ module lk_txasm (
       t3_hdr_ack_reg <= hdr_ack_next;
       t3_must_reg <= must_next;
       t3_carries_ack_reg <= carries_ack_next;
+    end
+  end
+
+  // Take the byte parity of the image with it
+  // The gearbox folds the parity of the placed unit into its parity block
+  // behind a select and a rotation, and the image flops already drive the
+  // wide placement selects, so the parity comes from flops of its own.
+  integer image_byte;
+
+  always @(posedge clk) begin
+    if (t2_valid && !hold) begin
+      for (image_byte = 0; image_byte < UNIT_BYTES; image_byte = image_byte + 1) begin
+        t3_image_par_reg[image_byte] <= ^image_next[image_byte*8+:8];
+      end
     end
   end
 
@@ -350,6 +367,7 @@ module lk_txasm (
   // Hand the unit to the gearbox
   assign unit_valid = t3_valid_reg;
   assign unit_image = t3_image_reg;
+  assign unit_image_par = t3_image_par_reg;
   assign unit_late_par = late_par;
   assign unit_must = t3_must_reg;
   assign unit_carries_ack = t3_carries_ack_reg;

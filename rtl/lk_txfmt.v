@@ -29,7 +29,8 @@ module lk_txfmt (
   `include "lk_defs.vh"
 
   localparam BEAT_W = `LK_DATA_W;
-  localparam UNIT_W = 8 * `LK_68B_GROUP_BYTES;
+  localparam UNIT_BYTES = `LK_68B_GROUP_BYTES;
+  localparam UNIT_W = 8 * UNIT_BYTES;
   localparam KIND_BITS = `LK_LANES * `LK_KIND_W;
   localparam PART_W = `LK_CHUNKS * 32;
   localparam LATE_BYTES = `LK_CHUNK_BYTES;
@@ -63,6 +64,7 @@ module lk_txfmt (
 
   wire unit_valid;
   wire [UNIT_W-1:0] unit_image;
+  wire [UNIT_BYTES-1:0] unit_image_par;
   wire [LATE_W-1:0] unit_late;
   wire [LATE_BYTES-1:0] unit_late_par;
   wire unit_must;
@@ -88,6 +90,7 @@ module lk_txfmt (
       .hold            (hold),
       .unit_valid      (unit_valid),
       .unit_image      (unit_image),
+      .unit_image_par  (unit_image_par),
       .unit_late       (unit_late),
       .unit_late_par   (unit_late_par),
       .unit_must       (unit_must),
@@ -107,6 +110,7 @@ module lk_txfmt (
       .par_tx_n        (par_tx_n),
       .unit_valid      (unit_valid),
       .unit_image      (unit_image),
+      .unit_image_par  (unit_image_par),
       .unit_late       (unit_late),
       .unit_late_par   (unit_late_par),
       .unit_must       (unit_must),

@@ -20,6 +20,7 @@ module lk_txgb_slice (
     obuf_load,
     obuf_pop,
     unit_image,
+    unit_image_par,
     unit_late,
     unit_late_par,
     raw_data
@@ -77,6 +78,7 @@ module lk_txgb_slice (
   input wire [OBUF_DEPTH-1:0] obuf_load;
   input wire obuf_pop;
   input wire [UNIT_W-1:0] unit_image;
+  input wire [UNIT_COLS-1:0] unit_image_par;
   input wire [LATE_W-1:0] unit_late;
   input wire [COLS-1:0] unit_late_par;
   output wire [BEAT_W-1:0] raw_data;
@@ -122,18 +124,18 @@ module lk_txgb_slice (
   // The near shift of a step stays inside the beat, so it comes as a beat
   // chunk one-hot.
   reg [BEAT_CHUNKS-1:0] shift_hot_reg;
-  reg [UNIT_CHUNKS-1:0] ahead_reg;
   reg block_now_reg;
+  reg [UNIT_CHUNKS-1:0] block_ahead_reg;
   reg [WIN_CHUNKS-1:0] block_sel_reg;
   wire [RES_CHUNKS-1:0] near_hot = {{RES_CHUNKS - BEAT_CHUNKS{1'b0}}, after_near};
   wire [SEL_W-1:0] unit_sel;
 
   always @(posedge clk) begin
     if (geo_load) begin
-      shift_hot_reg <= geo_start ? {{BEAT_CHUNKS - 1{1'b0}}, 1'b1} : after_near;
-      ahead_reg <= geo_start ? start_ahead : after_ahead;
-      block_now_reg <= !geo_start && after_block;
-      block_sel_reg <= geo_start ? {WIN_CHUNKS{1'b0}} : after_block_sel;
+      shift_hot_reg   <= geo_start ? {{BEAT_CHUNKS - 1{1'b0}}, 1'b1} : after_near;
+      block_now_reg   <= !geo_start && after_block;
+      block_ahead_reg <= (geo_start || !after_block) ? {UNIT_CHUNKS{1'b0}} : after_ahead;
+      block_sel_reg   <= geo_start ? {WIN_CHUNKS{1'b0}} : after_block_sel;
     end
   end
 
@@ -187,16 +189,6 @@ module lk_txgb_slice (
     end
   end
 
-  // Take the byte parity of the unit
-  reg [UNIT_COLS-1:0] image_par;
-  integer par_byte;
-
-  always @(*) begin
-    for (par_byte = 0; par_byte < UNIT_COLS; par_byte = par_byte + 1) begin
-      image_par[par_byte] = ^unit_image[par_byte*8+:8];
-    end
-  end
-
   // Find where each late byte lands
   // late_hit is its window chunk, late_slot its beat chunk before any block
   // shift, which is the same modulo 64N.
@@ -209,8 +201,8 @@ module lk_txgb_slice (
 
   always @(*) begin
     for (hit_col = 0; hit_col < COLS; hit_col = hit_col + 1) begin
-      late_ahead[hit_col] = block_now_reg &&
-          ((late_src[hit_col*UNIT_CHUNKS+:UNIT_CHUNKS] & ahead_reg) != {UNIT_CHUNKS{1'b0}});
+      late_ahead[hit_col] =
+          ((late_src[hit_col*UNIT_CHUNKS+:UNIT_CHUNKS] & block_ahead_reg) != {UNIT_CHUNKS{1'b0}});
       for (hit_chunk = 0; hit_chunk < WIN_CHUNKS; hit_chunk = hit_chunk + 1) begin
         late_hit[hit_chunk*COLS+hit_col] = ((late_src[hit_col*UNIT_CHUNKS+:UNIT_CHUNKS] &
             unit_sel[hit_chunk*UNIT_CHUNKS+:UNIT_CHUNKS]) != {UNIT_CHUNKS{1'b0}});
@@ -239,12 +231,12 @@ module lk_txgb_slice (
 
   always @(*) begin
     for (fold_chunk = 0; fold_chunk < BEAT_CHUNKS; fold_chunk = fold_chunk + 1) begin
-      ahead_fold[fold_chunk*COLS+:COLS] = image_par[fold_chunk*COLS+:COLS] &
-          {COLS{block_now_reg && ahead_reg[fold_chunk]}};
-      behind_fold[fold_chunk*COLS+:COLS] = image_par[fold_chunk*COLS+:COLS] &
-          {COLS{!(block_now_reg && ahead_reg[fold_chunk])}};
+      ahead_fold[fold_chunk*COLS+:COLS] = unit_image_par[fold_chunk*COLS+:COLS] &
+          {COLS{block_ahead_reg[fold_chunk]}};
+      behind_fold[fold_chunk*COLS+:COLS] = unit_image_par[fold_chunk*COLS+:COLS] &
+          {COLS{!block_ahead_reg[fold_chunk]}};
     end
-    behind_fold[COLS-1:0] = behind_fold[COLS-1:0] ^ image_par[BEAT_CHUNKS*COLS+:COLS];
+    behind_fold[COLS-1:0] = behind_fold[COLS-1:0] ^ unit_image_par[BEAT_CHUNKS*COLS+:COLS];
     ahead_rot = {PAR_W{1'b0}};
     behind_rot = {PAR_W{1'b0}};
     for (rot_chunk = 0; rot_chunk < BEAT_CHUNKS; rot_chunk = rot_chunk + 1) begin

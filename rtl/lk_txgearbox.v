@@ -8,6 +8,7 @@ module lk_txgearbox (
     par_tx_n,
     unit_valid,
     unit_image,
+    unit_image_par,
     unit_late,
     unit_late_par,
     unit_must,
@@ -30,6 +31,7 @@ module lk_txgearbox (
   localparam BEAT_CHUNKS = `LK_CHUNKS;
   localparam UNIT_CHUNKS = `LK_68B_GROUP_CHUNKS;
   localparam UNIT_W = UNIT_CHUNKS * CHUNK_W;
+  localparam UNIT_BYTES = UNIT_CHUNKS * `LK_CHUNK_BYTES;
   localparam RES_CHUNKS = 2 * BEAT_CHUNKS;
   localparam WIN_CHUNKS = BEAT_CHUNKS + RES_CHUNKS;
   localparam LATE_BYTES = `LK_CHUNK_BYTES;
@@ -47,6 +49,7 @@ module lk_txgearbox (
   input wire [`LK_PAR_N_W-1:0] par_tx_n;
   input wire unit_valid;
   input wire [UNIT_W-1:0] unit_image;
+  input wire [UNIT_BYTES-1:0] unit_image_par;
   input wire [LATE_W-1:0] unit_late;
   input wire [LATE_BYTES-1:0] unit_late_par;
   input wire unit_must;
@@ -116,11 +119,13 @@ module lk_txgearbox (
     for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
       localparam [`LK_GB_SLICE_W-1:0] INDEX = slice;
       wire [UNIT_CHUNKS*SLICE_CHUNK_W-1:0] image;
+      wire [UNIT_CHUNKS*COLS-1:0] image_par;
       wire [BEAT_CHUNKS*SLICE_CHUNK_W-1:0] data;
 
       for (chunk = 0; chunk < UNIT_CHUNKS; chunk = chunk + 1) begin : g_image
         assign image[chunk*SLICE_CHUNK_W+:SLICE_CHUNK_W] =
             unit_image[chunk*CHUNK_W+slice*SLICE_CHUNK_W+:SLICE_CHUNK_W];
+        assign image_par[chunk*COLS+:COLS] = unit_image_par[chunk*`LK_CHUNK_BYTES+slice*COLS+:COLS];
       end
 
       for (chunk = 0; chunk < BEAT_CHUNKS; chunk = chunk + 1) begin : g_data
@@ -149,6 +154,7 @@ module lk_txgearbox (
           .obuf_load      (obuf_load),
           .obuf_pop       (obuf_pop),
           .unit_image     (image),
+          .unit_image_par (image_par),
           .unit_late      (unit_late[slice*SLICE_CHUNK_W+:SLICE_CHUNK_W]),
           .unit_late_par  (unit_late_par[slice*COLS+:COLS]),
           .raw_data       (data)

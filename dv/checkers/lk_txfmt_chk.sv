@@ -30,7 +30,7 @@ module lk_txfmt_chk (
     block_chunks,
     unit_chunks,
     shift_hot,
-    ahead
+    block_ahead
 );
   `include "lk_defs.vh"
 
@@ -68,7 +68,7 @@ module lk_txfmt_chk (
   input logic [4:0] block_chunks;
   input logic [5:0] unit_chunks;
   input logic [`LK_CHUNKS-1:0] shift_hot;
-  input logic [`LK_68B_GROUP_CHUNKS-1:0] ahead;
+  input logic [`LK_68B_GROUP_CHUNKS-1:0] block_ahead;
 
   logic fmt_68b;
   logic [`LK_LANES-1:0] nop_lane_dirty;
@@ -174,11 +174,10 @@ module lk_txfmt_chk (
       cfg_fmt
   ) |-> !t2_valid && !t3_valid && res_chunks == 0);
 
-  // The first unit of a stream goes whole to phase 0, with the size of its format
+  // The first unit of a stream goes whole to phase 0, with no block ahead of any chunk
   a_start_geometry :
   assert property (@(posedge clk) disable iff (rst)
-      consume && stream_start |-> shift_hot == `LK_CHUNKS'(1) && !block_now &&
-      ahead == (fmt_68b ? {`LK_68B_GROUP_CHUNKS{1'b1}} : `LK_68B_GROUP_CHUNKS'({`LK_CHUNKS{1'b1}})));
+      consume && stream_start |-> shift_hot == `LK_CHUNKS'(1) && !block_now && block_ahead == '0);
 
   // A block starts on its own size and stays inside one beat
   a_block_aligned :
@@ -228,5 +227,5 @@ bind lk_txfmt lk_txfmt_chk u_lk_txfmt_chk (
     .block_chunks (u_gearbox.u_ctl.block_chunks),
     .unit_chunks  (u_gearbox.u_ctl.unit_chunks),
     .shift_hot    (u_gearbox.g_slice[0].u_slice.shift_hot_reg),
-    .ahead        (u_gearbox.g_slice[0].u_slice.ahead_reg)
+    .block_ahead  (u_gearbox.g_slice[0].u_slice.block_ahead_reg)
 );

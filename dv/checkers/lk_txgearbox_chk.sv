@@ -19,7 +19,7 @@ module lk_txgearbox_chk (
     obuf_count_reg,
     obuf_load,
     obuf_pop,
-    ahead_reg,
+    block_ahead_reg,
     shift_hot_reg,
     slice_fmt,
     slice_block_now,
@@ -57,7 +57,7 @@ module lk_txgearbox_chk (
   input logic [1:0] obuf_count_reg;
   input logic [1:0] obuf_load;
   input logic obuf_pop;
-  input logic [UnitChunks-1:0] ahead_reg;
+  input logic [UnitChunks-1:0] block_ahead_reg;
   input logic [`LK_CHUNKS-1:0] shift_hot_reg;
   input logic [Slices*FmtW-1:0] slice_fmt;
   input logic [Slices-1:0] slice_block_now;
@@ -83,7 +83,7 @@ module lk_txgearbox_chk (
 
   // Find the chunk where the placed unit starts
   // A block ahead of the unit moves the unit behind it. Only a 68B group can
-  // hold a block, after the chunks that ahead_reg marks.
+  // hold a block, after the chunks that block_ahead_reg marks.
   always_comb begin
     shift = 4'd0;
     for (int chunk = 0; chunk < `LK_CHUNKS; chunk++) begin
@@ -91,8 +91,8 @@ module lk_txgearbox_chk (
     end
   end
 
-  assign block_in_unit = consume && block_now_reg && ahead_reg[0];
-  assign block_before = consume && block_now_reg && !ahead_reg[0];
+  assign block_in_unit = consume && block_ahead_reg[0];
+  assign block_before = consume && block_now_reg && !block_ahead_reg[0];
   assign phase = shift + (block_before ? block_chunks[3:0] : 4'd0);
 
   // Follow a group split by a block across a drop of the raw interface
@@ -176,7 +176,7 @@ module lk_txgearbox_chk (
 
   for (genvar slice = 1; slice < Slices; slice++) begin : g_other
     a_slice_ahead :
-    assert property (slice_ahead[slice*UnitChunks+:UnitChunks] == ahead_reg);
+    assert property (slice_ahead[slice*UnitChunks+:UnitChunks] == block_ahead_reg);
     a_slice_shift :
     assert property (slice_shift_hot[slice*`LK_CHUNKS+:`LK_CHUNKS] == shift_hot_reg);
     a_slice_block_sel :
@@ -230,7 +230,7 @@ bind lk_txgearbox lk_txgearbox_chk u_lk_txgearbox_chk (
     .obuf_count_reg (u_ctl.obuf_count_reg),
     .obuf_load      (obuf_load),
     .obuf_pop       (obuf_pop),
-    .ahead_reg      (g_slice[0].u_slice.ahead_reg),
+    .block_ahead_reg(g_slice[0].u_slice.block_ahead_reg),
     .shift_hot_reg  (g_slice[0].u_slice.shift_hot_reg),
     .slice_fmt      ({
       g_slice[3].u_slice.fmt_68b,
@@ -257,10 +257,10 @@ bind lk_txgearbox lk_txgearbox_chk u_lk_txgearbox_chk (
       g_slice[0].u_slice.block_now_reg
     }),
     .slice_ahead    ({
-      g_slice[3].u_slice.ahead_reg,
-      g_slice[2].u_slice.ahead_reg,
-      g_slice[1].u_slice.ahead_reg,
-      g_slice[0].u_slice.ahead_reg
+      g_slice[3].u_slice.block_ahead_reg,
+      g_slice[2].u_slice.block_ahead_reg,
+      g_slice[1].u_slice.block_ahead_reg,
+      g_slice[0].u_slice.block_ahead_reg
     }),
     .slice_shift_hot({
       g_slice[3].u_slice.shift_hot_reg,
