@@ -14,11 +14,12 @@ module lk_txgearbox_chk (
     block_start_reg,
     block_chunks,
     res_chunks_reg,
+    shift_reg,
     res_block_reg,
     obuf_count_reg,
     obuf_load,
     obuf_pop,
-    ahead_reg,
+    block_ahead_reg,
     shift_hot_reg,
     slice_fmt,
     slice_block_now,
@@ -51,11 +52,12 @@ module lk_txgearbox_chk (
   input logic [5:0] block_start_reg;
   input logic [4:0] block_chunks;
   input logic [5:0] res_chunks_reg;
+  input logic [3:0] shift_reg;
   input logic res_block_reg;
   input logic [1:0] obuf_count_reg;
   input logic [1:0] obuf_load;
   input logic obuf_pop;
-  input logic [UnitChunks-1:0] ahead_reg;
+  input logic [UnitChunks-1:0] block_ahead_reg;
   input logic [`LK_CHUNKS-1:0] shift_hot_reg;
   input logic [Slices*FmtW-1:0] slice_fmt;
   input logic [Slices-1:0] slice_block_now;
@@ -76,10 +78,12 @@ module lk_txgearbox_chk (
   logic [1:0] obuf_block_reg;
   logic obuf_head_block;
   logic obuf_tail_block;
+  logic flush_prev_reg;
+  logic [5:0] res_after;
 
   // Find the chunk where the placed unit starts
   // A block ahead of the unit moves the unit behind it. Only a 68B group can
-  // hold a block, after the chunks that ahead_reg marks.
+  // hold a block, after the chunks that block_ahead_reg marks.
   always_comb begin
     shift = 4'd0;
     for (int chunk = 0; chunk < `LK_CHUNKS; chunk++) begin
@@ -87,8 +91,8 @@ module lk_txgearbox_chk (
     end
   end
 
-  assign block_in_unit = consume && block_now_reg && ahead_reg[0];
-  assign block_before = consume && block_now_reg && !ahead_reg[0];
+  assign block_in_unit = consume && block_ahead_reg[0];
+  assign block_before = consume && block_now_reg && !block_ahead_reg[0];
   assign phase = shift + (block_before ? block_chunks[3:0] : 4'd0);
 
   // Follow a group split by a block across a drop of the raw interface
@@ -127,9 +131,25 @@ module lk_txgearbox_chk (
   assign obuf_head_block = (obuf_count_reg != 2'd0) && !obuf_pop && obuf_block_reg[0];
   assign obuf_tail_block = (obuf_count_reg == ObufFull) && obuf_block_reg[1];
 
+  // Note a flush of the last cycle
+  always_ff @(posedge clk) flush_prev_reg <= rst || !raw_active;
+
+  assign res_after = res_chunks_reg + (fmt_68b ? 6'd17 : 6'd16) +
+      (block_now_reg ? {1'b0, block_chunks} : 6'd0);
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (rst);
+
+  // No unit is consumed in the cycle after a flush
+  // The geometry flops take the start geometry in that cycle, from the stream
+  // start flag alone, so a consume there would place the unit wrongly.
+  a_idle_after_flush :
+  assert property (flush_prev_reg |-> !consume);
+
+  // The shift flop holds the residue phase after the unit
+  a_shift :
+  assert property (consume |-> shift_reg == res_after[3:0]);
 
   // Only one block is in flight
   a_one_block :
@@ -156,7 +176,7 @@ module lk_txgearbox_chk (
 
   for (genvar slice = 1; slice < Slices; slice++) begin : g_other
     a_slice_ahead :
-    assert property (slice_ahead[slice*UnitChunks+:UnitChunks] == ahead_reg);
+    assert property (slice_ahead[slice*UnitChunks+:UnitChunks] == block_ahead_reg);
     a_slice_shift :
     assert property (slice_shift_hot[slice*`LK_CHUNKS+:`LK_CHUNKS] == shift_hot_reg);
     a_slice_block_sel :
@@ -205,11 +225,12 @@ bind lk_txgearbox lk_txgearbox_chk u_lk_txgearbox_chk (
     .block_start_reg(u_ctl.block_start_reg),
     .block_chunks   (u_ctl.block_chunks),
     .res_chunks_reg (u_ctl.res_chunks_reg),
+    .shift_reg      (u_ctl.shift_reg),
     .res_block_reg  (u_ctl.res_block_reg),
     .obuf_count_reg (u_ctl.obuf_count_reg),
     .obuf_load      (obuf_load),
     .obuf_pop       (obuf_pop),
-    .ahead_reg      (g_slice[0].u_slice.ahead_reg),
+    .block_ahead_reg(g_slice[0].u_slice.block_ahead_reg),
     .shift_hot_reg  (g_slice[0].u_slice.shift_hot_reg),
     .slice_fmt      ({
       g_slice[3].u_slice.fmt_68b,
@@ -236,10 +257,10 @@ bind lk_txgearbox lk_txgearbox_chk u_lk_txgearbox_chk (
       g_slice[0].u_slice.block_now_reg
     }),
     .slice_ahead    ({
-      g_slice[3].u_slice.ahead_reg,
-      g_slice[2].u_slice.ahead_reg,
-      g_slice[1].u_slice.ahead_reg,
-      g_slice[0].u_slice.ahead_reg
+      g_slice[3].u_slice.block_ahead_reg,
+      g_slice[2].u_slice.block_ahead_reg,
+      g_slice[1].u_slice.block_ahead_reg,
+      g_slice[0].u_slice.block_ahead_reg
     }),
     .slice_shift_hot({
       g_slice[3].u_slice.shift_hot_reg,
