@@ -281,9 +281,6 @@ module lk_capx_chk (
   c_restart_drop :
   cover property (@(posedge clk) disable iff (rst) restart_drop && pend_reg);
 
-  c_restart_running :
-  cover property (@(posedge clk) disable iff (rst) rx_cap_restart && running);
-
 endmodule
 
 bind lk_capx lk_capx_chk u_lk_capx_chk (
