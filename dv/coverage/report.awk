@@ -248,13 +248,20 @@ END {
   count = asorti(files, names)
   for (i = 1; i <= count; i++) {
     file = names[i]
+    # Copy the counts into plain numbers first: GNU Awk 5.2.1 aborts with a
+    # double free when an array element that was never set is passed to a
+    # function and printed in the same statement.
+    f_lines = file_lines[file] + 0
+    f_lines_hit = file_lines_hit[file] + 0
+    f_branches = file_branches[file] + 0
+    f_branches_hit = file_branches_hit[file] + 0
     printf "coverage: %-22s %s %5d/%-5d  %s %5d/%-5d\n", file,
-      percent(file_lines_hit[file], file_lines[file]), file_lines_hit[file], file_lines[file],
-      percent(file_branches_hit[file], file_branches[file]), file_branches_hit[file], file_branches[file]
-    lines_total += file_lines[file]
-    lines_hit += file_lines_hit[file]
-    branches_total += file_branches[file]
-    branches_hit += file_branches_hit[file]
+      percent(f_lines_hit, f_lines), f_lines_hit, f_lines,
+      percent(f_branches_hit, f_branches), f_branches_hit, f_branches
+    lines_total += f_lines
+    lines_hit += f_lines_hit
+    branches_total += f_branches
+    branches_hit += f_branches_hit
   }
   printf "coverage: %-22s %s %5d/%-5d  %s %5d/%-5d\n", "total",
     percent(lines_hit, lines_total), lines_hit, lines_total,
