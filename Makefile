@@ -22,6 +22,7 @@ SEED         ?=
 TEST_TIMEOUT ?= 600
 TEST_JOBS    ?= $(shell nproc)
 MODEL_TIMEOUT ?= 300
+MODEL_THREADS ?= 0
 
 ELAB_DIR := $(BUILD)/elab
 SIM_DIR  := $(BUILD)/sim-$(SIM)
@@ -156,6 +157,7 @@ endif
 	  $(ram_unit_cmd); code=$$?; cat $(RAM_UNIT_DIR)/run.log; exit $$code
 
 # Murphi models, outside CI
+# MODEL_THREADS is the verifier's thread count, 0 for every core
 MODELS := $(wildcard model/*.m)
 
 model:
@@ -166,7 +168,7 @@ model:
 	  name=$$(basename $$file .m); out=$(BUILD)/model/$$name; \
 	  echo "model: $$name"; \
 	  opts=$$(sed -n 's/^-- rumur options: //p' $$file); \
-	  if ! rumur $$opts --output $$out.c $$file > $$out.gen.log 2>&1; then \
+	  if ! rumur --threads $(MODEL_THREADS) $$opts --output $$out.c $$file > $$out.gen.log 2>&1; then \
 	    echo "  FAIL: rumur refused it ($$out.gen.log)"; failed=$$((failed + 1)); continue; fi; \
 	  if ! cc -std=gnu11 -O2 -mcx16 -o $$out $$out.c -lpthread > $$out.cc.log 2>&1; then \
 	    echo "  FAIL: C build failed ($$out.cc.log)"; failed=$$((failed + 1)); continue; fi; \

@@ -489,37 +489,58 @@ Flit port ready near a block
    in other cycles for other reasons, and no cycle is named in which it must be high.
 
 Negotiation
-   Parity is negotiated during RETRAIN only. To enable it, set PARITY.enable on both adapters and
-   request a retrain. During the retrain each adapter with the enable set sends PAR_REQ, which
-   carries its PARITY N code (code 3 is sent as 2) and its request number. The partner answers
-   PAR_REQ with PAR_ACK if its own enable is set and PAR_NAK otherwise, and the answer carries the
-   request number of the PAR_REQ that it answers. A direction inserts parity only after its
-   request was acked, and a receiver expects parity, with the N of the request it acked, only
-   after it acked. The requester sends PAR_REQ again every 2048 ticks until it gets an answer,
-   because a lost answer would leave the two sides disagreeing. The adapter does not request the
-   retrain exit until its request is answered. When 8192 ticks pass after the first request
-   became due without an answer, it requests LINKERROR and logs a handshake timeout (UE bit 2).
+   Parity is negotiated in every retrain and only there. To enable it, set PARITY.enable on both
+   adapters and request a retrain. In the first cycle of every retrain each adapter samples its
+   PARITY register and sends PAR_REQ with its request number. With the enable set, the N code of
+   PAR_REQ is the PARITY N code (code 3 is sent as 2). With the enable clear, and always in raw
+   format, it is 3, which asks for no parity. A write to PARITY during a retrain takes effect in
+   the next one.
+
+   The partner answers with PAR_ACK when the request asks for parity, its own sampled enable is
+   set and its format is not raw, and with PAR_NAK otherwise. The answer carries the request number of the PAR_REQ that
+   it answers. A direction inserts parity only after its request was acked. A receiver follows
+   its latest answer in the retrain: after a PAR_ACK it expects parity with the N of the request
+   it acked, and after a PAR_NAK it expects none. The requester sends PAR_REQ again every 2048
+   ticks until it gets an answer, because a lost answer would leave the two sides disagreeing.
+   The adapter does not request the retrain exit until its request is answered. When 8192 ticks
+   pass after the request became due without an answer, it requests LINKERROR and logs a
+   handshake timeout (UE bit 2).
 
    The request number is 8 bits. It is 0 in the first request after reset and advances by one,
-   modulo 256, with every new request. A new request becomes due once per retrain, in its first
-   cycle with the enable set, and it keeps its number even when the retrain ends before its
-   PAR_REQ has left. The resends of a request carry its number. An answer counts when it arrives
-   in RETRAIN while a request is outstanding whose first PAR_REQ has left, and carries that
-   request's number. One that arrives before that PAR_REQ has left can be dropped. Any other
-   PAR_ACK or PAR_NAK is dropped without a log and changes nothing. An answer that waited in the
-   sideband through a retrain therefore never answers the next request. Only the 256th request
-   after its own carries the same number again.
+   modulo 256, with the request of every retrain, which keeps its number even when the retrain
+   ends before its PAR_REQ has left. The resends of a request carry its number. An answer counts
+   when it arrives in RETRAIN while a request is outstanding whose first PAR_REQ has left, and
+   carries that request's number. One that arrives before that PAR_REQ has left can be dropped.
+   Any other PAR_ACK or PAR_NAK is dropped without a log and changes nothing. An answer that
+   waited in the sideband through a retrain therefore never answers the next request.
+
+   An adapter answers PAR_REQ only in RETRAIN. One that arrives in any other state (the
+   partner's PHY entered RETRAIN first, from ACTIVE or from a power state) is held and answered in
+   the first cycle of the next RETRAIN. When more than one arrives outside RETRAIN, the last one
+   is held. A PAR_REQ that arrives while this adapter's answer to an earlier one has not yet been
+   sent can go without an answer of its own, because the requester's next resend gets one.
 
    Parity states clear when the raw interface enters RETRAIN and whenever it is in a state other
-   than ACTIVE or RETRAIN, so each retrain negotiates them again. A PAR_REQ that arrives while
-   the raw interface is still ACTIVE (the partner's PHY entered RETRAIN first) is held and
-   answered when RETRAIN is entered, or with PAR_NAK if the raw interface goes to another state
-   instead. When more than one arrives in ACTIVE, the answer carries the N code and number of the
-   last one. One that arrives in any other state is answered with PAR_NAK. A PAR_REQ that arrives
-   while this adapter's answer to an earlier one has not yet been sent can go without an answer
-   of its own, because the requester's next resend gets one. STATE bits 12 and 13 show the
+   than ACTIVE or RETRAIN, so each retrain negotiates them again. STATE bits 12 and 13 show the
    states. Because L1 and L2 clear the states, a link that wakes from a power state runs without
    parity until the next retrain.
+
+Agreement of the two sides
+   The rules above make the two sides agree on each direction at every ACTIVE entry, whatever
+   the sideband delays or loses, provided that the sideband keeps the order of each direction
+   (see `Sideband messages`_) and the PHY leaves RETRAIN for ACTIVE only after both adapters
+   have requested ACTIVE.
+
+   In a retrain an adapter sends copies of its current request only, and every copy of an
+   earlier request left before them, so the partner's last answer before ACTIVE is an answer to
+   the current request. The requester takes an answer to the same request, decided with the same
+   sampled enable. A late request can still be answered, but only before the current one, and a
+   late answer carries an older number and is dropped. A request is sent even with the enable
+   clear, because otherwise a late request could be the last one that the partner answers.
+
+   Numbers repeat after 256 requests and start again at 0 after a reset. A message that waits in
+   the sideband through 256 retrains, or through its sender's reset, can carry the number of a
+   current request, and the two sides can then disagree until the next retrain.
 
 Sideband messages
 -----------------
@@ -546,15 +567,17 @@ Opcode  Name         Payload
 0x08    LM_REQ       Bits 3:0 the requested stack state
 0x09    LM_RSP       Bits 3:0 the granted stack state
 0x0A    LM_PMNAK     Bits 3:0 the refused power state
-0x10    PAR_REQ      Bits 1:0 the sender's PARITY N code, bits 9:2 its request number
+0x10    PAR_REQ      Bits 1:0 the N code, 3 for no parity, bits 9:2 the request number
 0x11    PAR_ACK      Bits 9:2 the request number of the answered PAR_REQ
 0x12    PAR_NAK      Bits 9:2 the request number of the answered PAR_REQ
 ======= ============ =========================================================================
 
-A received message with bad parity or an unknown opcode is dropped and logged as a correctable
-error. Link management and parity messages are sent before stall messages, and stall messages
-before ADV_CAP, FIN_CAP and CAP_RESTART, which leave in the order in which they arose. When both a
-link management and a parity message wait, they take turns.
+The adapter relies on the sideband to deliver the messages of each direction in the order in which
+they were sent. The sideband can lose a message but must never repeat one. A received message with
+bad parity or an unknown opcode is dropped and logged as a correctable error. Link management and
+parity messages are sent before stall messages, and stall messages before ADV_CAP, FIN_CAP and
+CAP_RESTART, which leave in the order in which they arose. When both a link management and a
+parity message wait, they take turns.
 
 Capability exchange
 -------------------
@@ -673,8 +696,8 @@ Transitions
    Transition     Direction  Rule
    ============== ========== ==============================================================
    RETRAIN        bottom-up  Raw RETRAIN moves every ACTIVE stack to RETRAIN. The adapter
-                             requests the exit only when every such stack is there and any
-                             parity negotiation is finished. When the raw interface is
+                             requests the exit only when every such stack is there and its
+                             parity request is answered. When the raw interface is
                              ACTIVE again, each stack repeats its ACTIVE handshake with its
                              receiver left open
    LINKERROR      bottom-up  Raw LINKERROR moves every stack to LINKERROR and wins over every
