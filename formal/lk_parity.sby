@@ -28,8 +28,7 @@ cover: smtbmc yices
 receive_cover: smtbmc yices
 
 [script]
-order: read_verilog -I. lk_parity.v
-order: read_slang -DCHECK_ORDER lk_parity_prop.sv --top lk_parity_prop
+order: read_slang -DCHECK_ORDER -I. lk_parity.v lk_parity_prop.sv --top lk_parity_prop
 count: read_slang -DCHECK_COUNT -I. lk_parity.v lk_parity_prop.sv --top lk_parity_prop
 timeout: read_slang -DCHECK_TIMEOUT -I. lk_parity.v lk_parity_prop.sv --top lk_parity_prop
 rx: read_slang -DCHECK_RECEIVE -I. lk_parity.v lk_parity_prop.sv --top lk_parity_prop

@@ -37,6 +37,8 @@ module lk_parity_prop (
   localparam [2:0] REQUESTS_MAX = 3'd4;
   localparam [1:0] PAR_N1 = 2'd0;
   localparam [1:0] PAR_N2 = 2'd1;
+  localparam [1:0] PAR_N4 = 2'd2;
+  localparam [1:0] PAR_OFF = 2'd3;
   localparam [13:0] TIMEOUT_TICKS = 14'd8192;
   localparam BEAT_BYTES = 256;
   localparam CHUNK_BYTES = 16;
@@ -145,6 +147,8 @@ module lk_parity_prop (
   logic entry_q;
   logic usable_q;
   logic req_sent_qq;
+  logic [1:0] rx_par_n_q;
+  logic [1:0] par_rx_n_q;
 
   assign retrain = raw_state_sts == ST_RETRAIN;
   assign active = raw_state_sts == ST_ACTIVE;
@@ -179,12 +183,15 @@ module lk_parity_prop (
     entry_q      <= retrain_entry;
     usable_q     <= usable;
     req_sent_qq  <= req_sent_q;
+    rx_par_n_q   <= rx_par_n;
+    par_rx_n_q   <= par_rx_n;
   end
 
   // Number the requests as the specification does
-  // A request becomes due in the first RETRAIN cycle with parity usable and takes the next
-  // number, 0 after reset. Only a copy with that number counts as sent, and only an answer
-  // with that number after such a copy answers it.
+  // A request becomes due in the first cycle of every RETRAIN and takes the next number, 0
+  // after reset. The enable and N code are sampled in that cycle, and the request asks for
+  // no parity with code 3 when the sampled enable is clear. Only a copy with that number
+  // counts as sent, and only an answer with that number after such a copy answers it.
   logic issued_q;
   logic due;
   logic [7:0] tag_q;
@@ -193,8 +200,14 @@ module lk_parity_prop (
   logic answer_counts_q;
   logic [7:0] rx_par_tag_q;
   logic stale_q;
+  logic on_q;
+  logic [1:0] req_code_q;
+  logic sampled;
+  logic sampled_q;
+  logic on_qq;
 
-  assign due = retrain && usable && !issued_q;
+  assign due = retrain && !issued_q;
+  assign sampled = issued_q ? on_q : usable;
   assign answer_counts = retrain && sent_q && (rx_par_ack || rx_par_nak) && (rx_par_tag == tag_q);
 
   always_ff @(posedge clk) begin
@@ -202,13 +215,21 @@ module lk_parity_prop (
       issued_q <= 1'b0;
       tag_q    <= 8'hFF;
       sent_q   <= 1'b0;
+      on_q     <= 1'b0;
+      req_code_q   <= PAR_N1;
     end else begin
-      issued_q <= retrain && (issued_q || usable);
-      if (due) tag_q <= tag_q + 8'd1;
+      issued_q <= retrain;
+      if (due) begin
+        tag_q  <= tag_q + 8'd1;
+        on_q   <= usable;
+        req_code_q <= (par_n == PAR_OFF) ? PAR_N4 : par_n;
+      end
       sent_q <= retrain && !due && (sent_q || (req_taken && (par_tx_tag == tag_q)));
     end
     answer_counts_q <= answer_counts;
     rx_par_tag_q    <= rx_par_tag;
+    sampled_q       <= sampled;
+    on_qq           <= on_q;
     stale_q         <= retrain && !par_done && (rx_par_ack || rx_par_nak) && !answer_counts;
   end
 
@@ -255,13 +276,69 @@ module lk_parity_prop (
   always_ff @(posedge clk) begin
     if (started && !rst && !rst_q) begin
       if (par_tx_en && !tx_en_q) assert (rx_par_ack_q && retrain_q && req_sent_qq && !par_done_q);
-      if (par_rx_en && !rx_en_q) assert (retrain_q && usable_q && (rx_par_req_q || entry_q));
+      if (par_tx_en && !tx_en_q) assert (on_qq);
       if (!par_done) assert (retrain_q);
-      if (entry_q && usable_q) assert (!par_done);
-      if (par_done && !par_done_q) assert (rx_par_ack_q || rx_par_nak_q || !retrain_q);
+      if (entry_q) assert (!par_done);
       if ((raw_q != ST_ACTIVE) && (raw_q != ST_RETRAIN)) assert (!par_tx_en && !par_rx_en);
       if (entry_q) assert (!par_tx_en);
     end
+  end
+
+  // Check that the receive state follows the latest answer, decided only in RETRAIN
+  // A request is taken when no answer of the unit waits; answer_pend_reg is the only internal
+  // signal used. One taken outside RETRAIN is held, the last one wins, and it is answered in
+  // the first RETRAIN cycle unless a request arrives in that cycle too. The answer acks a
+  // request that asks for parity while the sampled enable is set, and the receive state takes
+  // it, with its N, and keeps it until the next answer or clear.
+  logic answer_waiting;
+  logic take_now;
+  logic held_q;
+  logic [1:0] held_n_q;
+  logic decide;
+  logic [1:0] decide_n;
+  logic decide_ack;
+  logic decide_q;
+  logic decide_ack_q;
+  logic [1:0] decide_n_q;
+  logic quiet_q;
+
+  assign answer_waiting = u_dut.answer_pend_reg ||
+      (par_tx_valid && (par_tx_opc != OPC_PAR_REQ) && !par_tx_ready);
+  assign take_now = rx_par_req && retrain && !answer_waiting;
+  assign decide = take_now || (retrain && held_q);
+  assign decide_n = take_now ? rx_par_n : held_n_q;
+  assign decide_ack = sampled && (decide_n != PAR_OFF);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      held_q   <= 1'b0;
+      held_n_q <= PAR_N1;
+    end else if (rx_par_req && !retrain && !answer_waiting) begin
+      held_q   <= 1'b1;
+      held_n_q <= rx_par_n;
+    end else if (retrain) begin
+      held_q <= 1'b0;
+    end
+    decide_q     <= decide;
+    decide_ack_q <= decide_ack;
+    decide_n_q   <= decide_n;
+    quiet_q      <= retrain && !retrain_entry && !decide;
+  end
+
+  always_ff @(posedge clk) begin
+    if (started && !rst && !rst_q) begin
+      if (decide_q) assert (par_rx_en == decide_ack_q);
+      if (decide_q && decide_ack_q) assert (par_rx_n == decide_n_q);
+      if (quiet_q) assert (par_rx_en == rx_en_q);
+      if (par_rx_en && !rx_en_q) assert (decide_q);
+      if (par_done && !par_done_q) assert (rx_par_ack_q || rx_par_nak_q || !retrain_q);
+    end
+  end
+
+  // Strengthen the induction
+  always_ff @(posedge clk) begin
+    if (started && !rst) assert (u_dut.held_reg == held_q);
+    if (started && !rst && held_q) assert (u_dut.held_n_reg == held_n_q);
   end
 
   // Check the request numbers: every copy of a request carries its number, only an answer
@@ -269,6 +346,7 @@ module lk_parity_prop (
   always_ff @(posedge clk) begin
     if (started && !rst && !rst_q) begin
       if (req_fresh && retrain && issued_q) assert (par_tx_tag == tag_q);
+      if (req_fresh && retrain && issued_q) assert (par_tx_req_n == (on_q ? req_code_q : PAR_OFF));
       if (par_tx_en && !tx_en_q) assert (answer_counts_q);
       if (par_done && !par_done_q && retrain_q) assert (answer_counts_q);
       if (stale_q) assert (!par_done && !(par_tx_en && !tx_en_q));

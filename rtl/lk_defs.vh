@@ -152,6 +152,8 @@
 `define LK_PAR_N1        2'd0
 `define LK_PAR_N2        2'd1
 `define LK_PAR_N4        2'd2
+// N code of a request that asks for no parity
+`define LK_PAR_OFF       2'd3
 
 // Parity request number, payload bits 9:2 of PAR_REQ, PAR_ACK and PAR_NAK
 `define LK_PAR_TAG_W     8

@@ -134,6 +134,7 @@ module lk_parity (
 
   // Own request
   reg req_issued_reg;
+  reg req_on_reg;
   reg req_wait_reg;
   reg req_sent_reg;
   reg req_send_reg;
@@ -143,7 +144,7 @@ module lk_parity (
   reg [`LK_TICK_CNT_W-1:0] timer_reg;
   reg timeout_reg;
 
-  // Answer owed to the partner, and a request held from Active
+  // Answer owed to the partner, and a request held until Retrain
   reg answer_pend_reg;
   reg answer_ack_reg;
   reg [`LK_PAR_TAG_W-1:0] answer_tag_reg;
@@ -169,14 +170,15 @@ module lk_parity (
   wire answer_waiting = answer_pend_reg || (out_valid_reg && !out_is_req && !par_tx_ready);
 
   // Own request timing
-  // An answer counts only once a copy of the request went to the sideband, and only
-  // with the request's own number, so an answer to an earlier retrain's request that
-  // waited in the sideband is dropped. After a timeout par_done stays low, so the
-  // retrain cannot exit before LinkError.
+  // Every retrain sends one request, which asks for no parity when the enable is clear, so
+  // the partner's latest answer is always one to this retrain's request. An answer counts
+  // only once a copy of the request went to the sideband, and only with the request's own
+  // number, so an answer to an earlier retrain's request that waited in the sideband is
+  // dropped. After a timeout par_done stays low, so the retrain cannot exit before LinkError.
   // Raw format has no stream framing, so it neither requests nor accepts parity
   wire par_usable = par_en && (cfg_fmt != `LK_FMT_RAW);
 
-  wire req_due = raw_is_retrain && par_usable && !req_issued_reg;
+  wire req_due = raw_is_retrain && !req_issued_reg;
   wire answer_in = raw_is_retrain && req_wait_reg && req_sent_reg && (rx_par_ack || rx_par_nak) &&
       (rx_par_tag == tag_reg);
   wire timer_last = timer_reg == `LK_TIMEOUT_TICKS - 1'b1;
@@ -184,13 +186,16 @@ module lk_parity (
   wire resend = req_wait_reg && !answer_in && tick && !timer_last &&
       ((timer_reg & RESEND_MASK) == RESEND_MASK);
 
-  // Partner request, answered now, held or merged into the waiting answer
-  wire req_arrives = rx_par_req && !answer_waiting;
-  wire held_release = held_reg && !raw_is_active;
-  wire answer_decide = held_release || (req_arrives && !raw_is_active);
-  wire answer_ack = raw_is_retrain && par_usable;
-  wire [`LK_PAR_N_W-1:0] answer_n = held_reg ? held_n_reg : rx_par_n;
-  wire [`LK_PAR_TAG_W-1:0] answer_tag = held_reg ? held_tag_reg : rx_par_tag;
+  // Partner request, answered only in Retrain and held until then
+  // The enable sampled in the first Retrain cycle answers every copy of a request alike.
+  wire req_arrives = rx_par_req && raw_is_retrain && !answer_waiting;
+  wire req_hold = rx_par_req && !raw_is_retrain && !answer_waiting;
+  wire held_release = held_reg && raw_is_retrain;
+  wire answer_decide = held_release || req_arrives;
+  wire usable_sampled = req_issued_reg ? req_on_reg : par_usable;
+  wire [`LK_PAR_N_W-1:0] answer_n = req_arrives ? rx_par_n : held_n_reg;
+  wire [`LK_PAR_TAG_W-1:0] answer_tag = req_arrives ? rx_par_tag : held_tag_reg;
+  wire answer_ack = usable_sampled && (answer_n != `LK_PAR_OFF);
 
   wire load_answer = out_free && answer_pend_reg;
   wire load_req = out_free && !answer_pend_reg && req_send_reg && raw_is_retrain && !timeout;
@@ -200,6 +205,7 @@ module lk_parity (
     if (rst) begin
       was_retrain_reg <= 1'b0;
       req_issued_reg  <= 1'b0;
+      req_on_reg      <= 1'b0;
       req_wait_reg    <= 1'b0;
       req_sent_reg    <= 1'b0;
       req_send_reg    <= 1'b0;
@@ -219,6 +225,7 @@ module lk_parity (
         req_failed_reg <= 1'b0;
       end else if (req_due) begin
         req_issued_reg <= 1'b1;
+        req_on_reg     <= par_usable;
         req_wait_reg   <= 1'b1;
         req_sent_reg   <= 1'b0;
         req_send_reg   <= 1'b1;
@@ -275,7 +282,7 @@ module lk_parity (
         answer_pend_reg <= 1'b0;
       end
 
-      if (req_arrives && raw_is_active) begin
+      if (req_hold) begin
         held_reg     <= 1'b1;
         held_n_reg   <= rx_par_n;
         held_tag_reg <= rx_par_tag;
@@ -286,24 +293,28 @@ module lk_parity (
   end
 
   // Update the negotiated state
-  // An ack decided on Retrain entry wins over the clear of that cycle.
+  // The receive state follows the latest answer, and an answer decided on Retrain entry wins
+  // over the clear of that cycle.
   always @(posedge clk) begin
     if (rst) begin
       tx_en_reg <= 1'b0;
       rx_en_reg <= 1'b0;
       rx_n_reg  <= `LK_PAR_N1;
     end else begin
-      if (answer_in && rx_par_ack) begin
+      if (answer_in && rx_par_ack && req_on_reg) begin
         tx_en_reg <= 1'b1;
       end else if (state_clear) begin
         tx_en_reg <= 1'b0;
       end
 
-      if (answer_decide && answer_ack) begin
-        rx_en_reg <= 1'b1;
-        rx_n_reg  <= answer_n;
+      if (answer_decide) begin
+        rx_en_reg <= answer_ack;
       end else if (state_clear) begin
         rx_en_reg <= 1'b0;
+      end
+
+      if (answer_decide && answer_ack) begin
+        rx_n_reg <= answer_n;
       end
     end
   end
@@ -324,7 +335,7 @@ module lk_parity (
       end else if (load_req) begin
         out_valid_reg <= 1'b1;
         out_opc_reg   <= `LK_OPC_PAR_REQ;
-        out_n_reg     <= tx_n_reg;
+        out_n_reg     <= req_on_reg ? tx_n_reg : `LK_PAR_OFF;
         out_tag_reg   <= tag_reg;
       end else if (par_tx_ready) begin
         out_valid_reg <= 1'b0;

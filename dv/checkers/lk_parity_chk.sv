@@ -7,6 +7,7 @@ module lk_parity_chk (
     raw_state_sts,
     raw_active,
     par_usable,
+    par_n,
     par_tx_valid,
     par_tx_ready,
     par_tx_opc,
@@ -15,7 +16,9 @@ module lk_parity_chk (
     rx_par_req,
     rx_par_ack,
     rx_par_nak,
+    rx_par_n,
     rx_par_tag,
+    answer_pend,
     par_done,
     par_timeout,
     par_tx_en,
@@ -40,6 +43,7 @@ module lk_parity_chk (
   input logic [`LK_STATE_W-1:0] raw_state_sts;
   input logic raw_active;
   input logic par_usable;
+  input logic [`LK_PAR_N_W-1:0] par_n;
   input logic par_tx_valid;
   input logic par_tx_ready;
   input logic [`LK_OPC_W-1:0] par_tx_opc;
@@ -48,7 +52,9 @@ module lk_parity_chk (
   input logic rx_par_req;
   input logic rx_par_ack;
   input logic rx_par_nak;
+  input logic [`LK_PAR_N_W-1:0] rx_par_n;
   input logic [`LK_PAR_TAG_W-1:0] rx_par_tag;
+  input logic answer_pend;
   input logic par_done;
   input logic par_timeout;
   input logic par_tx_en;
@@ -70,7 +76,7 @@ module lk_parity_chk (
   logic tx_stuck_q;
   logic req_fresh;
   logic answer_taken;
-  logic partner_req_active_q;
+  logic partner_req_held_q;
   logic unanswered_q;
   logic req_sent_q;
   logic req_taken;
@@ -105,7 +111,7 @@ module lk_parity_chk (
     if (rst) begin
       was_retrain_q        <= 1'b0;
       tx_stuck_q           <= 1'b0;
-      partner_req_active_q <= 1'b0;
+      partner_req_held_q   <= 1'b0;
       unanswered_q         <= 1'b0;
       req_sent_q           <= 1'b0;
       req_loads_q          <= '0;
@@ -118,8 +124,8 @@ module lk_parity_chk (
       unanswered_q  <= rx_par_req || (unanswered_q && !answer_taken);
       req_sent_q    <= retrain && (req_sent_q || req_taken);
 
-      if (!active) partner_req_active_q <= 1'b0;
-      else if (rx_par_req) partner_req_active_q <= 1'b1;
+      if (retrain) partner_req_held_q <= 1'b0;
+      else if (rx_par_req) partner_req_held_q <= 1'b1;
 
       if (!retrain) req_loads_q <= '0;
       else if (req_fresh && (req_loads_q != '1)) req_loads_q <= req_loads_q + 1'b1;
@@ -137,16 +143,24 @@ module lk_parity_chk (
     end
   end
 
-  // Follow the request numbers: each retrain in which a request becomes due takes the next
-  // number, the first after reset being 0, and every copy of that request carries it. A copy
-  // of an earlier retrain's request that waited at the port counts for nothing.
+  // Follow the request numbers: every retrain takes the next number in its first cycle, the
+  // first after reset being 0, and every copy of that request carries it. A copy of an
+  // earlier retrain's request that waited at the port counts for nothing. The enable and N
+  // code are sampled in the same cycle, and the request asks for no parity with code 3 when
+  // the sampled enable is clear.
   logic issued_q;
   logic req_due;
   logic [`LK_PAR_TAG_W-1:0] cur_tag_q;
   logic cur_sent_q;
   logic answer_counts;
+  logic on_q;
+  logic [`LK_PAR_N_W-1:0] code_q;
+  logic usable_sampled;
+  logic [`LK_PAR_N_W-1:0] req_code;
 
-  assign req_due = retrain && par_usable && !issued_q;
+  assign req_due = retrain && !issued_q;
+  assign usable_sampled = issued_q ? on_q : par_usable;
+  assign req_code = on_q ? code_q : `LK_PAR_OFF;
   assign answer_counts = retrain && cur_sent_q && (rx_par_ack || rx_par_nak) &&
       (rx_par_tag == cur_tag_q);
   assign stale_answer = (rx_par_ack || rx_par_nak) && !answer_counts;
@@ -154,12 +168,18 @@ module lk_parity_chk (
   always_ff @(posedge clk) begin
     if (rst) begin
       issued_q   <= 1'b0;
+      on_q       <= 1'b0;
+      code_q     <= `LK_PAR_N1;
       cur_tag_q  <= '1;
       cur_sent_q <= 1'b0;
       answered_q <= 1'b0;
     end else begin
-      issued_q <= retrain && (issued_q || par_usable);
-      if (req_due) cur_tag_q <= cur_tag_q + 1'b1;
+      issued_q <= retrain;
+      if (req_due) begin
+        cur_tag_q <= cur_tag_q + 1'b1;
+        on_q      <= par_usable;
+        code_q    <= (par_n == `LK_PAR_OFF) ? `LK_PAR_N4 : par_n;
+      end
       cur_sent_q <= retrain && !req_due && (cur_sent_q || (req_taken && (par_tx_tag == cur_tag_q)));
       answered_q <= retrain && (answered_q || (answer_counts && !par_done));
     end
@@ -168,6 +188,10 @@ module lk_parity_chk (
   a_req_tag :
   assert property (@(posedge clk) disable iff (rst)
       (req_fresh && retrain && issued_q) |-> (par_tx_tag == cur_tag_q));
+
+  a_req_code_sampled :
+  assert property (@(posedge clk) disable iff (rst)
+      (req_fresh && retrain && issued_q) |-> (par_tx_req_n == req_code));
 
   // An answer without the number of a sent request of this retrain changes nothing
   a_stale_dropped :
@@ -201,10 +225,6 @@ module lk_parity_chk (
   assert property (@(posedge clk) disable iff (rst)
       (par_tx_valid && (par_tx_opc != `LK_OPC_PAR_REQ)) |-> (par_tx_req_n == '0));
 
-  // Code 3 goes out as the N=4 code
-  a_req_code :
-  assert property (@(posedge clk) disable iff (rst)
-      (par_tx_valid && (par_tx_opc == `LK_OPC_PAR_REQ)) |-> (par_tx_req_n <= `LK_PAR_N4));
 
   // Requests start in Retrain, at most four per retrain
   a_req_in_retrain :
@@ -225,8 +245,9 @@ module lk_parity_chk (
   a_done_in_retrain :
   assert property (@(posedge clk) disable iff (rst) !par_done |-> $past(retrain));
 
+  // Every retrain sends a request, whatever the enable
   a_done_falls :
-  assert property (@(posedge clk) disable iff (rst) (retrain_entry && par_usable) |=> !par_done);
+  assert property (@(posedge clk) disable iff (rst) retrain_entry |=> !par_done);
 
   a_done_rises :
   assert property (@(posedge clk) disable iff (rst) $rose(
@@ -261,12 +282,61 @@ module lk_parity_chk (
   a_tx_en_after_send :
   assert property (@(posedge clk) disable iff (rst) $rose(par_tx_en) |-> $past(req_sent_q));
 
+  a_tx_en_asked :
+  assert property (@(posedge clk) disable iff (rst) $rose(par_tx_en) |-> on_q);
+
+  // The receive state follows the latest answer, which is decided only in Retrain: it rises
+  // on a request that asks for parity while the sampled enable is set, and it falls in
+  // Retrain only on one that asks for none or while the sampled enable is clear. A request
+  // held from outside Retrain is answered in the first Retrain cycle.
   a_rx_en_set :
   assert property (@(posedge clk) disable iff (rst) $rose(
       par_rx_en
   ) |-> $past(
-      retrain && par_usable && (rx_par_req || retrain_entry)
+      retrain && usable_sampled && ((rx_par_req && (rx_par_n != `LK_PAR_OFF)) || retrain_entry)
   ));
+
+  // Decide answers as the specification does and check that the receive state is the latest
+  // one. A request is taken when no answer of this unit waits (answer_pend is the only
+  // internal signal used). One taken outside Retrain is held, the last one wins, and it is
+  // answered in the first Retrain cycle unless a request arrives in that cycle too.
+  logic answer_waiting;
+  logic take_now;
+  logic held_q;
+  logic [`LK_PAR_N_W-1:0] held_n_q;
+  logic decide;
+  logic [`LK_PAR_N_W-1:0] decide_n;
+  logic decide_ack;
+
+  assign answer_waiting = answer_pend ||
+      (par_tx_valid && (par_tx_opc != `LK_OPC_PAR_REQ) && !par_tx_ready);
+  assign take_now = rx_par_req && retrain && !answer_waiting;
+  assign decide = take_now || (retrain && held_q);
+  assign decide_n = take_now ? rx_par_n : held_n_q;
+  assign decide_ack = usable_sampled && (decide_n != `LK_PAR_OFF);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      held_q   <= 1'b0;
+      held_n_q <= `LK_PAR_N1;
+    end else if (rx_par_req && !retrain && !answer_waiting) begin
+      held_q   <= 1'b1;
+      held_n_q <= rx_par_n;
+    end else if (retrain) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  a_rx_follows_answer :
+  assert property (@(posedge clk) disable iff (rst) decide |=> (par_rx_en == $past(decide_ack)));
+
+  a_rx_n_follows_answer :
+  assert property (@(posedge clk) disable iff (rst)
+      (decide && decide_ack) |=> (par_rx_n == $past(decide_n)));
+
+  a_rx_stable_in_retrain :
+  assert property (@(posedge clk) disable iff (rst)
+      (retrain && !retrain_entry && !decide) |=> $stable(par_rx_en));
 
   a_rx_n_active :
   assert property (@(posedge clk) disable iff (rst) (active && $past(
@@ -285,7 +355,7 @@ module lk_parity_chk (
 
   a_clear_entry_rx :
   assert property (@(posedge clk) disable iff (rst)
-      (retrain_entry && !rx_par_req && !partner_req_active_q) |=> !par_rx_en);
+      (retrain_entry && !rx_par_req && !partner_req_held_q) |=> !par_rx_en);
 
   // Receive beats follow the gearbox contract. A beat reported now was taken
   // in the previous cycle, whose raw status is the registered one here.
@@ -376,6 +446,16 @@ module lk_parity_chk (
   c_held :
   cover property (@(posedge clk) disable iff (rst) rx_par_req && active);
 
+  c_held_outside :
+  cover property (@(posedge clk) disable iff (rst) rx_par_req && !active && !retrain);
+
+  c_rx_refused :
+  cover property (@(posedge clk) disable iff (rst) $fell(par_rx_en) && retrain && $past(retrain));
+
+  c_request_off :
+  cover property (@(posedge clk) disable iff (rst)
+      req_fresh && retrain && issued_q && (par_tx_req_n == `LK_PAR_OFF));
+
   c_merged :
   cover property (@(posedge clk) disable iff (rst)
       rx_par_req && par_tx_valid && !par_tx_ready && (par_tx_opc != `LK_OPC_PAR_REQ));
@@ -401,6 +481,7 @@ bind lk_parity lk_parity_chk u_lk_parity_chk (
     .raw_state_sts(raw_state_sts),
     .raw_active(raw_active),
     .par_usable(par_usable),
+    .par_n(par_n),
     .par_tx_valid(par_tx_valid),
     .par_tx_ready(par_tx_ready),
     .par_tx_opc(par_tx_opc),
@@ -409,7 +490,9 @@ bind lk_parity lk_parity_chk u_lk_parity_chk (
     .rx_par_req(rx_par_req),
     .rx_par_ack(rx_par_ack),
     .rx_par_nak(rx_par_nak),
+    .rx_par_n(rx_par_n),
     .rx_par_tag(rx_par_tag),
+    .answer_pend(answer_pend_reg),
     .par_done(par_done),
     .par_timeout(par_timeout),
     .par_tx_en(par_tx_en),

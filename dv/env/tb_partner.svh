@@ -139,13 +139,14 @@ class tb_partner;
   // Parity per direction
   bit                par_req_sent;
   bit                par_answered;
-  int                par_held;        // requests that arrived while Active, answered in RETRAIN
+  int                par_held;        // requests that arrived outside RETRAIN, answered in RETRAIN
   bit [1:0]          par_held_code;
   bit [7:0]          par_held_tag;
   bit [7:0]          par_tag = 8'hFF; // number of the own request, advanced with each new one
   bit                restart_due;     // CAP_RESTART owed for the end of reset
   bit                par_acked;       // our request was acked
-  bit                par_rx_acked;    // we acked the partner's request
+  bit                par_rx_acked;    // our latest answer to the partner was an ack
+  bit                par_on;          // enable sampled on RETRAIN entry
   bit                par_tx_on;
   bit                par_rx_on;
   int                par_tx_n = 1;
@@ -406,7 +407,7 @@ class tb_partner;
       `LK_OPC_LM_REQ: if (!ignore_lm && state == `LK_ST_ACTIVE) rx_req[stack_id] = 1;
       `LK_OPC_LM_RSP: if (state == `LK_ST_ACTIVE) tx_open[stack_id] = 1;
       `LK_OPC_PAR_REQ: begin
-        if (!par_mute && raw_sts == `LK_ST_ACTIVE) begin
+        if (!par_mute && raw_sts != `LK_ST_RETRAIN) begin
           par_held++;
           par_held_code = msg[8:7];
           par_held_tag = msg[16:9];
@@ -416,7 +417,7 @@ class tb_partner;
         // Only an answer in RETRAIN with the outstanding request's number counts
         if (par_req_sent && !par_answered && raw_sts == `LK_ST_RETRAIN && msg[16:9] == par_tag) begin
           par_answered = 1;
-          par_acked = (opc == `LK_OPC_PAR_ACK);
+          par_acked = (opc == `LK_OPC_PAR_ACK) && par_on;
         end
       end
       default: ;
@@ -478,19 +479,20 @@ class tb_partner;
     return 1;
   endfunction
 
-  // Answer a parity request; only a request met in RETRAIN can be granted
+  // Answer a parity request in RETRAIN; the receive state follows the latest answer
   function void par_answer(bit [1:0] code, bit [7:0] tag);
     bit grant;
-    grant = par_enable && raw_sts == `LK_ST_RETRAIN;
+    grant = par_on && code != `LK_PAR_OFF;
     q_lm.push_back(sb_encode(grant ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK, 0, {46'b0, tag, 2'b00}));
-    if (grant) begin
-      par_rx_acked = 1;
-      par_rx_n_next = code_n(code);
-    end
+    par_rx_acked = grant;
+    if (grant) par_rx_n_next = code_n(code);
   endfunction
 
+  // Every retrain's request, with code 3 when the enable is clear
   function void par_request();
-    q_lm.push_back(sb_encode(`LK_OPC_PAR_REQ, 0, {46'b0, par_tag, (par_code == 2'd3) ? `LK_PAR_N4 : par_code}));
+    bit [1:0] code;
+    code = !par_on ? `LK_PAR_OFF : (par_code == 2'd3) ? `LK_PAR_N4 : par_code;
+    q_lm.push_back(sb_encode(`LK_OPC_PAR_REQ, 0, {46'b0, par_tag, code}));
   endfunction
 
   function int code_n(bit [1:0] code);
@@ -1126,7 +1128,6 @@ class tb_partner;
       par_req_sent = 0;
       par_acked = 0;
       par_rx_acked = 0;
-      for (; par_held > 0; par_held--) par_answer(par_held_code, par_held_tag);
     end
     if (raw_sts == `LK_ST_RETRAIN && prev_raw != `LK_ST_RETRAIN) begin
       par_req_sent = 0;
@@ -1134,8 +1135,10 @@ class tb_partner;
       par_acked = 0;
       par_wait_ticks = 0;
       par_rx_acked = 0;
-      for (; par_held > 0; par_held--) par_answer(par_held_code, par_held_tag);
-      if (par_enable && !par_no_request) begin
+      par_on = par_enable && !(cfg_valid && res.fmt == `LK_FMT_RAW);
+      if (par_held > 0) par_answer(par_held_code, par_held_tag);
+      par_held = 0;
+      if (!par_no_request) begin
         par_tag++;
         par_request();
         par_req_sent = 1;

@@ -117,7 +117,8 @@ class tb_sbmon;
   int         last_stall_edge[2];
   int         msgs[2];
   int         par_req_seen[2];
-  bit [1:0]   par_req;
+  bit [1:0]   par_req;            // the side's latest PAR_REQ asks for parity
+  bit [1:0]   par_asks;           // the same, kept through ACTIVE entry
   bit [1:0]   par_ack;
   bit [1:0]   par_nak;
   bit [1:0]   par_code[2];
@@ -232,8 +233,14 @@ class tb_sbmon;
       `LK_OPC_PAR_REQ: begin
         if (payload[55:10] != 0) tb_log::error(who, "PAR_REQ unused payload bits not zero");
         if (msg[`LK_SB_STACK]) tb_log::error(who, "PAR_REQ with the stack bit set");
+        // Answers to an earlier number no longer count
+        if (!par_num_known[side] || payload[9:2] != par_num[side]) begin
+          par_ack[1-side] = 1'b0;
+          par_nak[1-side] = 1'b0;
+        end
         check_request_number(side, payload[9:2]);
-        par_req[side] = 1'b1;
+        par_req[side] = payload[1:0] != `LK_PAR_OFF;
+        par_asks[side] = par_req[side];
         par_code[side] = payload[1:0];
         par_req_seen[side]++;
       end
@@ -243,8 +250,10 @@ class tb_sbmon;
 
         // An answer counts only for the requester's latest request
         if (!par_num_known[1-side] || payload[9:2] != par_num[1-side]) par_stale_answers[side]++;
-        else if (opc == `LK_OPC_PAR_ACK) par_ack[side] = 1'b1;
-        else par_nak[side] = 1'b1;
+        else if (opc == `LK_OPC_PAR_ACK) begin
+          par_ack[side] = 1'b1;
+          if (!par_asks[1-side]) tb_log::error(who, "PAR_ACK to a request that asks for no parity");
+        end else par_nak[side] = 1'b1;
         if (opc == `LK_OPC_PAR_ACK) par_ack_seen[side]++;
         else par_nak_seen[side]++;
       end
@@ -277,7 +286,8 @@ class tb_sbmon;
     par_retrains[side] = 0;
   endfunction
 
-  // Parity inserted by side on entering Active: its request was acked by the other side
+  // Parity inserted by side on entering Active: its latest request asked for parity and was
+  // acked by the other side
   function bit parity_on(int side);
     return par_req[side] && par_ack[1-side];
   endfunction

@@ -836,6 +836,12 @@ class test_stack_state extends test_traffic;
       end
       wait_status(0, 1, `LK_ST_LINKRESET, 3000);
       wait_status(1, 1, `LK_ST_LINKRESET, 3000);
+      // The retrain ends after the parity requests' round trip over the slow sideband
+      for (int n = 0; n < 1000 && env.phy.state != PHY_ACTIVE; n++) begin
+        expect_true(env.phy.state == PHY_RETRAIN || env.phy.state == PHY_RETRAIN_EXIT,
+                    "raw interface left RETRAIN for a state other than ACTIVE");
+        env.cycles(1);
+      end
       expect_true(env.phy.state == PHY_ACTIVE, "raw interface not Active with stack 0 streaming");
       env.cycles(3000);
       env.sbc[0].delay = 16;

@@ -1072,13 +1072,14 @@ class test_link extends test_traffic;
   // Reset one side for 12 cycles and read CE_LOG in the first cycle after. In step 0, bad
   // sideband messages, PAR_REQs, an ADV_CAP and random raw beats arrive while rst is high and
   // must leave no trace. The ADV_CAP, kept, would fail the next exchange, so step 0 comes last
-  // before the link is brought back. In step 1 a PAR_REQ arrives in the first cycle after reset and must be answered with
-  // PAR_NAK, because the raw interface is not in RETRAIN. In step 2 a message with bad parity
-  // arrives in that cycle and must be logged.
+  // before the link is brought back. In step 1 a PAR_REQ arrives in the first cycle after reset and must get no answer,
+  // because the raw interface is not in RETRAIN and a request waits there for the next RETRAIN. In step 2 a message with
+  // bad parity arrives in that cycle and must be logged.
   task automatic reset_with_messages(int s, int step);
     int start;
     int first;
     int naks_before;
+    int acks_before;
     tb_apb_op op;
     bit [31:0] value;
     bit [31:0] expected;
@@ -1086,6 +1087,7 @@ class test_link extends test_traffic;
     start = tb_log::cyc;
     first = start + 13;
     naks_before = env.sbmon.par_nak_seen[s];
+    acks_before = env.sbmon.par_ack_seen[s];
     par_req = sb_encode(`LK_OPC_PAR_REQ, 1'b0, 56'h1);
     tb_log::note(name, $sformatf("resetting %s alone for edges %0d to %0d, %s", side_name(s), start + 1, first - 1,
                                  (step == 0) ? "with sideband messages and raw beats during the reset" :
@@ -1120,9 +1122,10 @@ class test_link extends test_traffic;
                                  side_name(s), op.rdata, value, expected, env.sbmon.par_nak_seen[s] - naks_before));
     expect_true(value == expected, $sformatf("%s CE_LOG reads %h after the reset, expected %h", side_name(s), value,
                                              expected));
-    expect_true(env.sbmon.par_nak_seen[s] - naks_before == ((step == 1) ? 1 : 0),
-                $sformatf("%s sent %0d PAR_NAK after the reset, expected %0d", side_name(s),
-                          env.sbmon.par_nak_seen[s] - naks_before, (step == 1) ? 1 : 0));
+    expect_true(env.sbmon.par_nak_seen[s] - naks_before == 0 && env.sbmon.par_ack_seen[s] == acks_before,
+                $sformatf("%s sent %0d PAR_NAK and %0d PAR_ACK after the reset outside RETRAIN, expected none",
+                          side_name(s), env.sbmon.par_nak_seen[s] - naks_before,
+                          env.sbmon.par_ack_seen[s] - acks_before));
     if (value != 0) env.apb[s].write(REG_CE_LOG, value);
   endtask
 

@@ -50,14 +50,19 @@ class test_parity extends test_traffic;
     end else env.apb[s].write(REG_PARITY, {29'b0, code, enable});
   endtask
 
-  // A side requests when its enable is set, and the partner acks when its own enable is set
+  // Every side sends a request in each retrain, except a scripted partner told to send none.
+  // It asks for parity when its enable is set, and the partner acks when its own enable is set.
   function bit requests(int s);
-    return env.scfg[s].par_enable && !(env.use_partner[s] && env.partner[s].par_no_request);
+    return !(env.use_partner[s] && env.partner[s].par_no_request);
+  endfunction
+
+  function bit asks(int s);
+    return requests(s) && env.scfg[s].par_enable;
   endfunction
 
   function bit [1:0] derived_on();
     bit [1:0] on;
-    for (int d = 0; d < 2; d++) on[d] = requests(d) && env.scfg[1 - d].par_enable;
+    for (int d = 0; d < 2; d++) on[d] = asks(d) && env.scfg[1 - d].par_enable;
     return on;
   endfunction
 
@@ -82,24 +87,30 @@ class test_parity extends test_traffic;
     check_states();
   endtask
 
-  // One PAR_REQ per enabled side, answered by PAR_ACK or PAR_NAK from the enable of the other
+  // One PAR_REQ per side, with the N code when its enable is set and code 3 otherwise, answered
+  // by PAR_ACK when it asks for parity and the other side's enable is set, and PAR_NAK otherwise
   task automatic check_messages();
     for (int s = 0; s < 2; s++) begin
       int req;
       int ack;
       int nak;
+      bit [1:0] code;
+      bit grant;
       req = env.sbmon.par_req_seen[s] - req_before[s];
       ack = env.sbmon.par_ack_seen[1 - s] - ack_before[1 - s];
       nak = env.sbmon.par_nak_seen[1 - s] - nak_before[1 - s];
+      code = asks(s) ? parity_code_sent(env.scfg[s].par_code) : `LK_PAR_OFF;
+      grant = asks(s) && env.scfg[1 - s].par_enable;
       expect_true(req == requests(s), $sformatf("%s sent %0d PAR_REQ in the retrain, expected %0d", side_name(s),
                                                 req, requests(s)));
       if (requests(s) && req == 1) begin
-        expect_true(env.sbmon.par_code[s] == parity_code_sent(env.scfg[s].par_code),
-                    $sformatf("%s PAR_REQ carries N code %0d, PARITY holds %0d", side_name(s), env.sbmon.par_code[s],
+        expect_true(env.sbmon.par_code[s] == code,
+                    $sformatf("%s PAR_REQ carries N code %0d, expected %0d with PARITY enable %0d code %0d",
+                              side_name(s), env.sbmon.par_code[s], code, env.scfg[s].par_enable,
                               env.scfg[s].par_code));
-        expect_true(ack == env.scfg[1 - s].par_enable && nak == !env.scfg[1 - s].par_enable,
-                    $sformatf("%s answered %0d PAR_ACK and %0d PAR_NAK with its enable %0d", side_name(1 - s), ack,
-                              nak, env.scfg[1 - s].par_enable));
+        expect_true(ack == grant && nak == !grant,
+                    $sformatf("%s answered %0d PAR_ACK and %0d PAR_NAK, expected %s", side_name(1 - s), ack,
+                              nak, grant ? "PAR_ACK" : "PAR_NAK"));
       end
       if (!requests(s))
         expect_true(ack == 0 && nak == 0, $sformatf("%s answered a request that was not sent", side_name(1 - s)));

@@ -359,21 +359,31 @@ module tb_lk_parity;
   endfunction
 
   // Enter Retrain and check that par_done falls in time for the retrain exit
+  // Every retrain sends a request with the next number, whatever the enable.
   longint retrain_tick;
 
-  task automatic enter_retrain(bit own_en);
+  task automatic enter_retrain();
     // The unit first sees Retrain at the next edge, and a tick taken there is not counted
     raw_state_sts = `LK_ST_RETRAIN;
     retrain_tick  = tick_count + longint'(tick);
-    if (own_en) begin
-      cur_req_tag  = next_req_tag;
-      next_req_tag = next_req_tag + 1'b1;
-    end
-    for (int i = 0; i < DONE_FALL_CYCLES; i++) begin
-      step();
-      if (!own_en) check(par_done, "par_done low with parity disabled");
-    end
-    if (own_en) check(!par_done, "par_done still high in the third cycle of Retrain");
+    cur_req_tag   = next_req_tag;
+    next_req_tag  = next_req_tag + 1'b1;
+    step(DONE_FALL_CYCLES);
+    check(!par_done, "par_done still high in the third cycle of Retrain");
+  endtask
+
+  // Enter Retrain, see the own request leave and go back to Active without an answer
+  task automatic retrain_unanswered(string where);
+    logic [`LK_PAR_N_W-1:0] code;
+    bit found;
+    enter_retrain();
+    take_msg(`LK_OPC_PAR_REQ, code, found);
+    step(ANSWER_CYCLES);
+    check_states(1'b0, 1'b0, {where, ": in Retrain"});
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(4);
+    void'(count_msgs(`LK_OPC_PAR_REQ));
+    expect_no_msg(where);
   endtask
 
   // Take the own requests first to last of this retrain and check their ticks
@@ -456,10 +466,11 @@ module tb_lk_parity;
     bit rx_expect;
     bit timeout_expect;
     int timeouts_before;
+    logic [`LK_PAR_N_W-1:0] req_code;
 
     tx_expect = own_en && (answer == ANSWER_ACK);
-    rx_expect = own_en && (partner != PARTNER_NONE);
-    timeout_expect = own_en && (answer == ANSWER_NONE);
+    rx_expect = own_en && (partner != PARTNER_NONE) && (partner_code != `LK_PAR_OFF);
+    timeout_expect = answer == ANSWER_NONE;
     timeouts_before = timeouts_seen;
     par_en = own_en;
     par_n = own_code;
@@ -475,9 +486,9 @@ module tb_lk_parity;
       expect_no_msg({where, ": request held in Active"});
     end
 
-    enter_retrain(own_en);
+    enter_retrain();
     check(!par_tx_en, {where, ": par_tx_en still set in Retrain"});
-    check(par_rx_en == (partner == PARTNER_IN_ACTIVE && own_en), {
+    check(par_rx_en == (partner == PARTNER_IN_ACTIVE && rx_expect), {
           where, ": par_rx_en after Retrain entry"});
 
     if (partner == PARTNER_FIRST) begin
@@ -485,25 +496,25 @@ module tb_lk_parity;
       partner_send(`LK_OPC_PAR_REQ, partner_code);
     end
 
-    if (own_en) begin
-      take_requests(0, 0, sent_code(own_code), 24, where);
-      step($urandom_range(30));
-      check(!par_done, {where, ": par_done high before the answer"});
-    end
+    req_code = own_en ? sent_code(own_code) : `LK_PAR_OFF;
+    take_requests(0, 0, req_code, 24, where);
+    step($urandom_range(30));
+    check(!par_done, {where, ": par_done high before the answer"});
 
     if (partner == PARTNER_AFTER) partner_send(`LK_OPC_PAR_REQ, partner_code);
 
-    if (own_en && !timeout_expect) begin
+    // A partner may ack a request for no parity, which inserts nothing
+    if (!timeout_expect) begin
       partner_send((answer == ANSWER_ACK) ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK, 2'd0);
       wait_done(ANSWER_CYCLES);
-    end else if (timeout_expect) begin
-      take_requests(1, REQUESTS_MAX - 1, sent_code(own_code), 24, where);
+    end else begin
+      take_requests(1, REQUESTS_MAX - 1, req_code, 24, where);
       wait_timeout(timeouts_before, where);
       check(!par_done, {where, ": par_done high after the timeout"});
     end
 
     if (partner != PARTNER_NONE) begin
-      take_msg(own_en ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK, code, found);
+      take_msg(rx_expect ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK, code, found);
       if (found) begin
         check(taken_tag == partner_tag, $sformatf(
               "%s: answer carries number %0d, the request %0d", where, taken_tag, partner_tag));
@@ -588,7 +599,7 @@ module tb_lk_parity;
   task automatic quick_ack(string where);
     par_en = 1'b1;
     par_n  = `LK_PAR_N1;
-    enter_retrain(1'b1);
+    enter_retrain();
     take_requests(0, 0, `LK_PAR_N1, 24, where);
     partner_send(`LK_OPC_PAR_ACK, 2'd0);
     wait_done(ANSWER_CYCLES);
@@ -608,7 +619,7 @@ module tb_lk_parity;
     old_tag = cur_req_tag;
     par_en = 1'b1;
     par_n  = `LK_PAR_N2;
-    enter_retrain(1'b1);
+    enter_retrain();
     take_requests(0, 0, `LK_PAR_N2, 24, "stale, second retrain");
     check(cur_req_tag == old_tag + 1'b1, "stale: request number did not advance");
     errors_before = sb_errors;
@@ -634,14 +645,14 @@ module tb_lk_parity;
     $display("[%0d] case: the answer to a resend of an earlier retrain is dropped", cycle);
     par_en = 1'b1;
     par_n  = `LK_PAR_N1;
-    enter_retrain(1'b1);
+    enter_retrain();
     take_requests(0, 1, `LK_PAR_N1, 24, "resent, first retrain");
     old_tag = cur_req_tag;
     partner_send(`LK_OPC_PAR_NAK, 2'd0);
     wait_done(ANSWER_CYCLES);
     raw_state_sts = `LK_ST_ACTIVE;
     step(ANSWER_CYCLES);
-    enter_retrain(1'b1);
+    enter_retrain();
     take_requests(0, 0, `LK_PAR_N1, 24, "resent, second retrain");
     partner_send_tag(`LK_OPC_PAR_ACK, 2'd0, old_tag);
     step(ANSWER_CYCLES);
@@ -669,25 +680,31 @@ module tb_lk_parity;
     bit found;
     int prior;
 
-    $display("[%0d] case: enable off, no request and par_done high", cycle);
+    $display("[%0d] case: enable off, a request for no parity and its answer", cycle);
     raw_state_sts = `LK_ST_ACTIVE;
     step(4);
-    negotiate(1'b0, `LK_PAR_N1, ANSWER_NONE, PARTNER_NONE, `LK_PAR_N1, "enable off");
+    negotiate(1'b0, `LK_PAR_N1, ANSWER_NAK, PARTNER_NONE, `LK_PAR_N1, "enable off");
+    negotiate(1'b0, `LK_PAR_N2, ANSWER_ACK, PARTNER_NONE, `LK_PAR_N1, "enable off, acked");
+
+    $display("[%0d] case: enable off, unanswered request times out", cycle);
+    negotiate(1'b0, `LK_PAR_N1, ANSWER_NONE, PARTNER_NONE, `LK_PAR_N1, "enable off, no answer");
 
     $display("[%0d] case: request and ack, every N code, code 3 sent as 2", cycle);
     for (int n = 0; n < 4; n++) begin
       negotiate(1'b1, n[1:0], ANSWER_ACK, PARTNER_NONE, `LK_PAR_N1, $sformatf("ack N code %0d", n));
     end
 
-    $display("[%0d] case: raw format, enable set, no request and a partner request refused", cycle);
+    $display("[%0d] case: raw format, enable set, a request for no parity, partner refused", cycle);
     cfg_fmt = `LK_FMT_RAW;
     par_en = 1'b1;
     par_n = `LK_PAR_N1;
-    enter_retrain(1'b0);
-    step((RESEND_TICKS + 64) * TICK_DIV);
-    check(count_msgs(`LK_OPC_PAR_REQ) == 0, "raw format: PAR_REQ sent");
+    enter_retrain();
+    take_requests(0, 0, `LK_PAR_OFF, 24, "raw format");
     partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N1);
     take_msg(`LK_OPC_PAR_NAK, code, found, MSG_CYCLES);
+    partner_send(`LK_OPC_PAR_ACK, 2'd0);
+    wait_done(ANSWER_CYCLES);
+    step(ANSWER_CYCLES);
     check_states(1'b0, 1'b0, "raw format");
     expect_no_msg("raw format");
     raw_state_sts = `LK_ST_ACTIVE;
@@ -702,7 +719,7 @@ module tb_lk_parity;
     prior = timeouts_seen;
     par_en = 1'b1;
     par_n = 2'd3;
-    enter_retrain(1'b1);
+    enter_retrain();
     take_requests(0, REQUESTS_MAX - 1, 2'd2, 3, "cadence");
     check(timeouts_seen == prior, "cadence: timeout before the last resend");
     wait_timeout(prior, "cadence");
@@ -728,7 +745,7 @@ module tb_lk_parity;
     $display("[%0d] case: lost answer, resent request and its answer", cycle);
     par_en = 1'b1;
     par_n  = `LK_PAR_N4;
-    enter_retrain(1'b1);
+    enter_retrain();
     take_requests(0, 1, `LK_PAR_N4, 24, "lost answer");
     check(!par_done, "lost answer: par_done high without an answer");
     partner_send(`LK_OPC_PAR_ACK, 2'd0);
@@ -747,7 +764,7 @@ module tb_lk_parity;
     $display("[%0d] case: late answer to the first request, answer to the resend ignored", cycle);
     par_en = 1'b1;
     par_n  = `LK_PAR_N1;
-    enter_retrain(1'b1);
+    enter_retrain();
     take_requests(0, 1, `LK_PAR_N1, 24, "two answers");
     partner_send(`LK_OPC_PAR_NAK, 2'd0);
     wait_done(ANSWER_CYCLES);
@@ -767,11 +784,14 @@ module tb_lk_parity;
     step(ANSWER_CYCLES);
     check(par_done, "nak in Active: par_done low");
     par_en = 1'b0;
-    enter_retrain(1'b0);
-    partner_send(`LK_OPC_PAR_ACK, 2'd0);
+    enter_retrain();
+    partner_send_tag(`LK_OPC_PAR_ACK, 2'd0, cur_req_tag - 1'b1);
     step(ANSWER_CYCLES);
-    check_states(1'b0, 1'b0, "ack in Retrain without a request");
-    check(par_done, "ack without a request: par_done low");
+    check(!par_done, "ack to an earlier request: par_done high");
+    take_requests(0, 0, `LK_PAR_OFF, 24, "ack to a request for no parity");
+    partner_send(`LK_OPC_PAR_ACK, 2'd0);
+    wait_done(ANSWER_CYCLES);
+    check_states(1'b0, 1'b0, "ack to a request for no parity");
     raw_state_sts = `LK_ST_L1;
     step(2);
     partner_send(`LK_OPC_PAR_ACK, 2'd0);
@@ -781,30 +801,88 @@ module tb_lk_parity;
     step(ANSWER_CYCLES);
     expect_no_msg("answers without a request");
 
-    $display("[%0d] case: PAR_REQ in a state other than Active or Retrain gets PAR_NAK", cycle);
+    $display("[%0d] case: PAR_REQ outside Active and Retrain held until Retrain", cycle);
     par_en = 1'b1;
+    par_n  = `LK_PAR_N1;
     for (int s = 0; s < 6; s++) begin
+      string where;
+      where = $sformatf("PAR_REQ in state %h", other_state(s));
       raw_state_sts = other_state(s);
       step(2);
+      new_partner_request();
       partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N2);
-      take_msg(`LK_OPC_PAR_NAK, code, found);
       step(ANSWER_CYCLES);
-      check_states(1'b0, 1'b0, $sformatf("PAR_REQ in state %h", other_state(s)));
-      check(par_done, $sformatf("PAR_REQ in state %h: par_done low", other_state(s)));
-      expect_no_msg($sformatf("PAR_REQ in state %h", other_state(s)));
+      check_states(1'b0, 1'b0, where);
+      check(par_done, {where, ": par_done low"});
+      expect_no_msg(where);
+      enter_retrain();
+      check(par_rx_en && (par_rx_n == `LK_PAR_N2), {where, ": not acked on Retrain entry"});
+      take_msg(`LK_OPC_PAR_ACK, code, found);
+      if (found) check(taken_tag == partner_tag, {where, ": answer with another number"});
+      take_requests(0, 0, `LK_PAR_N1, 24, where);
+      partner_send(`LK_OPC_PAR_NAK, 2'd0);
+      wait_done(ANSWER_CYCLES);
+      step(ANSWER_CYCLES);
+      check_states(1'b0, 1'b1, {where, ": after Retrain"});
+      expect_no_msg({where, ": after Retrain"});
+      raw_state_sts = `LK_ST_ACTIVE;
+      step(4);
     end
-    raw_state_sts = `LK_ST_ACTIVE;
-    step(4);
 
     $display("[%0d] case: partner request, enable on and off", cycle);
     negotiate(1'b1, `LK_PAR_N1, ANSWER_ACK, PARTNER_FIRST, `LK_PAR_N4, "both directions");
-    negotiate(1'b0, `LK_PAR_N1, ANSWER_NONE, PARTNER_FIRST, `LK_PAR_N2, "own enable off");
-    negotiate(1'b1, `LK_PAR_N2, ANSWER_NAK, PARTNER_AFTER, 2'd3, "partner enable off");
+    negotiate(1'b0, `LK_PAR_N1, ANSWER_NAK, PARTNER_FIRST, `LK_PAR_N2, "own enable off");
+    negotiate(1'b1, `LK_PAR_N2, ANSWER_NAK, PARTNER_AFTER, `LK_PAR_OFF, "partner enable off");
 
     $display("[%0d] case: PAR_REQ in Active held and answered on Retrain entry", cycle);
     negotiate(1'b1, `LK_PAR_N1, ANSWER_ACK, PARTNER_FIRST, `LK_PAR_N1, "before the held request");
     negotiate(1'b1, `LK_PAR_N2, ANSWER_ACK, PARTNER_IN_ACTIVE, `LK_PAR_N4, "held, enable on");
-    negotiate(1'b0, `LK_PAR_N1, ANSWER_NONE, PARTNER_IN_ACTIVE, `LK_PAR_N2, "held, enable off");
+    negotiate(1'b0, `LK_PAR_N1, ANSWER_NAK, PARTNER_IN_ACTIVE, `LK_PAR_N2, "held, enable off");
+    negotiate(1'b1, `LK_PAR_N1, ANSWER_ACK, PARTNER_IN_ACTIVE, `LK_PAR_OFF, "held, no parity");
+
+    $display("[%0d] case: the receive state follows the latest answer", cycle);
+    par_en = 1'b1;
+    par_n  = `LK_PAR_N1;
+    new_partner_request();
+    partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N4);
+    step(10);
+    enter_retrain();
+    check(par_rx_en && (par_rx_n == `LK_PAR_N4), "latest answer: held request not acked");
+    take_msg(`LK_OPC_PAR_ACK, code, found);
+    new_partner_request();
+    partner_send(`LK_OPC_PAR_REQ, `LK_PAR_OFF);
+    take_msg(`LK_OPC_PAR_NAK, code, found);
+    check(!par_rx_en, "latest answer: a request for no parity left parity expected");
+    new_partner_request();
+    partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N2);
+    take_msg(`LK_OPC_PAR_ACK, code, found);
+    check(par_rx_en && (par_rx_n == `LK_PAR_N2), "latest answer: last request not acked");
+    take_requests(0, 0, `LK_PAR_N1, 24, "latest answer");
+    partner_send(`LK_OPC_PAR_NAK, 2'd0);
+    wait_done(ANSWER_CYCLES);
+    step(ANSWER_CYCLES);
+    check_states(1'b0, 1'b1, "latest answer");
+    expect_no_msg("latest answer");
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(4);
+
+    $display("[%0d] case: the enable sampled on Retrain entry answers the whole retrain", cycle);
+    par_en = 1'b1;
+    par_n  = `LK_PAR_N2;
+    enter_retrain();
+    par_en = 1'b0;
+    take_requests(0, 0, `LK_PAR_N2, 24, "sampled enable");
+    new_partner_request();
+    partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N1);
+    take_msg(`LK_OPC_PAR_ACK, code, found);
+    check(par_rx_en, "sampled enable: a write in Retrain changed the answer");
+    partner_send(`LK_OPC_PAR_ACK, 2'd0);
+    wait_done(ANSWER_CYCLES);
+    step(ANSWER_CYCLES);
+    check_states(1'b1, 1'b1, "sampled enable");
+    expect_no_msg("sampled enable");
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(4);
 
     $display("[%0d] case: held request answered with the enable at Retrain entry", cycle);
     par_en = 1'b0;
@@ -816,7 +894,7 @@ module tb_lk_parity;
     expect_no_msg("held with enable off");
     par_en = 1'b1;
     par_n  = `LK_PAR_N1;
-    enter_retrain(1'b1);
+    enter_retrain();
     take_msg(`LK_OPC_PAR_ACK, code, found);
     check(taken_tag == partner_tag, "held requests: the answer does not carry the last number");
     take_requests(0, 0, `LK_PAR_N1, 24, "held with enable off");
@@ -829,16 +907,26 @@ module tb_lk_parity;
     raw_state_sts = `LK_ST_ACTIVE;
     step(4);
 
-    $display("[%0d] case: held request and L1 instead of Retrain gets PAR_NAK", cycle);
+    $display("[%0d] case: request held through L1 and answered when the wake enters Retrain", cycle);
     par_en = 1'b1;
+    par_n  = `LK_PAR_N1;
+    new_partner_request();
     partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N1);
     step(10);
     expect_no_msg("held before L1");
     raw_state_sts = `LK_ST_L1;
-    take_msg(`LK_OPC_PAR_NAK, code, found);
     step(ANSWER_CYCLES);
-    check_states(1'b0, 1'b0, "held before L1");
-    expect_no_msg("held before L1");
+    check_states(1'b0, 1'b0, "held in L1");
+    expect_no_msg("held in L1");
+    enter_retrain();
+    take_msg(`LK_OPC_PAR_ACK, code, found);
+    if (found) check(taken_tag == partner_tag, "held through L1: answer with another number");
+    take_requests(0, 0, `LK_PAR_N1, 24, "held through L1");
+    partner_send(`LK_OPC_PAR_ACK, 2'd0);
+    wait_done(ANSWER_CYCLES);
+    step(ANSWER_CYCLES);
+    check_states(1'b1, 1'b1, "held through L1");
+    expect_no_msg("held through L1");
     raw_state_sts = `LK_ST_ACTIVE;
     step(4);
 
@@ -851,7 +939,7 @@ module tb_lk_parity;
       answer_opc = v[0] ? `LK_OPC_PAR_ACK : `LK_OPC_PAR_NAK;
       par_en = v[0];
       par_n = `LK_PAR_N1;
-      enter_retrain(v[0]);
+      enter_retrain();
       new_partner_request();
       step(20);
       ready_pct = 0;
@@ -903,18 +991,13 @@ module tb_lk_parity;
     end
     negotiate(1'b1, `LK_PAR_N2, ANSWER_ACK, PARTNER_AFTER, `LK_PAR_N1, "before a retrain");
     par_en = 1'b0;
-    leave_active(`LK_ST_RETRAIN, "entering Retrain from Active");
-    step(ANSWER_CYCLES);
-    check_states(1'b0, 1'b0, "in Retrain with enable off");
-    raw_state_sts = `LK_ST_ACTIVE;
-    step(4);
-    expect_no_msg("entering Retrain from Active");
+    retrain_unanswered("entering Retrain from Active");
 
     case_numbers();
 
     $display("[%0d] case: Retrain ends with the request outstanding", cycle);
     par_en = 1'b1;
-    enter_retrain(1'b1);
+    enter_retrain();
     take_msg(`LK_OPC_PAR_REQ, code, found);
     raw_state_sts = `LK_ST_LINKERROR;
     step(2);
@@ -937,13 +1020,10 @@ module tb_lk_parity;
       answer  = ($urandom_range(99) < 60) ? ANSWER_ACK : ANSWER_NAK;
       partner = partner_t'($urandom_range(3));
       if (r % 20 == 19) answer = ANSWER_NONE;
-      negotiate($urandom_range(3) != 0, 2'($urandom_range(3)), answer, partner, 2'($urandom_range(2
+      negotiate($urandom_range(3) != 0, 2'($urandom_range(3)), answer, partner, 2'($urandom_range(3
                 )), $sformatf("random round %0d", r));
       par_en = 1'b0;
-      leave_active(`LK_ST_RETRAIN, $sformatf("random round %0d: next Retrain", r));
-      raw_state_sts = `LK_ST_ACTIVE;
-      step(4);
-      expect_no_msg($sformatf("random round %0d", r));
+      retrain_unanswered($sformatf("random round %0d: next Retrain", r));
     end
     lm_noise  = 1'b0;
     ready_pct = 70;
@@ -1091,7 +1171,7 @@ module tb_lk_parity;
     logic [`LK_PAR_N_W-1:0] got;
     bit found;
     par_en = 1'b1;
-    enter_retrain(1'b1);
+    enter_retrain();
     partner_send(`LK_OPC_PAR_REQ, code);
     take_msg(`LK_OPC_PAR_REQ, got, found);
     partner_send(`LK_OPC_PAR_NAK, 2'd0);
@@ -1121,7 +1201,8 @@ module tb_lk_parity;
     drain_logs();
     check(log_latency != 0, "no log for a block with a bit 0 error");
 
-    for (int n = 0; n < 4; n++) begin
+    // A partner sends N codes 0 to 2, code 3 asks for no parity
+    for (int n = 0; n < 3; n++) begin
       int step_chunks;
       code = n[1:0];
       $display("[%0d] case: N code %0d, blocks at every allowed chunk, clean and with errors",
@@ -1160,10 +1241,12 @@ module tb_lk_parity;
       put_data(longint'($urandom_range(3000, 1)), -1, 10);
       drain_logs();
       par_en = 1'b0;
-      raw_state_sts = (r % 2 == 0) ? `LK_ST_RETRAIN : `LK_ST_L1;
-      step(3);
-      check_states(1'b0, 1'b0, "receive parity still open after leaving Active");
-      if (r % 2 == 1) begin
+      if (r % 2 == 0) begin
+        retrain_unanswered("leaving Active for Retrain");
+      end else begin
+        raw_state_sts = `LK_ST_L1;
+        step(3);
+        check_states(1'b0, 1'b0, "receive parity still open after leaving Active");
         raw_state_sts = `LK_ST_ACTIVE;
         step(3);
       end

@@ -33,29 +33,6 @@ answer released a few cycles before the retrain.
 `selftest_retrain_exit` shows that the exit check and the lag measurement fire on a scripted
 partner whose stack 1 reaches RETRAIN 16 cycles late.
 
-## A parity request that waits through a retrain is answered in the next one
-
-Test: `parity_stale_request 1`.
-
-Stimulus: standard 256B, both stacks down, so only parity messages cross the sideband. Every B to
-A sideband message takes 6000 cycles (3000 ticks), longer than the 2048-tick resend period. In a
-first retrain B has PARITY.enable set and A has not. B sends PAR_REQ number 0 and resends it
-after 2048 ticks. The first copy reaches A, A answers PAR_NAK, and the retrain ends. A's enable
-is then set and B's cleared, and a second retrain follows at once. A sends its own PAR_REQ, which
-B answers with PAR_NAK, and B sends none. B's resend (number 0) reaches A during this retrain.
-
-Expected: both sides agree on each direction after the second retrain. B has no request
-outstanding, so it does not insert parity, and A must not expect it (A's STATE bit 13 clear), so
-the traffic that follows is delivered without CRC or parity errors.
-
-Seen: A answers the late PAR_REQ with PAR_ACK number 0 and expects parity from B (A's STATE bit
-13 set, B's bit 12 clear). B drops the answer, which matches no request of its own. Once the
-stacks are up, A strips stream data as parity blocks, logs parity mismatches and CRC failures
-(CE_LOG reads 0x15) and sends NAKs until the replay count rolls over and a retrain renegotiates.
-The specification (Parity, Negotiation) numbers requests so that a requester drops a late answer,
-but it lets the answering side take a late request as a new one, so this outcome follows the
-specification as written. The stale answer cases `parity_stale_ack` and `parity_stale_nak` pass.
-
 ## A replay end held for credit is not reached in the Verilator build
 
 `retimer_parity_68b_replay_end 1` ends replays at chosen distances before a parity block against
@@ -72,6 +49,10 @@ PHY hold.
 These were reported against earlier versions of the RTL or the specification and no longer fail.
 The tests that found them stay in the list and passed in the last run.
 
+- A PAR_REQ resend that waited in the sideband through a retrain and was acked in the next one,
+  so that A expected parity that B did not insert (`parity_stale_request`). Every retrain now
+  sends a request, one that asks for no parity when the enable is clear, and the receiver
+  follows its latest answer.
 - The held advertisement's stall cadence (`case_capx_stall_cadence`,
   `case_capx_hold_release_late`, `case_capx_hold_self_timeout`, `case_capx_lost_stall_four`), the
   advertisement kept from a failed session (`case_capx_stale_advertisement`), the LinkError
