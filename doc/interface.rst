@@ -563,7 +563,8 @@ Opcode  Name         Payload
 0x02    FIN_CAP      Bits 23:0 the resolved capability word
 0x03    ADV_STALL    None. Restarts the partner's exchange timer
 0x04    FIN_STALL    None. Restarts the partner's exchange timer
-0x05    CAP_RESTART  None. The sender's reset has ended or its raw interface has entered RESET
+0x05    CAP_RESTART  None. The sender's reset has ended or its raw interface has entered RESET.
+                     Sent twice
 0x08    LM_REQ       Bits 3:0 the requested stack state
 0x09    LM_RSP       Bits 3:0 the granted stack state
 0x0A    LM_PMNAK     Bits 3:0 the refused power state
@@ -628,12 +629,15 @@ Sequence
    the partner's exchange has timed out by then. A replacing ADV_CAP starts the wait again. An
    ADV_CAP or FIN_CAP that the current step does not expect fails the exchange.
 
-   The adapter sends CAP_RESTART when its reset ends and whenever its raw interface enters RESET
-   from another state, and it sends its next ADV_CAP or FIN_CAP only after that CAP_RESTART. A
-   partner that resets and returns therefore announces itself before its new ADV_CAP, and the
-   first exchange after its return resolves on its new capabilities, however soon it returns. A
-   received CAP_RESTART drops a kept ADV_CAP and has no other effect. When a CAP_RESTART is lost
-   to a sideband error, only the other rules above drop the kept word.
+   The adapter sends CAP_RESTART twice, one right after the other, when its reset ends and
+   whenever its raw interface enters RESET from another state, and it sends its next ADV_CAP or
+   FIN_CAP only after both. A received CAP_RESTART drops a kept ADV_CAP and has no other effect,
+   so the second copy only matters when the first is lost. A partner that resets and returns
+   therefore announces itself before its new ADV_CAP even when one of the two messages is lost to
+   a sideband error, and the first exchange after its return resolves on its new capabilities,
+   however soon it returns. This relies on a CAP_RESTART reaching the partner before the link,
+   trained again, shows ACTIVE there, because a sideband message takes far less time than
+   training. When both copies are lost, only the other rules above drop the kept word.
 
    With CTRL.cap_hold set the adapter holds its ADV_CAP back and sends ADV_STALL every 2048
    ticks, the first 2048 ticks after the hold starts, until the bit is cleared. The period is a

@@ -14,6 +14,9 @@ const
   -- Rule the notes left open; false gives the literal reading
   HOLD_STOPS_TIMER : true;    -- the local timer stays at zero while the local word is held
 
+  -- CAP_RESTART messages sent when a reset ends; 1 gives the rule before the repeat
+  RESTART_COPIES : 2;
+
 type
   side_t : 0..1;
   word_n_t : 0..1023;
@@ -49,7 +52,7 @@ type
     stack1 : boolean;
   end;
 
-  msg_kind_t : enum { MSG_ADV, MSG_FIN, MSG_STALL };
+  msg_kind_t : enum { MSG_ADV, MSG_FIN, MSG_STALL, MSG_RESTART };
   msg_t : record
     kind : msg_kind_t;
     word : cap_t;       -- ADV only
@@ -88,10 +91,14 @@ type
     verdict : boolean;      -- UP: outcome of its own resolution, undefined outside P_ADV
     res : result_t;         -- undefined until resolved
     cause : cause_t;
+    restarts : 0..RESTART_COPIES;  -- CAP_RESTART copies still to send
   end;
 
 var
   deep : boolean;           -- deep scenario: every strap, hold, drops, few words
+  restart : boolean;        -- restart scenario: side 1 is reset once and returns with another word
+  reset_done : boolean;     -- side 1 has been reset
+  new_word : deep_n_t;      -- restart scenario: side 1's word after its reset
   drops : 0..MAX_DROPS;
   skew : 0..MAX_SKEW;       -- ticks since the first side entered ACTIVE alone
   link_error : boolean;     -- the PHY carries LinkError to both sides
@@ -324,7 +331,13 @@ begin
   return (ad[i].phase = P_ADV & !ad[i].hold & ch[i].n < CHAN_DEPTH) |
          (ad[i].pend & (ad[i].phase = P_WAIT_ADV | ad[i].phase = P_WAIT_DP)) |
          (ad[i].phase = P_FIN & ch[i].n < CHAN_DEPTH) |
+         (ad[i].restarts > 0 & ch[i].n < CHAN_DEPTH) |
          (link_error & ad[i].phase != P_FAIL);
+end;
+
+function restart_in_flight(i : side_t) : boolean;
+begin
+  return exists k : 0..CHAN_DEPTH-1 do k < ch[i].n & ch[i].q[k].kind = MSG_RESTART end;
 end;
 
 procedure init_side(i : side_t; n : word_n_t; dp : boolean; streaming : boolean;
@@ -338,6 +351,7 @@ begin
   ad[i].phase := P_IDLE;
   ad[i].pend := false;
   ad[i].cause := C_NONE;
+  ad[i].restarts := 0;
 end;
 
 procedure init_link();
@@ -355,6 +369,9 @@ end;
 ruleset n0 : wide_n_t; n1 : wide_n_t do
   startstate "wide"
     deep := false;
+    restart := false;
+    reset_done := false;
+    undefine new_word;
     init_link();
     init_side(0, n0, true, false, false);
     init_side(1, n1, false, false, false);
@@ -366,17 +383,52 @@ ruleset k0 : deep_n_t; k1 : deep_n_t; dp0 : boolean; dp1 : boolean; st0 : boolea
         st1 : boolean; h0 : boolean; h1 : boolean do
   startstate "deep"
     deep := true;
+    restart := false;
+    reset_done := false;
+    undefine new_word;
     init_link();
     init_side(0, deep_word(k0), dp0, st0, h0);
     init_side(1, deep_word(k1), dp1, st1, h1);
   end;
 end;
 
+-- Restart scenario: side 1 advertises while side 0 is still in RESET, so side 0 keeps the
+-- word. Side 1 is then reset and returns with another word, and side 0 enters ACTIVE only
+-- after side 1's CAP_RESTART messages have arrived or been lost, because a sideband message
+-- takes far less time than the training that brings the link back.
+ruleset k0 : deep_n_t; k1 : deep_n_t; k2 : deep_n_t; st : boolean do
+  startstate "restart"
+    deep := true;
+    restart := true;
+    reset_done := false;
+    new_word := k2;
+    init_link();
+    init_side(0, deep_word(k0), false, st, false);
+    init_side(1, deep_word(k1), true, st, false);
+  end;
+end;
+
+-- Side 1's reset: a new word, and the CAP_RESTART copies owed before its next advertisement
+rule "reset side 1"
+  restart & !reset_done & ad[1].phase != P_IDLE & ad[1].phase != P_FAIL & !link_error
+==>
+var dp : boolean;
+var streaming : boolean;
+begin
+  dp := ad[1].dp;
+  streaming := ad[1].streaming;
+  init_side(1, deep_word(new_word), dp, streaming, false);
+  ad[1].restarts := RESTART_COPIES;
+  reset_done := true;
+  skew := 0;
+end;
+
 ruleset i : side_t do
 
   -- Raw interface enters ACTIVE from RESET
   rule "start"
-    ad[i].phase = P_IDLE & !link_error
+    ad[i].phase = P_IDLE & !link_error & ad[i].restarts = 0 &
+    (restart & i = 0 -> reset_done & ad[1].restarts = 0 & !restart_in_flight(1))
   ==>
   begin
     ad[i].timer := 0;
@@ -387,6 +439,18 @@ ruleset i : side_t do
       ad[i].phase := P_WAIT_DP;
     end;
     begin_hold(i);
+  end;
+
+  rule "send CAP_RESTART"
+    ad[i].restarts > 0 & ch[i].n < CHAN_DEPTH
+  ==>
+  var m : msg_t;
+  begin
+    undefine m;
+    m.kind := MSG_RESTART;
+    m.age := 0;
+    push(i, m);
+    ad[i].restarts := ad[i].restarts - 1;
   end;
 
   rule "send ADV_CAP"
@@ -460,7 +524,8 @@ ruleset i : side_t do
         case MSG_ADV :
           assert ad[i].phase = P_IDLE | ad[i].phase = P_WAIT_ADV | ad[i].phase = P_WAIT_DP |
                  (ad[i].phase = P_ADV & (ad[i].dp | ad[i].streaming)) "unexpected ADV_CAP";
-          assert !ad[i].pend "second ADV_CAP";
+          -- A later ADV_CAP replaces a kept one
+          assert !ad[i].pend | (restart & ad[i].phase = P_IDLE) "second ADV_CAP";
           ad[i].pend := true;
           ad[i].pend_word := m.word;
         case MSG_FIN :
@@ -474,6 +539,12 @@ ruleset i : side_t do
           assert ad[i].phase != P_DONE "stall after the exchange ended";
           if running(ad[i]) then
             ad[i].timer := 0;
+          end;
+        case MSG_RESTART :
+          -- A kept ADV_CAP is dropped; a running exchange is not affected
+          if ad[i].phase = P_IDLE then
+            ad[i].pend := false;
+            undefine ad[i].pend_word;
           end;
       end;
     end;
