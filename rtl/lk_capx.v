@@ -95,6 +95,10 @@ module lk_capx (
 
   localparam FMT_BITS = 5;
 
+  // CAP_RESTART copies per restart, so that one lost copy still drops the partner's kept word
+  localparam RESTART_W = 2;
+  localparam [RESTART_W-1:0] RESTART_COPIES = 2'd2;
+
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
   reg [`LK_CAP_W-1:0] local_reg;
@@ -108,7 +112,7 @@ module lk_capx (
   reg [`LK_OPC_W-1:0] cap_tx_opc_reg;
   reg [`LK_CAP_W-1:0] cap_tx_word_reg;
   reg stall_tx_valid_reg;
-  reg restart_pend_reg;
+  reg [RESTART_W-1:0] restart_left_reg;
   reg [`LK_STATE_W-1:0] raw_sts_reg;
 
   // Resolved result, applied once DONE is reached
@@ -240,7 +244,8 @@ module lk_capx (
 
   // Decode exchange progress. Raw LinkError, or any state but ACTIVE, RETRAIN and RESET, ends
   // a running exchange quietly, so nothing more is sent for a session that cannot finish.
-  wire start = (state_reg == ST_IDLE) && raw_is_active && !cap_tx_valid_reg && !restart_pend_reg;
+  wire restart_pend = restart_left_reg != {RESTART_W{1'b0}};
+  wire start = (state_reg == ST_IDLE) && raw_is_active && !cap_tx_valid_reg && !restart_pend;
   wire running = (state_reg != ST_IDLE) && (state_reg != ST_DONE) && (state_reg != ST_FAIL);
   wire holding = ctrl_cap_hold &&
         (((state_reg == ST_ADV) && !cap_tx_valid_reg) || (state_reg == ST_WAIT_DP));
@@ -252,7 +257,7 @@ module lk_capx (
   wire keeping = (state_reg == ST_IDLE) && pend_reg && raw_is_reset;
   wire keep_expired = keeping && tick && (keep_age_reg == `LK_TIMEOUT_TICKS - 1'b1);
   wire restart_drop = rx_cap_restart && (state_reg == ST_IDLE);
-  wire restart_load = restart_pend_reg && !cap_tx_valid_reg;
+  wire restart_load = restart_pend && !cap_tx_valid_reg;
   wire evaluate = pend_reg && ((state_reg == ST_WAIT_ADV) || (state_reg == ST_WAIT_DP));
   wire cap_taken = cap_tx_valid_reg && cap_tx_ready;
   wire stall_taken = stall_tx_valid_reg && stall_tx_ready;
@@ -425,20 +430,20 @@ module lk_capx (
   end
 
   // Offer requests to the sideband engine until they are taken
-  // CAP_RESTART shares the capability request with ADV_CAP and FIN_CAP and goes ahead of both,
-  // so the partner always sees it before the next advertisement.
+  // Both CAP_RESTART copies share the capability request with ADV_CAP and FIN_CAP and go ahead
+  // of both, so the partner sees one before the next advertisement even if the other is lost.
   always @(posedge clk) begin
     if (rst) begin
       cap_tx_valid_reg   <= 1'b0;
       cap_tx_opc_reg     <= `LK_OPC_ADV_CAP;
       cap_tx_word_reg    <= {`LK_CAP_W{1'b0}};
       stall_tx_valid_reg <= 1'b0;
-      restart_pend_reg   <= 1'b1;
+      restart_left_reg   <= RESTART_COPIES;
     end else begin
       if (raw_reset_entry) begin
-        restart_pend_reg <= 1'b1;
+        restart_left_reg <= RESTART_COPIES;
       end else if (restart_load) begin
-        restart_pend_reg <= 1'b0;
+        restart_left_reg <= restart_left_reg - 1'b1;
       end
 
       if (cap_taken) begin

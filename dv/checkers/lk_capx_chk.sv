@@ -38,7 +38,7 @@ module lk_capx_chk (
     raw_reset_entry,
     rx_cap_restart,
     restart_drop,
-    restart_pend_reg
+    restart_pend
 );
   `include "lk_defs.vh"
 
@@ -79,7 +79,7 @@ module lk_capx_chk (
   input logic raw_reset_entry;
   input logic rx_cap_restart;
   input logic restart_drop;
-  input logic restart_pend_reg;
+  input logic restart_pend;
 
   logic [`LK_CAP_W+`LK_FMT_W+`LK_MUX_W+`LK_CREDIT_W+7:0] cfg_all;
 
@@ -253,10 +253,10 @@ module lk_capx_chk (
   // A restart is announced after reset and on every raw RESET entry, ahead of the next
   // capability message, and a received one drops the kept advertisement
   a_restart_after_reset :
-  assert property (@(posedge clk) rst |=> restart_pend_reg);
+  assert property (@(posedge clk) rst |=> restart_pend);
 
   a_restart_on_entry :
-  assert property (@(posedge clk) disable iff (rst) raw_reset_entry |=> restart_pend_reg);
+  assert property (@(posedge clk) disable iff (rst) raw_reset_entry |=> restart_pend);
 
   a_restart_word :
   assert property (@(posedge clk) disable iff (rst)
@@ -267,16 +267,39 @@ module lk_capx_chk (
       ($rose(
       cap_tx_valid
   ) && (cap_tx_opc != `LK_OPC_CAP_RESTART)) |-> !$past(
-      restart_pend_reg
+      restart_pend
   ));
 
   a_restart_offered :
   assert property (@(posedge clk) disable iff (rst)
-      (restart_pend_reg && !cap_tx_valid) |=>
+      (restart_pend && !cap_tx_valid) |=>
       (cap_tx_valid && (cap_tx_opc == `LK_OPC_CAP_RESTART)));
 
   a_restart_drop :
   assert property (@(posedge clk) disable iff (rst) restart_drop |=> !pend_reg);
+
+  // Two CAP_RESTART messages leave after reset and after every raw RESET entry before the next
+  // ADV_CAP or FIN_CAP
+  logic [1:0] restarts_owed_q;
+  logic cap_taken;
+
+  assign cap_taken = cap_tx_valid && cap_tx_ready;
+
+  always_ff @(posedge clk) begin
+    if (rst || raw_reset_entry) begin
+      restarts_owed_q <= 2'd2;
+    end else if (cap_taken && (cap_tx_opc == `LK_OPC_CAP_RESTART) && (restarts_owed_q != 2'd0)) begin
+      restarts_owed_q <= restarts_owed_q - 2'd1;
+    end
+  end
+
+  a_restart_twice :
+  assert property (@(posedge clk) disable iff (rst)
+      (cap_taken && (cap_tx_opc != `LK_OPC_CAP_RESTART)) |-> (restarts_owed_q == 2'd0));
+
+  c_restart_second :
+  cover property (@(posedge clk) disable iff (rst)
+      cap_taken && (cap_tx_opc == `LK_OPC_CAP_RESTART) && (restarts_owed_q == 2'd1));
 
   c_restart_drop :
   cover property (@(posedge clk) disable iff (rst) restart_drop && pend_reg);
@@ -324,5 +347,5 @@ bind lk_capx lk_capx_chk u_lk_capx_chk (
     .raw_reset_entry(raw_reset_entry),
     .rx_cap_restart(rx_cap_restart),
     .restart_drop(restart_drop),
-    .restart_pend_reg(restart_pend_reg)
+    .restart_pend(restart_pend)
 );

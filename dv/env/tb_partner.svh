@@ -1108,7 +1108,7 @@ class tb_partner;
 
     // Announce the end of reset and every RESET entry ahead of the next capability message
     if (restart_due || (raw_sts == `LK_ST_RESET && prev_raw != `LK_ST_RESET)) begin
-      q_cap.push_back(sb_encode(`LK_OPC_CAP_RESTART, 0, 56'b0));
+      repeat (2) q_cap.push_back(sb_encode(`LK_OPC_CAP_RESTART, 0, 56'b0));
       restart_due = 0;
     end
 

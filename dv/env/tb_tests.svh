@@ -952,12 +952,13 @@ class test_case extends test_traffic;
         int n;
         set_caps(env, 12'h3FE);
         env.scfg[1].cap_hold = 1'b1;
-        // B's message 0 is the CAP_RESTART that follows its reset, and message k its k-th stall
-        env.sbc[1].corrupt_indices.push_back(2);
+        // B's messages 0 and 1 are the two CAP_RESTART that follow its reset, and message k + 1
+        // its k-th stall
+        env.sbc[1].corrupt_indices.push_back(3);
         if (scenario == "lost_stall_four") begin
-          env.sbc[1].corrupt_indices.push_back(3);
           env.sbc[1].corrupt_indices.push_back(4);
           env.sbc[1].corrupt_indices.push_back(5);
+          env.sbc[1].corrupt_indices.push_back(6);
         end
         env.sbmon.expect_bad[1] = 1'b1;
         start_reset();

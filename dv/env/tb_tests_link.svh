@@ -1384,9 +1384,11 @@ endclass
 // so A keeps B's word. B is then reset, comes back with other capabilities, and A shows ACTIVE in
 // the cycle after B does, before B's new ADV_CAP reaches it. The first exchange after B's return
 // must resolve on B's new word, and neither side may log a failure or request LINKERROR in
-// between.
+// between. With lose_restart the first CAP_RESTART that B sends after its reset is corrupted, so
+// only the second one drops the kept word.
 class test_cap_fast_reset extends tb_test;
   bit         streaming;
+  bit         lose_restart;
   bit [11:0]  cap_a = 12'h3FE;
   bit [11:0]  cap_old = 12'h3FE;
   bit [11:0]  cap_new = 12'h122;
@@ -1398,10 +1400,12 @@ class test_cap_fast_reset extends tb_test;
   bit         b_returned;
   int         b_restart_edge = -1;
   int         b_adv_edge = -1;
+  int         b_restarts;
 
-  function new(tb_env env, string name, bit streaming);
+  function new(tb_env env, string name, bit streaming, bit lose_restart);
     super.new(env, name);
     this.streaming = streaming;
+    this.lose_restart = lose_restart;
   endfunction
 
   // Watch A's sideband input while A shows RESET, and every LINKERROR request
@@ -1420,6 +1424,7 @@ class test_cap_fast_reset extends tb_test;
       if (env.phy.state == PHY_LINKERROR) linkerror_cycles++;
       if (b_returned && env.sbc[1].obs_valid) begin
         if (env.sbc[1].obs_msg[`LK_SB_OPC] == `LK_OPC_CAP_RESTART && b_restart_edge < 0) b_restart_edge = tb_log::cyc;
+        if (env.sbc[1].obs_msg[`LK_SB_OPC] == `LK_OPC_CAP_RESTART && b_adv_edge < 0) b_restarts++;
         if (env.sbc[1].obs_msg[`LK_SB_OPC] == `LK_OPC_ADV_CAP && b_adv_edge < 0) b_adv_edge = tb_log::cyc;
       end
     end
@@ -1481,6 +1486,11 @@ class test_cap_fast_reset extends tb_test;
     tb_log::note(name, $sformatf("resetting B, which returns with CAP_EN %h", cap_new));
     reset_tick = env.ticks;
     env.phy.link_go = 1'b0;
+    if (lose_restart) begin
+      env.sbc[1].corrupt_opc = `LK_OPC_CAP_RESTART;
+      env.sbc[1].corrupt_opc_en = 1'b1;
+      env.sbc[1].corrupt_bit = 20;
+    end
     env.reset_side(1, 8);
     b_returned = 1'b1;
     env.cycles(12);
@@ -1522,6 +1532,15 @@ class test_cap_fast_reset extends tb_test;
                                  b_restart_edge, b_adv_edge));
     expect_true(b_restart_edge >= 0 && b_restart_edge < b_adv_edge,
                 "B did not send CAP_RESTART after its reset and ahead of its new ADV_CAP");
+    expect_true(b_restarts == 2, $sformatf("B sent %0d CAP_RESTART after its reset and ahead of its new ADV_CAP, expected 2",
+                                           b_restarts));
+    if (lose_restart) begin
+      expect_true(env.sbc[1].corrupted == 1, $sformatf("%0d of B's messages corrupted, the case needs its first CAP_RESTART",
+                                                       env.sbc[1].corrupted));
+      log_bit_expect(0, REG_CE_LOG, `LK_CE_SB, 1'b1, "sideband error log for the lost CAP_RESTART");
+    end else begin
+      log_bit_expect(0, REG_CE_LOG, `LK_CE_SB, 1'b0, "sideband error log");
+    end
 
     // Traffic in the new configuration
     env.start_traffic(0, 0, 300, 60);
@@ -1551,9 +1570,11 @@ function automatic tb_test make_link_test(tb_env env, string name);
       if (name == "retimer_retrain_in_flight") t.channel_latency = 24;
       return t;
     end
-    "cap_partner_fast_reset", "cap_partner_fast_reset_streaming": begin
+    "cap_partner_fast_reset", "cap_partner_fast_reset_streaming", "cap_partner_lost_restart",
+    "cap_partner_lost_restart_streaming": begin
       test_cap_fast_reset t;
-      t = new(env, name, name == "cap_partner_fast_reset_streaming");
+      t = new(env, name, name.substr(name.len() - 9, name.len() - 1) == "streaming",
+              name.substr(0, 15) == "cap_partner_lost");
       return t;
     end
     "selftest_active_invariant": begin

@@ -1193,7 +1193,7 @@ module tb_ctl;
         x_cap_valid[0] || x_cap_valid[1] || x_stall_valid[0] || x_stall_valid[1] ||
         g_side[0].u_sb.cap_buf_valid_reg || g_side[1].u_sb.cap_buf_valid_reg ||
         g_side[0].u_sb.stall_buf_valid_reg || g_side[1].u_sb.stall_buf_valid_reg ||
-        g_side[0].u_capx.restart_pend_reg || g_side[1].u_capx.restart_pend_reg;
+        g_side[0].u_capx.restart_pend || g_side[1].u_capx.restart_pend;
   endfunction
 
   task automatic x_drain();
@@ -1596,10 +1596,12 @@ module tb_ctl;
   // Partner restarts while this side's raw interface is still in RESET
   // Side 1 advertises while side 0 is held in RESET, so side 0 keeps that word. Side 1 is then
   // reset alone, comes back with other capabilities after a few hundred ticks, and both raw
-  // interfaces enter ACTIVE in the same cycle. The exchange must resolve on the new word.
+  // interfaces enter ACTIVE in the same cycle. The exchange must resolve on the new word, also
+  // when the first of side 1's two CAP_RESTART messages is lost (lost = 1).
   task automatic x_partner_restart(bit streaming, logic [11:0] old_en, logic [11:0] new_en,
-                                   string what);
+                                   int lost, string what);
     longint stop;
+    int restarts;
     x_reset_link();
     x_config(0, 12'h3FE, 1'b0, streaming, 1'b1);
     x_config(1, old_en, !streaming, streaming, 1'b1);
@@ -1613,12 +1615,27 @@ module tb_ctl;
     x_raw[1] <= `LK_ST_RESET;
     cycles(6);
     x_config(1, new_en, !streaming, streaming, 1'b1);
+    x_corrupt_opc[1]  = `LK_OPC_CAP_RESTART;
+    x_corrupt_left[1] = lost;
     x_side_rst[1] <= 1'b0;
     cycles(300 * TICK_DIV);
+    check(x_corrupt_left[1] == 0, $sformatf("%s: %0d CAP_RESTART left to corrupt", what,
+                                            x_corrupt_left[1]));
+    check(x_ce_count[0] == lost, $sformatf("%s: side 0 logged %0d sideband errors, expected %0d",
+                                           what, x_ce_count[0], lost));
+    restarts = 0;
+    for (int i = x_first_opc(1, `LK_OPC_ADV_CAP) + 1; i < x_sent_opc[1].size(); i++) begin
+      if (x_sent_opc[1][i] == `LK_OPC_CAP_RESTART) restarts++;
+    end
+    check(restarts == 2, $sformatf("%s: side 1 sent %0d CAP_RESTART after its reset, expected 2",
+                                   what, restarts));
+    if (lost > 1) begin
+      // With both copies lost only the other rules drop the kept word
+      check(g_side[0].u_capx.pend_reg, $sformatf("%s: kept advertisement dropped", what));
+      return;
+    end
     check(!g_side[0].u_capx.pend_reg, $sformatf("%s: kept advertisement survived the restart",
                                                  what));
-    check(x_first_opc(1, `LK_OPC_CAP_RESTART) > x_first_opc(1, `LK_OPC_ADV_CAP), $sformatf(
-          "%s: side 1 sent no CAP_RESTART after its reset", what));
     x_sent_opc[1].delete();
     for (int s = 0; s < 2; s++) begin
       x_done[s] = 1'b0;
@@ -1630,7 +1647,8 @@ module tb_ctl;
     x_start_tick[1] = x_ticks[1];
     x_wait_end(4000);
     x_expect_result(12'h3FE, new_en, what);
-    check(x_ce_count[0] == 0, $sformatf("%s: side 0 logged a sideband error", what));
+    check(x_ce_count[0] == lost, $sformatf("%s: side 0 logged %0d sideband errors", what,
+                                           x_ce_count[0]));
   endtask
 
   task automatic test_capx_restart();
@@ -1645,8 +1663,8 @@ module tb_ctl;
     cycles(3);
     x_side_rst[0] <= 1'b0;
     x_drain();
-    check(x_sent_opc[0].size() == 1 && x_sent_opc[0][0] == `LK_OPC_CAP_RESTART,
-          "no single CAP_RESTART after reset");
+    check(x_sent_opc[0].size() == 2 && x_sent_opc[0][0] == `LK_OPC_CAP_RESTART &&
+              x_sent_opc[0][1] == `LK_OPC_CAP_RESTART, "not two CAP_RESTART after reset");
     check(x_sent_opc[1].size() == 0, "a side not in reset sent a message");
     x_start(0, 5);
     x_wait_end(4000);
@@ -1661,14 +1679,20 @@ module tb_ctl;
     cycles(4);
     x_drain();
     for (int s = 0; s < 2; s++) begin
-      check(x_sent_opc[s].size() == 1 && x_sent_opc[s][0] == `LK_OPC_CAP_RESTART, $sformatf(
-            "side %0d: no single CAP_RESTART on raw RESET entry", s));
+      check(x_sent_opc[s].size() == 2 && x_sent_opc[s][0] == `LK_OPC_CAP_RESTART &&
+                x_sent_opc[s][1] == `LK_OPC_CAP_RESTART, $sformatf(
+            "side %0d: not two CAP_RESTART on raw RESET entry", s));
     end
 
     $display("exchange: partner resets and returns with other capabilities, DP and UP");
-    x_partner_restart(1'b0, 12'h3FE, 12'h17E, "restart, DP partner");
+    x_partner_restart(1'b0, 12'h3FE, 12'h17E, 0, "restart, DP partner");
     $display("exchange: partner resets and returns with other capabilities, streaming");
-    x_partner_restart(1'b1, 12'h3FE, 12'h1FE, "restart, streaming partner");
+    x_partner_restart(1'b1, 12'h3FE, 12'h1FE, 0, "restart, streaming partner");
+    $display("exchange: partner restarts and its first CAP_RESTART is lost");
+    x_partner_restart(1'b0, 12'h3FE, 12'h17E, 1, "restart, DP partner, one CAP_RESTART lost");
+    x_partner_restart(1'b1, 12'h3FE, 12'h1FE, 1, "restart, streaming, one CAP_RESTART lost");
+    $display("exchange: partner restarts and both CAP_RESTART copies are lost");
+    x_partner_restart(1'b0, 12'h3FE, 12'h17E, 2, "restart, both CAP_RESTART lost");
 
     $display("exchange: CAP_RESTART during a running exchange changes nothing");
     x_reset_link();
