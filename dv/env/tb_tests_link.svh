@@ -1072,13 +1072,14 @@ class test_link extends test_traffic;
   // Reset one side for 12 cycles and read CE_LOG in the first cycle after. In step 0, bad
   // sideband messages, PAR_REQs, an ADV_CAP and random raw beats arrive while rst is high and
   // must leave no trace. The ADV_CAP, kept, would fail the next exchange, so step 0 comes last
-  // before the link is brought back. In step 1 a PAR_REQ arrives in the first cycle after reset and must be answered with
-  // PAR_NAK, because the raw interface is not in RETRAIN. In step 2 a message with bad parity
-  // arrives in that cycle and must be logged.
+  // before the link is brought back. In step 1 a PAR_REQ arrives in the first cycle after reset and must get no answer,
+  // because the raw interface is not in RETRAIN and a request waits there for the next RETRAIN. In step 2 a message with
+  // bad parity arrives in that cycle and must be logged.
   task automatic reset_with_messages(int s, int step);
     int start;
     int first;
     int naks_before;
+    int acks_before;
     tb_apb_op op;
     bit [31:0] value;
     bit [31:0] expected;
@@ -1086,6 +1087,7 @@ class test_link extends test_traffic;
     start = tb_log::cyc;
     first = start + 13;
     naks_before = env.sbmon.par_nak_seen[s];
+    acks_before = env.sbmon.par_ack_seen[s];
     par_req = sb_encode(`LK_OPC_PAR_REQ, 1'b0, 56'h1);
     tb_log::note(name, $sformatf("resetting %s alone for edges %0d to %0d, %s", side_name(s), start + 1, first - 1,
                                  (step == 0) ? "with sideband messages and raw beats during the reset" :
@@ -1120,9 +1122,10 @@ class test_link extends test_traffic;
                                  side_name(s), op.rdata, value, expected, env.sbmon.par_nak_seen[s] - naks_before));
     expect_true(value == expected, $sformatf("%s CE_LOG reads %h after the reset, expected %h", side_name(s), value,
                                              expected));
-    expect_true(env.sbmon.par_nak_seen[s] - naks_before == ((step == 1) ? 1 : 0),
-                $sformatf("%s sent %0d PAR_NAK after the reset, expected %0d", side_name(s),
-                          env.sbmon.par_nak_seen[s] - naks_before, (step == 1) ? 1 : 0));
+    expect_true(env.sbmon.par_nak_seen[s] - naks_before == 0 && env.sbmon.par_ack_seen[s] == acks_before,
+                $sformatf("%s sent %0d PAR_NAK and %0d PAR_ACK after the reset outside RETRAIN, expected none",
+                          side_name(s), env.sbmon.par_nak_seen[s] - naks_before,
+                          env.sbmon.par_ack_seen[s] - acks_before));
     if (value != 0) env.apb[s].write(REG_CE_LOG, value);
   endtask
 
@@ -1381,9 +1384,11 @@ endclass
 // so A keeps B's word. B is then reset, comes back with other capabilities, and A shows ACTIVE in
 // the cycle after B does, before B's new ADV_CAP reaches it. The first exchange after B's return
 // must resolve on B's new word, and neither side may log a failure or request LINKERROR in
-// between.
+// between. With lose_restart the first CAP_RESTART that B sends after its reset is corrupted, so
+// only the second one drops the kept word.
 class test_cap_fast_reset extends tb_test;
   bit         streaming;
+  bit         lose_restart;
   bit [11:0]  cap_a = 12'h3FE;
   bit [11:0]  cap_old = 12'h3FE;
   bit [11:0]  cap_new = 12'h122;
@@ -1395,10 +1400,12 @@ class test_cap_fast_reset extends tb_test;
   bit         b_returned;
   int         b_restart_edge = -1;
   int         b_adv_edge = -1;
+  int         b_restarts;
 
-  function new(tb_env env, string name, bit streaming);
+  function new(tb_env env, string name, bit streaming, bit lose_restart);
     super.new(env, name);
     this.streaming = streaming;
+    this.lose_restart = lose_restart;
   endfunction
 
   // Watch A's sideband input while A shows RESET, and every LINKERROR request
@@ -1417,6 +1424,7 @@ class test_cap_fast_reset extends tb_test;
       if (env.phy.state == PHY_LINKERROR) linkerror_cycles++;
       if (b_returned && env.sbc[1].obs_valid) begin
         if (env.sbc[1].obs_msg[`LK_SB_OPC] == `LK_OPC_CAP_RESTART && b_restart_edge < 0) b_restart_edge = tb_log::cyc;
+        if (env.sbc[1].obs_msg[`LK_SB_OPC] == `LK_OPC_CAP_RESTART && b_adv_edge < 0) b_restarts++;
         if (env.sbc[1].obs_msg[`LK_SB_OPC] == `LK_OPC_ADV_CAP && b_adv_edge < 0) b_adv_edge = tb_log::cyc;
       end
     end
@@ -1478,6 +1486,11 @@ class test_cap_fast_reset extends tb_test;
     tb_log::note(name, $sformatf("resetting B, which returns with CAP_EN %h", cap_new));
     reset_tick = env.ticks;
     env.phy.link_go = 1'b0;
+    if (lose_restart) begin
+      env.sbc[1].corrupt_opc = `LK_OPC_CAP_RESTART;
+      env.sbc[1].corrupt_opc_en = 1'b1;
+      env.sbc[1].corrupt_bit = 20;
+    end
     env.reset_side(1, 8);
     b_returned = 1'b1;
     env.cycles(12);
@@ -1519,6 +1532,15 @@ class test_cap_fast_reset extends tb_test;
                                  b_restart_edge, b_adv_edge));
     expect_true(b_restart_edge >= 0 && b_restart_edge < b_adv_edge,
                 "B did not send CAP_RESTART after its reset and ahead of its new ADV_CAP");
+    expect_true(b_restarts == 2, $sformatf("B sent %0d CAP_RESTART after its reset and ahead of its new ADV_CAP, expected 2",
+                                           b_restarts));
+    if (lose_restart) begin
+      expect_true(env.sbc[1].corrupted == 1, $sformatf("%0d of B's messages corrupted, the case needs its first CAP_RESTART",
+                                                       env.sbc[1].corrupted));
+      log_bit_expect(0, REG_CE_LOG, `LK_CE_SB, 1'b1, "sideband error log for the lost CAP_RESTART");
+    end else begin
+      log_bit_expect(0, REG_CE_LOG, `LK_CE_SB, 1'b0, "sideband error log");
+    end
 
     // Traffic in the new configuration
     env.start_traffic(0, 0, 300, 60);
@@ -1548,9 +1570,11 @@ function automatic tb_test make_link_test(tb_env env, string name);
       if (name == "retimer_retrain_in_flight") t.channel_latency = 24;
       return t;
     end
-    "cap_partner_fast_reset", "cap_partner_fast_reset_streaming": begin
+    "cap_partner_fast_reset", "cap_partner_fast_reset_streaming", "cap_partner_lost_restart",
+    "cap_partner_lost_restart_streaming": begin
       test_cap_fast_reset t;
-      t = new(env, name, name == "cap_partner_fast_reset_streaming");
+      t = new(env, name, name.substr(name.len() - 9, name.len() - 1) == "streaming",
+              name.substr(0, 15) == "cap_partner_lost");
       return t;
     end
     "selftest_active_invariant": begin
