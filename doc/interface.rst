@@ -497,8 +497,9 @@ Negotiation
    the next one.
 
    The partner answers with PAR_ACK when the request asks for parity, its own sampled enable is
-   set and its format is not raw, and with PAR_NAK otherwise. The answer carries the request number of the PAR_REQ that
-   it answers. A direction inserts parity only after its request was acked. A receiver follows
+   set and its format is not raw, and with PAR_NAK otherwise. The answer carries the request
+   number of the PAR_REQ that it answers. A direction inserts parity only after a request that
+   asks for parity was acked. A receiver follows
    its latest answer in the retrain: after a PAR_ACK it expects parity with the N of the request
    it acked, and after a PAR_NAK it expects none. The requester sends PAR_REQ again every 2048
    ticks until it gets an answer, because a lost answer would leave the two sides disagreeing.
@@ -517,19 +518,27 @@ Negotiation
    An adapter answers PAR_REQ only in RETRAIN. One that arrives in any other state (the
    partner's PHY entered RETRAIN first, from ACTIVE or from a power state) is held and answered in
    the first cycle of the next RETRAIN. When more than one arrives outside RETRAIN, the last one
-   is held. A PAR_REQ that arrives while this adapter's answer to an earlier one has not yet been
+   is held. A held PAR_REQ is dropped, and one that arrives is not held, while the raw interface
+   is in RESET, and a held one is also dropped when CAP_RESTART arrives, because its sender has
+   been reset since. A request dropped in error costs at most one resend. A PAR_REQ that arrives while this adapter's answer to an earlier one has not yet been
    sent can go without an answer of its own, because the requester's next resend gets one.
 
    Parity states clear when the raw interface enters RETRAIN and whenever it is in a state other
    than ACTIVE or RETRAIN, so each retrain negotiates them again. STATE bits 12 and 13 show the
-   states. Because L1 and L2 clear the states, a link that wakes from a power state runs without
-   parity until the next retrain.
+   states. Because L1 and L2 clear the states, a link that goes from a power state back to
+   ACTIVE without passing through RETRAIN runs without parity until its next retrain.
 
 Agreement of the two sides
    The rules above make the two sides agree on each direction at every ACTIVE entry, whatever
-   the sideband delays or loses, provided that the sideband keeps the order of each direction
-   (see `Sideband messages`_) and the PHY leaves RETRAIN for ACTIVE only after both adapters
-   have requested ACTIVE.
+   the sideband delays or loses, provided that the link gives three properties:
+
+   * The sideband keeps the order of each direction (see `Sideband messages`_).
+   * The PHY leaves RETRAIN for ACTIVE only after both adapters have requested ACTIVE.
+   * Once one side's raw interface has left RETRAIN, neither side's enters RETRAIN again before
+     the other side's has left it too, so the RETRAIN periods of the two sides pair up.
+
+   Without the third, a side that sees one long RETRAIN while the other sees two sends no second
+   request, and its transmit state from the first period outlives the other side's clear.
 
    In a retrain an adapter sends copies of its current request only, and every copy of an
    earlier request left before them, so the partner's last answer before ACTIVE is an answer to
@@ -539,8 +548,8 @@ Agreement of the two sides
    clear, because otherwise a late request could be the last one that the partner answers.
 
    Numbers repeat after 256 requests and start again at 0 after a reset. A message that waits in
-   the sideband through 256 retrains, or through its sender's reset, can carry the number of a
-   current request, and the two sides can then disagree until the next retrain.
+   the sideband through 256 retrains, or through the reset of either adapter, can carry the
+   number of a current request, and the two sides can then disagree until the next retrain.
 
 Sideband messages
 -----------------
@@ -631,8 +640,8 @@ Sequence
 
    The adapter sends CAP_RESTART twice, one right after the other, when its reset ends and
    whenever its raw interface enters RESET from another state, and it sends its next ADV_CAP or
-   FIN_CAP only after both. A received CAP_RESTART drops a kept ADV_CAP and has no other effect,
-   so the second copy only matters when the first is lost. A partner that resets and returns
+   FIN_CAP only after both. A received CAP_RESTART drops a kept ADV_CAP and a held PAR_REQ (see
+   `Parity`_) and has no other effect, so the second copy only matters when the first is lost. A partner that resets and returns
    therefore announces itself before its new ADV_CAP even when one of the two messages is lost to
    a sideband error, and the first exchange after its return resolves on its new capabilities,
    however soon it returns. This relies on a CAP_RESTART reaching the partner before the link,

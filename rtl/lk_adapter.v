@@ -337,6 +337,7 @@ module lk_adapter (
       .rx_par_nak        (rx_par_nak),
       .rx_par_n          (rx_par_n),
       .rx_par_tag        (rx_par_tag),
+      .rx_cap_restart    (rx_cap_restart),
       .par_done          (par_done),
       .par_timeout       (par_timeout),
       .par_tx_en         (par_tx_en),

@@ -19,6 +19,7 @@ module lk_parity (
     rx_par_nak,
     rx_par_n,
     rx_par_tag,
+    rx_cap_restart,
     par_done,
     par_timeout,
     par_tx_en,
@@ -76,6 +77,7 @@ module lk_parity (
   input wire rx_par_nak;
   input wire [`LK_PAR_N_W-1:0] rx_par_n;
   input wire [`LK_PAR_TAG_W-1:0] rx_par_tag;
+  input wire rx_cap_restart;
 
   // Negotiated state
   output wire par_done;
@@ -125,6 +127,7 @@ module lk_parity (
   // Raw interface decode
   wire raw_is_active = raw_state_sts == `LK_ST_ACTIVE;
   wire raw_is_retrain = raw_state_sts == `LK_ST_RETRAIN;
+  wire raw_is_reset = raw_state_sts == `LK_ST_RESET;
 
   reg was_retrain_reg;
 
@@ -189,8 +192,11 @@ module lk_parity (
   // Partner request, answered only in Retrain and held until then
   // The enable sampled in the first Retrain cycle answers every copy of a request alike.
   wire req_arrives = rx_par_req && raw_is_retrain && !answer_waiting;
-  wire req_hold = rx_par_req && !raw_is_retrain && !answer_waiting;
+  wire req_hold = rx_par_req && !raw_is_retrain && !raw_is_reset && !answer_waiting;
   wire held_release = held_reg && raw_is_retrain;
+
+  // A partner reset voids a held request, and the partner will request again
+  wire held_drop = raw_is_reset || rx_cap_restart;
   wire answer_decide = held_release || req_arrives;
   wire usable_sampled = req_issued_reg ? req_on_reg : par_usable;
   wire [`LK_PAR_N_W-1:0] answer_n = req_arrives ? rx_par_n : held_n_reg;
@@ -286,7 +292,7 @@ module lk_parity (
         held_reg     <= 1'b1;
         held_n_reg   <= rx_par_n;
         held_tag_reg <= rx_par_tag;
-      end else if (held_release) begin
+      end else if (held_release || held_drop) begin
         held_reg <= 1'b0;
       end
     end
