@@ -264,3 +264,45 @@ path. The rows marked U are what it found.
      - timing
      - Not fixed in the units. The model assumes that the adapter's top-level clock tree balances insertion delay across units, and the layout table reports each unit's clock latency so that the balance is known. The assumption is a known issue.
      - ``make pnr``, latency columns of the layout table.
+
+Parity negotiation in every retrain
+-----------------------------------
+
+A PAR_REQ resend that waited in the sideband through a retrain was acked in the next one, so the
+answering side expected parity that the requester did not insert (``parity_stale_request``). The
+rule changed so that every retrain sends exactly one request, one that asks for no parity when
+the enable is clear, and the receive state follows the latest answer. The changed rule was read by
+a reader who had no part in it, after its first RTL was written, working delayed and lost
+messages, resends, software writes, resets, power states and skewed RETRAIN periods through the
+specification and the parity model. The rows marked N are what it found, and each fix is in the
+specification, the model and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - N-1
+     - The partner's PAR_REQ number 0 with code 3 is held while this side is ACTIVE. The partner is reset, its numbers restart, and in the next retrain it asks for parity with number 0. This side answers the held request with PAR_NAK 0, which the partner takes for the answer to its new request, and then acks the new request and expects parity that the partner does not insert.
+     - data corruption
+     - A held PAR_REQ is dropped, and an arriving one is not held, while the raw interface is in RESET, and a held one is dropped when CAP_RESTART arrives.
+     - ``parity_held_partner_reset``, ``parity_held_in_reset``, the held-request cases of the parity unit testbench and the model switch HOLD_SURVIVES_RESET.
+   * - N-2
+     - An answer that waits in the sideband through the reset of either adapter can carry the number of a current request, because the numbers restart at reset. A PAR_ACK to a request with code 3 turned the transmit state on.
+     - data corruption
+     - The number limit names the reset of either adapter. A PAR_ACK to a request with code 3 turns nothing on.
+     - ``parity_ack_no_parity_request``, and the model switch ACK_OFF_ENABLES. The reset limit is a known issue.
+   * - N-3
+     - One side's PHY leaves RETRAIN and enters it again before the other side's has left it. That side sends a new request, the other sees one long RETRAIN and sends none, and its transmit state from the first period outlives the first side's clear.
+     - data corruption
+     - The specification states a third link property: the RETRAIN periods of the two sides pair up.
+     - The testbench PHY's check of the link properties, and the model switch UNPAIRED_RETRAIN.
+   * - N-4
+     - The specification said that a link woken from a power state runs without parity until the next retrain, which contradicts a negotiation in every retrain when the wake passes through RETRAIN.
+     - wording
+     - The sentence now applies to a wake that does not pass through RETRAIN.
+     - ``parity_l1_wake``.
