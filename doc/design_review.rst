@@ -274,8 +274,11 @@ rule changed so that every retrain sends exactly one request, one that asks for 
 the enable is clear, and the receive state follows the latest answer. The changed rule was read by
 a reader who had no part in it, after its first RTL was written, working delayed and lost
 messages, resends, software writes, resets, power states and skewed RETRAIN periods through the
-specification and the parity model. The rows marked N are what it found, and each fix is in the
-specification, the model and the RTL.
+specification and the parity model. The rows N-1 to N-4 are what it found, and each fix is in
+the specification, the model and the RTL. A second reader, with no part in the change either,
+worked the revised text through the same cases and through copies of the model with a RESET
+state, separate raw views per side and the third link property alone, and found no corruption or
+hang. It found the two wording faults N-5 and N-6.
 
 .. list-table::
    :header-rows: 1
@@ -306,3 +309,13 @@ specification, the model and the RTL.
      - wording
      - The sentence now applies to a wake that does not pass through RETRAIN.
      - ``parity_l1_wake``.
+   * - N-5
+     - Parity is enabled on both sides and the retrain is requested before the capability exchange has finished. The specification sampled only PARITY, so a reader expects an ack, but the format sampled with it still counts as raw and both sides send code 3.
+     - wording
+     - The specification says that the format is sampled with PARITY and counts as raw until the exchange finishes, and asks for the retrain once RESULT.valid is set.
+     - None at the top level. The parity unit testbench's raw-format case.
+   * - N-6
+     - A held request is acked in the first RETRAIN cycle, the same cycle in which the states clear. A model that applies the clear last ends with the receive state off while the partner inserts parity.
+     - wording
+     - The specification says that an answer decided in the first RETRAIN cycle takes effect after that cycle's clear.
+     - The held-request cases of the parity unit testbench.

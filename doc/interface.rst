@@ -490,8 +490,9 @@ Flit port ready near a block
 
 Negotiation
    Parity is negotiated in every retrain and only there. To enable it, set PARITY.enable on both
-   adapters and request a retrain. In the first cycle of every retrain each adapter samples its
-   PARITY register and sends PAR_REQ with its request number. With the enable set, the N code of
+   adapters and request a retrain once RESULT.valid is set. In the first cycle of every retrain
+   each adapter samples its PARITY register and its negotiated format, which counts as raw while
+   the capability exchange has not finished, and sends PAR_REQ with its request number. With the enable set, the N code of
    PAR_REQ is the PARITY N code (code 3 is sent as 2). With the enable clear, and always in raw
    format, it is 3, which asks for no parity. A write to PARITY during a retrain takes effect in
    the next one.
@@ -499,8 +500,7 @@ Negotiation
    The partner answers with PAR_ACK when the request asks for parity, its own sampled enable is
    set and its format is not raw, and with PAR_NAK otherwise. The answer carries the request
    number of the PAR_REQ that it answers. A direction inserts parity only after a request that
-   asks for parity was acked. A receiver follows
-   its latest answer in the retrain: after a PAR_ACK it expects parity with the N of the request
+   asks for parity was acked. A receiver follows its latest answer in the retrain: after a PAR_ACK it expects parity with the N of the request
    it acked, and after a PAR_NAK it expects none. The requester sends PAR_REQ again every 2048
    ticks until it gets an answer, because a lost answer would leave the two sides disagreeing.
    The adapter does not request the retrain exit until its request is answered. When 8192 ticks
@@ -520,12 +520,14 @@ Negotiation
    the first cycle of the next RETRAIN. When more than one arrives outside RETRAIN, the last one
    is held. A held PAR_REQ is dropped, and one that arrives is not held, while the raw interface
    is in RESET, and a held one is also dropped when CAP_RESTART arrives, because its sender has
-   been reset since. A request dropped in error costs at most one resend. A PAR_REQ that arrives while this adapter's answer to an earlier one has not yet been
-   sent can go without an answer of its own, because the requester's next resend gets one.
+   been reset since. A current request dropped this way is answered at its next resend. A
+   PAR_REQ that arrives while this adapter's answer to an earlier one has not yet been sent can
+   go without an answer of its own, because the requester's next resend gets one.
 
    Parity states clear when the raw interface enters RETRAIN and whenever it is in a state other
-   than ACTIVE or RETRAIN, so each retrain negotiates them again. STATE bits 12 and 13 show the
-   states. Because L1 and L2 clear the states, a link that goes from a power state back to
+   than ACTIVE or RETRAIN, so each retrain negotiates them again. An answer decided in the first
+   cycle of RETRAIN, to a held request, takes effect after the clear of that cycle. STATE bits 12
+   and 13 show the states. Because L1 and L2 clear the states, a link that goes from a power state back to
    ACTIVE without passing through RETRAIN runs without parity until its next retrain.
 
 Agreement of the two sides
@@ -535,7 +537,7 @@ Agreement of the two sides
    * The sideband keeps the order of each direction (see `Sideband messages`_).
    * The PHY leaves RETRAIN for ACTIVE only after both adapters have requested ACTIVE.
    * Once one side's raw interface has left RETRAIN, neither side's enters RETRAIN again before
-     the other side's has left it too, so the RETRAIN periods of the two sides pair up.
+     the other side's has left it too.
 
    Without the third, a side that sees one long RETRAIN while the other sees two sends no second
    request, and its transmit state from the first period outlives the other side's clear.
