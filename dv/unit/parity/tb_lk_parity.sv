@@ -57,6 +57,7 @@ module tb_lk_parity;
   logic rx_par_nak;
   logic [`LK_PAR_N_W-1:0] rx_par_n;
   logic [`LK_PAR_TAG_W-1:0] rx_par_tag;
+  logic rx_cap_restart;
   logic ce_sb;
   logic par_done;
   logic par_timeout;
@@ -99,6 +100,7 @@ module tb_lk_parity;
       .rx_par_nak(rx_par_nak),
       .rx_par_n(rx_par_n),
       .rx_par_tag(rx_par_tag),
+      .rx_cap_restart(rx_cap_restart),
       .par_done(par_done),
       .par_timeout(par_timeout),
       .par_tx_en(par_tx_en),
@@ -140,7 +142,7 @@ module tb_lk_parity;
       .rx_fin_cap(),
       .rx_cap_word(),
       .rx_stall(),
-      .rx_cap_restart(),
+      .rx_cap_restart(rx_cap_restart),
       .rx_lm_req(),
       .rx_lm_rsp(),
       .rx_lm_pmnak(),
@@ -580,6 +582,9 @@ module tb_lk_parity;
     check_states(1'b0, 1'b0, "after reset");
   endtask
 
+  // Index of Reset among the other states, which is last
+  localparam int RESET_INDEX = 5;
+
   function automatic logic [`LK_STATE_W-1:0] other_state(int index);
     case (index)
       0: return `LK_ST_L1;
@@ -669,6 +674,148 @@ module tb_lk_parity;
     for (int i = 0; i < 260; i++) quick_ack($sformatf("wrap %0d", i));
     check(cur_req_tag == 8'(next_req_tag - 1'b1), "wrap: number bookkeeping");
     ready_pct = 70;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Held requests voided by a partner reset
+  // ---------------------------------------------------------------------
+
+  // Send CAP_RESTART from the partner
+  task automatic partner_restart();
+    int waited = 0;
+    partner_send_tag(`LK_OPC_CAP_RESTART, 2'd0, 8'd0);
+    while (!rx_cap_restart && (waited < ANSWER_CYCLES)) begin
+      step();
+      waited++;
+    end
+    check(rx_cap_restart, "CAP_RESTART not decoded by the sideband engine");
+    step(2);
+  endtask
+
+  // Send a partner request and return in the cycle after the unit has seen it
+  task automatic partner_request_seen(logic [`LK_PAR_N_W-1:0] code);
+    int waited = 0;
+    new_partner_request();
+    partner_send(`LK_OPC_PAR_REQ, code);
+    while (!rx_par_req && (waited < ANSWER_CYCLES)) begin
+      step();
+      waited++;
+    end
+    check(rx_par_req, "PAR_REQ not decoded by the sideband engine");
+    step();
+  endtask
+
+  // Enter Retrain with nothing held, then answer the partner's fresh request only
+  task automatic retrain_fresh_only(string where);
+    logic [`LK_PAR_N_W-1:0] code;
+    logic [`LK_PAR_TAG_W-1:0] fresh_tag;
+    bit found;
+    int answers;
+    enter_retrain();
+    check(!par_rx_en, {where, ": dropped request acked on Retrain entry"});
+    take_requests(0, 0, `LK_PAR_N1, 24, where);
+    step(ANSWER_CYCLES);
+    answers = count_msgs(`LK_OPC_PAR_ACK) + count_msgs(`LK_OPC_PAR_NAK);
+    check(answers == 0, $sformatf("%s: %0d answers before the fresh request", where, answers));
+    check(!par_rx_en, {where, ": par_rx_en set before the fresh request"});
+
+    // Answer the fresh request of this retrain
+    partner_request_seen(`LK_PAR_N1);
+    fresh_tag = partner_tag;
+    take_msg(`LK_OPC_PAR_ACK, code, found);
+    if (found) check(taken_tag == fresh_tag, {where, ": answer with another number"});
+    check(par_rx_en && (par_rx_n == `LK_PAR_N1), {where, ": fresh request not acked"});
+    partner_send(`LK_OPC_PAR_NAK, 2'd0);
+    wait_done(ANSWER_CYCLES);
+    step(ANSWER_CYCLES);
+    check_states(1'b0, 1'b1, {where, ": after the answers"});
+    expect_no_msg({where, ": one answer for the fresh request"});
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(4);
+  endtask
+
+  task automatic case_held_drop();
+    logic [`LK_PAR_N_W-1:0] code;
+    bit found;
+
+    par_en = 1'b1;
+    par_n  = `LK_PAR_N1;
+
+    // A request held in Active or L1 is dropped by CAP_RESTART
+    for (int s = 0; s < 2; s++) begin
+      string where;
+      logic [`LK_STATE_W-1:0] state;
+      bit rx_before;
+      state = (s == 0) ? `LK_ST_ACTIVE : `LK_ST_L1;
+      where = $sformatf("CAP_RESTART after a PAR_REQ held in state %h", state);
+      $display("[%0d] case: %s", cycle, where);
+      raw_state_sts = state;
+      step(2);
+      partner_request_seen(`LK_PAR_N4);
+      step(ANSWER_CYCLES);
+      expect_no_msg({where, ": before CAP_RESTART"});
+      rx_before = par_rx_en;
+      partner_restart();
+      check(par_done && (par_rx_en == rx_before), {where, ": state changed by CAP_RESTART"});
+      expect_no_msg({where, ": after CAP_RESTART"});
+      retrain_fresh_only(where);
+    end
+
+    // A request after CAP_RESTART is held again
+    $display("[%0d] case: PAR_REQ after CAP_RESTART held and answered on Retrain entry", cycle);
+    partner_request_seen(`LK_PAR_N2);
+    partner_restart();
+    partner_request_seen(`LK_PAR_N4);
+    step(ANSWER_CYCLES);
+    expect_no_msg("request after CAP_RESTART");
+    enter_retrain();
+    check(par_rx_en && (par_rx_n == `LK_PAR_N4), "request after CAP_RESTART: not acked on entry");
+    take_msg(`LK_OPC_PAR_ACK, code, found);
+    if (found) check(taken_tag == partner_tag, "request after CAP_RESTART: answer with another number");
+    take_requests(0, 0, `LK_PAR_N1, 24, "request after CAP_RESTART");
+    partner_send(`LK_OPC_PAR_ACK, 2'd0);
+    wait_done(ANSWER_CYCLES);
+    step(ANSWER_CYCLES);
+    check_states(1'b1, 1'b1, "request after CAP_RESTART");
+    expect_no_msg("request after CAP_RESTART: one answer");
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(4);
+
+    // A request arriving in Reset is not held, whether Reset goes on or ends in the next cycle
+    for (int last = 0; last < 2; last++) begin
+      string where;
+      where = last ? "PAR_REQ in the last Reset cycle" : "PAR_REQ in Reset";
+      $display("[%0d] case: %s", cycle, where);
+      raw_state_sts = `LK_ST_RESET;
+      step(4);
+      partner_request_seen(`LK_PAR_N4);
+      if (!last) step(ANSWER_CYCLES);
+      raw_state_sts = `LK_ST_ACTIVE;
+      step(ANSWER_CYCLES);
+      check_states(1'b0, 1'b0, {where, ": in Active"});
+      expect_no_msg({where, ": before Retrain"});
+      retrain_fresh_only(where);
+    end
+
+    // A request held in Active or L1 is dropped when the raw interface passes through Reset
+    for (int s = 0; s < 2; s++) begin
+      string where;
+      logic [`LK_STATE_W-1:0] state;
+      state = (s == 0) ? `LK_ST_ACTIVE : `LK_ST_L1;
+      where = $sformatf("Reset after a PAR_REQ held in state %h", state);
+      $display("[%0d] case: %s", cycle, where);
+      raw_state_sts = state;
+      step(2);
+      partner_request_seen(`LK_PAR_N4);
+      step(ANSWER_CYCLES);
+      raw_state_sts = `LK_ST_RESET;
+      step(1 + s);
+      raw_state_sts = `LK_ST_ACTIVE;
+      step(ANSWER_CYCLES);
+      check_states(1'b0, 1'b0, {where, ": in Active"});
+      expect_no_msg({where, ": before Retrain"});
+      retrain_fresh_only(where);
+    end
   endtask
 
   // ---------------------------------------------------------------------
@@ -801,10 +948,10 @@ module tb_lk_parity;
     step(ANSWER_CYCLES);
     expect_no_msg("answers without a request");
 
-    $display("[%0d] case: PAR_REQ outside Active and Retrain held until Retrain", cycle);
+    $display("[%0d] case: PAR_REQ outside Active, Retrain and Reset held until Retrain", cycle);
     par_en = 1'b1;
     par_n  = `LK_PAR_N1;
-    for (int s = 0; s < 6; s++) begin
+    for (int s = 0; s < RESET_INDEX; s++) begin
       string where;
       where = $sformatf("PAR_REQ in state %h", other_state(s));
       raw_state_sts = other_state(s);
@@ -828,6 +975,8 @@ module tb_lk_parity;
       raw_state_sts = `LK_ST_ACTIVE;
       step(4);
     end
+
+    case_held_drop();
 
     $display("[%0d] case: partner request, enable on and off", cycle);
     negotiate(1'b1, `LK_PAR_N1, ANSWER_ACK, PARTNER_FIRST, `LK_PAR_N4, "both directions");
