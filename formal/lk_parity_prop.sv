@@ -14,6 +14,7 @@ module lk_parity_prop (
     input logic rx_par_nak,
     input logic [1:0] rx_par_n,
     input logic [7:0] rx_par_tag,
+    input logic rx_cap_restart,
     input logic rx_par_beat_valid,
     input logic [2047:0] rx_par_beat,
     input logic rx_par_block,
@@ -77,6 +78,7 @@ module lk_parity_prop (
       .rx_par_nak        (rx_par_nak),
       .rx_par_n          (rx_par_n),
       .rx_par_tag        (rx_par_tag),
+      .rx_cap_restart    (rx_cap_restart),
       .par_done          (par_done),
       .par_timeout       (par_timeout),
       .par_tx_en         (par_tx_en),
@@ -112,7 +114,7 @@ module lk_parity_prop (
 
   // Constrain the PHY and the sideband
   // The PHY reports only the codes of its status bus, in any order. The sideband decodes at most
-  // one parity message per cycle.
+  // one message per cycle, so a parity message and CAP_RESTART never come together.
   function automatic logic raw_code(input logic [3:0] code);
     return (code == ST_RESET) || (code == ST_ACTIVE) || (code == ST_RETRAIN) ||
         (code == ST_L1) || (code == ST_L2) || (code == ST_LINKRESET) || (code == ST_DISABLED) ||
@@ -121,12 +123,14 @@ module lk_parity_prop (
 
   always_comb begin
     assume (raw_code(raw_state_sts));
-    assume (({1'b0, rx_par_req} + {1'b0, rx_par_ack} + {1'b0, rx_par_nak}) <= 2'd1);
+    assume (({2'b0, rx_par_req} + {2'b0, rx_par_ack} + {2'b0, rx_par_nak} + {2'b0, rx_cap_restart})
+        <= 3'd1);
   end
 
   // Follow requests, answers and the retrain
   logic retrain;
   logic active;
+  logic in_reset;
   logic retrain_entry;
   logic usable;
   logic req_fresh;
@@ -152,6 +156,7 @@ module lk_parity_prop (
 
   assign retrain = raw_state_sts == ST_RETRAIN;
   assign active = raw_state_sts == ST_ACTIVE;
+  assign in_reset = raw_state_sts == ST_RESET;
   assign retrain_entry = retrain && !was_retrain_q;
   assign usable = par_en && (cfg_fmt != FMT_RAW);
   assign req_fresh = par_tx_valid && !tx_stuck_q && (par_tx_opc == OPC_PAR_REQ);
@@ -286,8 +291,9 @@ module lk_parity_prop (
 
   // Check that the receive state follows the latest answer, decided only in RETRAIN
   // A request is taken when no answer of the unit waits; answer_pend_reg is the only internal
-  // signal used. One taken outside RETRAIN is held, the last one wins, and it is answered in
-  // the first RETRAIN cycle unless a request arrives in that cycle too. The answer acks a
+  // signal used. One taken outside RETRAIN and RESET is held, the last one wins, and it is
+  // answered in the first RETRAIN cycle unless a request arrives in that cycle too. A cycle in
+  // RESET or a CAP_RESTART drops the held request. The answer acks a
   // request that asks for parity while the sampled enable is set, and the receive state takes
   // it, with its N, and keeps it until the next answer or clear.
   logic answer_waiting;
@@ -313,10 +319,10 @@ module lk_parity_prop (
     if (rst) begin
       held_q   <= 1'b0;
       held_n_q <= PAR_N1;
-    end else if (rx_par_req && !retrain && !answer_waiting) begin
+    end else if (rx_par_req && !retrain && !in_reset && !answer_waiting) begin
       held_q   <= 1'b1;
       held_n_q <= rx_par_n;
-    end else if (retrain) begin
+    end else if (retrain || in_reset || rx_cap_restart) begin
       held_q <= 1'b0;
     end
     decide_q     <= decide;
@@ -339,6 +345,69 @@ module lk_parity_prop (
   always_ff @(posedge clk) begin
     if (started && !rst) assert (u_dut.held_reg == held_q);
     if (started && !rst && held_q) assert (u_dut.held_n_reg == held_n_q);
+  end
+
+  // Check that a held request never outlives a partner reset
+  // Reset, a cycle in RESET and a CAP_RESTART void every request received so far. Until the
+  // next PAR_REQ no answer is decided (answer_decide), and the receive state only clears on
+  // RETRAIN entry or keeps its value. The RESET cycle and the CAP_RESTART themselves are not
+  // checked, because a held request meeting its first RETRAIN cycle is answered there.
+  logic void_q;
+  logic void_quiet_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      void_q <= 1'b1;
+    end else begin
+      void_q <= in_reset || rx_cap_restart || (void_q && !rx_par_req);
+    end
+    void_quiet_q <= !rst && void_q && !rx_par_req && retrain;
+  end
+
+  always_ff @(posedge clk) begin
+    if (started && !rst) begin
+      if (void_q && !rx_par_req) assert (!u_dut.answer_decide);
+    end
+    if (started && !rst && !rst_q) begin
+      if (void_quiet_q) assert (par_rx_en == (entry_q ? 1'b0 : rx_en_q));
+    end
+  end
+
+  // Check that par_tx_en rises only on a counted PAR_ACK to a sent request that asked for parity
+  // The N code is read from the copies that left, not from the enable. A copy of an earlier
+  // request that waited at the port through 256 retrains carries the current number again,
+  // which is the wrap the specification allows, so a retrain in which such a copy left is
+  // not checked.
+  logic copy_cur_q;
+  logic copy_cur;
+  logic asked_q;
+  logic asked_qq;
+  logic wrap_q;
+  logic wrap_qq;
+
+  assign copy_cur = req_fresh || copy_cur_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || !retrain || due) begin
+      copy_cur_q <= 1'b0;
+      asked_q    <= 1'b0;
+      wrap_q     <= 1'b0;
+    end else begin
+      if (req_fresh) copy_cur_q <= 1'b1;
+      else if (par_tx_valid && par_tx_ready) copy_cur_q <= 1'b0;
+      if (req_taken && copy_cur) asked_q <= par_tx_req_n != PAR_OFF;
+      if (req_taken && !copy_cur && (par_tx_tag == tag_q)) wrap_q <= 1'b1;
+    end
+    asked_qq <= asked_q;
+    wrap_qq  <= wrap_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (started && !rst && !rst_q) begin
+      if (par_tx_en && !tx_en_q && !wrap_qq) begin
+        assert (answer_counts_q && rx_par_ack_q && asked_qq);
+      end
+    end
   end
 
   // Check the request numbers: every copy of a request carries its number, only an answer
@@ -662,6 +731,10 @@ module lk_parity_prop (
       cover (answer_taken && (par_tx_opc == OPC_PAR_NAK));
       cover (req_fresh && (req_loads_q == 3'd0));
       cover (stale_q && (rx_par_tag_q == tag_q - 8'd1));
+`ifdef CHECK_ORDER
+      cover (held_q && rx_cap_restart);
+      cover (void_quiet_q && entry_q);
+`endif
 `endif
     end
   end

@@ -18,7 +18,9 @@ module lk_parity_chk (
     rx_par_nak,
     rx_par_n,
     rx_par_tag,
+    rx_cap_restart,
     answer_pend,
+    answer_decide,
     par_done,
     par_timeout,
     par_tx_en,
@@ -54,7 +56,9 @@ module lk_parity_chk (
   input logic rx_par_nak;
   input logic [`LK_PAR_N_W-1:0] rx_par_n;
   input logic [`LK_PAR_TAG_W-1:0] rx_par_tag;
+  input logic rx_cap_restart;
   input logic answer_pend;
+  input logic answer_decide;
   input logic par_done;
   input logic par_timeout;
   input logic par_tx_en;
@@ -71,12 +75,12 @@ module lk_parity_chk (
 
   logic retrain;
   logic active;
+  logic in_reset;
   logic retrain_entry;
   logic was_retrain_q;
   logic tx_stuck_q;
   logic req_fresh;
   logic answer_taken;
-  logic partner_req_held_q;
   logic unanswered_q;
   logic req_sent_q;
   logic req_taken;
@@ -91,6 +95,7 @@ module lk_parity_chk (
 
   assign retrain = raw_state_sts == `LK_ST_RETRAIN;
   assign active = raw_state_sts == `LK_ST_ACTIVE;
+  assign in_reset = raw_state_sts == `LK_ST_RESET;
   assign retrain_entry = retrain && !was_retrain_q;
   assign req_fresh = par_tx_valid && !tx_stuck_q && (par_tx_opc == `LK_OPC_PAR_REQ);
   assign answer_taken = par_tx_valid && par_tx_ready && (par_tx_opc != `LK_OPC_PAR_REQ);
@@ -111,7 +116,6 @@ module lk_parity_chk (
     if (rst) begin
       was_retrain_q        <= 1'b0;
       tx_stuck_q           <= 1'b0;
-      partner_req_held_q   <= 1'b0;
       unanswered_q         <= 1'b0;
       req_sent_q           <= 1'b0;
       req_loads_q          <= '0;
@@ -123,9 +127,6 @@ module lk_parity_chk (
       tx_stuck_q    <= par_tx_valid && !par_tx_ready;
       unanswered_q  <= rx_par_req || (unanswered_q && !answer_taken);
       req_sent_q    <= retrain && (req_sent_q || req_taken);
-
-      if (retrain) partner_req_held_q <= 1'b0;
-      else if (rx_par_req) partner_req_held_q <= 1'b1;
 
       if (!retrain) req_loads_q <= '0;
       else if (req_fresh && (req_loads_q != '1)) req_loads_q <= req_loads_q + 1'b1;
@@ -285,6 +286,33 @@ module lk_parity_chk (
   a_tx_en_asked :
   assert property (@(posedge clk) disable iff (rst) $rose(par_tx_en) |-> on_q);
 
+  // par_tx_en rises only on a counted PAR_ACK to a sent copy that asked for parity. A copy of
+  // an earlier request that waited at the port through 256 retrains carries the current
+  // number again, which the specification allows, and the retrain in which it left is skipped.
+  logic copy_cur_q;
+  logic copy_cur;
+  logic asked_q;
+  logic wrap_q;
+
+  assign copy_cur = req_fresh || copy_cur_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || !retrain || req_due) begin
+      copy_cur_q <= 1'b0;
+      asked_q    <= 1'b0;
+      wrap_q     <= 1'b0;
+    end else begin
+      if (req_fresh) copy_cur_q <= 1'b1;
+      else if (par_tx_valid && par_tx_ready) copy_cur_q <= 1'b0;
+      if (req_taken && copy_cur) asked_q <= par_tx_req_n != `LK_PAR_OFF;
+      if (req_taken && !copy_cur && (par_tx_tag == cur_tag_q)) wrap_q <= 1'b1;
+    end
+  end
+
+  a_tx_en_ack_asked :
+  assert property (@(posedge clk) disable iff (rst)
+      ($rose(par_tx_en) && !$past(wrap_q)) |-> $past(answer_counts && rx_par_ack && asked_q));
+
   // The receive state follows the latest answer, which is decided only in Retrain: it rises
   // on a request that asks for parity while the sampled enable is set, and it falls in
   // Retrain only on one that asks for none or while the sampled enable is clear. A request
@@ -298,8 +326,9 @@ module lk_parity_chk (
 
   // Decide answers as the specification does and check that the receive state is the latest
   // one. A request is taken when no answer of this unit waits (answer_pend is the only
-  // internal signal used). One taken outside Retrain is held, the last one wins, and it is
-  // answered in the first Retrain cycle unless a request arrives in that cycle too.
+  // internal signal used). One taken outside Retrain and Reset is held, the last one wins, and
+  // it is answered in the first Retrain cycle unless a request arrives in that cycle too. A
+  // cycle in Reset or a CAP_RESTART drops the held request.
   logic answer_waiting;
   logic take_now;
   logic held_q;
@@ -319,10 +348,10 @@ module lk_parity_chk (
     if (rst) begin
       held_q   <= 1'b0;
       held_n_q <= `LK_PAR_N1;
-    end else if (rx_par_req && !retrain && !answer_waiting) begin
+    end else if (rx_par_req && !retrain && !in_reset && !answer_waiting) begin
       held_q   <= 1'b1;
       held_n_q <= rx_par_n;
-    end else if (retrain) begin
+    end else if (retrain || in_reset || rx_cap_restart) begin
       held_q <= 1'b0;
     end
   end
@@ -337,6 +366,24 @@ module lk_parity_chk (
   a_rx_stable_in_retrain :
   assert property (@(posedge clk) disable iff (rst)
       (retrain && !retrain_entry && !decide) |=> $stable(par_rx_en));
+
+  // A partner reset voids every request received before it: after reset, a cycle in Reset or
+  // a CAP_RESTART, and until the next PAR_REQ, no answer is decided (answer_decide is the
+  // second internal signal used), and in Retrain the receive state only clears on entry
+  logic void_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) void_q <= 1'b1;
+    else void_q <= in_reset || rx_cap_restart || (void_q && !rx_par_req);
+  end
+
+  a_void_no_decide :
+  assert property (@(posedge clk) disable iff (rst) (void_q && !rx_par_req) |-> !answer_decide);
+
+  a_void_rx_clear :
+  assert property (@(posedge clk) disable iff (rst)
+      (void_q && !rx_par_req && retrain) |=>
+      (par_rx_en == ($past(retrain_entry) ? 1'b0 : $past(par_rx_en))));
 
   a_rx_n_active :
   assert property (@(posedge clk) disable iff (rst) (active && $past(
@@ -354,8 +401,7 @@ module lk_parity_chk (
   assert property (@(posedge clk) disable iff (rst) retrain_entry |=> !par_tx_en);
 
   a_clear_entry_rx :
-  assert property (@(posedge clk) disable iff (rst)
-      (retrain_entry && !rx_par_req && !partner_req_held_q) |=> !par_rx_en);
+  assert property (@(posedge clk) disable iff (rst) (retrain_entry && !decide) |=> !par_rx_en);
 
   // Receive beats follow the gearbox contract. A beat reported now was taken
   // in the previous cycle, whose raw status is the registered one here.
@@ -469,6 +515,9 @@ module lk_parity_chk (
   c_mismatch :
   cover property (@(posedge clk) disable iff (rst) ce_parity);
 
+  c_held_dropped :
+  cover property (@(posedge clk) disable iff (rst) held_q && rx_cap_restart);
+
   c_stale_dropped :
   cover property (@(posedge clk) disable iff (rst) retrain && !par_done && stale_answer);
 
@@ -492,7 +541,9 @@ bind lk_parity lk_parity_chk u_lk_parity_chk (
     .rx_par_nak(rx_par_nak),
     .rx_par_n(rx_par_n),
     .rx_par_tag(rx_par_tag),
+    .rx_cap_restart(rx_cap_restart),
     .answer_pend(answer_pend_reg),
+    .answer_decide(answer_decide),
     .par_done(par_done),
     .par_timeout(par_timeout),
     .par_tx_en(par_tx_en),
