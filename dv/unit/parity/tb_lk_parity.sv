@@ -741,7 +741,7 @@ module tb_lk_parity;
     par_en = 1'b1;
     par_n  = `LK_PAR_N1;
 
-    // A request held in Active or L1 is dropped by CAP_RESTART
+    // Check that CAP_RESTART drops a request held in Active or L1
     for (int s = 0; s < 2; s++) begin
       string where;
       logic [`LK_STATE_W-1:0] state;
@@ -761,7 +761,7 @@ module tb_lk_parity;
       retrain_fresh_only(where);
     end
 
-    // A request after CAP_RESTART is held again
+    // Check that a request after CAP_RESTART is held again
     $display("[%0d] case: PAR_REQ after CAP_RESTART held and answered on Retrain entry", cycle);
     partner_request_seen(`LK_PAR_N2);
     partner_restart();
@@ -781,15 +781,15 @@ module tb_lk_parity;
     raw_state_sts = `LK_ST_ACTIVE;
     step(4);
 
-    // A request arriving in Reset is not held, whether Reset goes on or ends in the next cycle
+    // Check that a request arriving in Reset is not held, also in the last Reset cycle
     for (int last = 0; last < 2; last++) begin
       string where;
-      where = last ? "PAR_REQ in the last Reset cycle" : "PAR_REQ in Reset";
+      where = (last != 0) ? "PAR_REQ in the last Reset cycle" : "PAR_REQ in Reset";
       $display("[%0d] case: %s", cycle, where);
       raw_state_sts = `LK_ST_RESET;
       step(4);
       partner_request_seen(`LK_PAR_N4);
-      if (!last) step(ANSWER_CYCLES);
+      if (last == 0) step(ANSWER_CYCLES);
       raw_state_sts = `LK_ST_ACTIVE;
       step(ANSWER_CYCLES);
       check_states(1'b0, 1'b0, {where, ": in Active"});
@@ -797,7 +797,7 @@ module tb_lk_parity;
       retrain_fresh_only(where);
     end
 
-    // A request held in Active or L1 is dropped when the raw interface passes through Reset
+    // Check that a pass through Reset drops a request held in Active or L1
     for (int s = 0; s < 2; s++) begin
       string where;
       logic [`LK_STATE_W-1:0] state;
