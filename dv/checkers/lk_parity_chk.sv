@@ -18,6 +18,7 @@ module lk_parity_chk (
     rx_par_nak,
     rx_par_n,
     rx_par_tag,
+    rx_cap_restart,
     answer_pend,
     par_done,
     par_timeout,
@@ -54,6 +55,7 @@ module lk_parity_chk (
   input logic rx_par_nak;
   input logic [`LK_PAR_N_W-1:0] rx_par_n;
   input logic [`LK_PAR_TAG_W-1:0] rx_par_tag;
+  input logic rx_cap_restart;
   input logic answer_pend;
   input logic par_done;
   input logic par_timeout;
@@ -299,7 +301,9 @@ module lk_parity_chk (
   // Decide answers as the specification does and check that the receive state is the latest
   // one. A request is taken when no answer of this unit waits (answer_pend is the only
   // internal signal used). One taken outside Retrain is held, the last one wins, and it is
-  // answered in the first Retrain cycle unless a request arrives in that cycle too.
+  // answered in the first Retrain cycle unless a request arrives in that cycle too. A held
+  // request is dropped while the raw interface is in RESET and when CAP_RESTART arrives, and
+  // one that arrives in RESET is not held.
   logic answer_waiting;
   logic take_now;
   logic held_q;
@@ -319,6 +323,8 @@ module lk_parity_chk (
     if (rst) begin
       held_q   <= 1'b0;
       held_n_q <= `LK_PAR_N1;
+    end else if (raw_state_sts == `LK_ST_RESET || rx_cap_restart) begin
+      held_q <= 1'b0;
     end else if (rx_par_req && !retrain && !answer_waiting) begin
       held_q   <= 1'b1;
       held_n_q <= rx_par_n;
@@ -492,6 +498,7 @@ bind lk_parity lk_parity_chk u_lk_parity_chk (
     .rx_par_nak(rx_par_nak),
     .rx_par_n(rx_par_n),
     .rx_par_tag(rx_par_tag),
+    .rx_cap_restart(rx_cap_restart),
     .answer_pend(answer_pend_reg),
     .par_done(par_done),
     .par_timeout(par_timeout),

@@ -57,6 +57,7 @@ module tb_lk_parity;
   logic rx_par_nak;
   logic [`LK_PAR_N_W-1:0] rx_par_n;
   logic [`LK_PAR_TAG_W-1:0] rx_par_tag;
+  logic rx_cap_restart;
   logic ce_sb;
   logic par_done;
   logic par_timeout;
@@ -99,6 +100,7 @@ module tb_lk_parity;
       .rx_par_nak(rx_par_nak),
       .rx_par_n(rx_par_n),
       .rx_par_tag(rx_par_tag),
+      .rx_cap_restart(rx_cap_restart),
       .par_done(par_done),
       .par_timeout(par_timeout),
       .par_tx_en(par_tx_en),
@@ -140,7 +142,7 @@ module tb_lk_parity;
       .rx_fin_cap(),
       .rx_cap_word(),
       .rx_stall(),
-      .rx_cap_restart(),
+      .rx_cap_restart(rx_cap_restart),
       .rx_lm_req(),
       .rx_lm_rsp(),
       .rx_lm_pmnak(),
@@ -801,13 +803,22 @@ module tb_lk_parity;
     step(ANSWER_CYCLES);
     expect_no_msg("answers without a request");
 
-    $display("[%0d] case: PAR_REQ outside Active and Retrain held until Retrain", cycle);
+    // Rows 0 to 4 hold the request until Retrain. Row 5 sends it in RESET, where it is not
+    // held, row 6 holds it in L1 and then sends CAP_RESTART, and row 7 holds it in L1 and then
+    // passes through RESET. Rows 5 to 7 expect no answer.
+    $display("[%0d] case: PAR_REQ outside Active and Retrain held until Retrain, or dropped", cycle);
     par_en = 1'b1;
     par_n  = `LK_PAR_N1;
-    for (int s = 0; s < 6; s++) begin
+    for (int s = 0; s < 8; s++) begin
       string where;
-      where = $sformatf("PAR_REQ in state %h", other_state(s));
-      raw_state_sts = other_state(s);
+      bit dropped;
+      dropped = (s >= 5);
+      case (s)
+        6: where = "PAR_REQ in L1, then CAP_RESTART";
+        7: where = "PAR_REQ in L1, then RESET";
+        default: where = $sformatf("PAR_REQ in state %h", other_state(s));
+      endcase
+      raw_state_sts = (s < 6) ? other_state(s) : `LK_ST_L1;
       step(2);
       new_partner_request();
       partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N2);
@@ -815,15 +826,31 @@ module tb_lk_parity;
       check_states(1'b0, 1'b0, where);
       check(par_done, {where, ": par_done low"});
       expect_no_msg(where);
+
+      // Drop the held request
+      if (s == 6) begin
+        partner_send_tag(`LK_OPC_CAP_RESTART, 2'd0, 8'd0);
+        step(ANSWER_CYCLES);
+      end
+      if (s == 7) begin
+        raw_state_sts = `LK_ST_RESET;
+        step(4);
+        raw_state_sts = `LK_ST_ACTIVE;
+        step(4);
+      end
+
       enter_retrain();
-      check(par_rx_en && (par_rx_n == `LK_PAR_N2), {where, ": not acked on Retrain entry"});
-      take_msg(`LK_OPC_PAR_ACK, code, found);
-      if (found) check(taken_tag == partner_tag, {where, ": answer with another number"});
+      if (dropped) check(!par_rx_en, {where, ": acked on Retrain entry"});
+      else begin
+        check(par_rx_en && (par_rx_n == `LK_PAR_N2), {where, ": not acked on Retrain entry"});
+        take_msg(`LK_OPC_PAR_ACK, code, found);
+        if (found) check(taken_tag == partner_tag, {where, ": answer with another number"});
+      end
       take_requests(0, 0, `LK_PAR_N1, 24, where);
       partner_send(`LK_OPC_PAR_NAK, 2'd0);
       wait_done(ANSWER_CYCLES);
       step(ANSWER_CYCLES);
-      check_states(1'b0, 1'b1, {where, ": after Retrain"});
+      check_states(1'b0, !dropped, {where, ": after Retrain"});
       expect_no_msg({where, ": after Retrain"});
       raw_state_sts = `LK_ST_ACTIVE;
       step(4);
