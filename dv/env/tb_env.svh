@@ -160,7 +160,7 @@ class tb_env;
   function void phy_events();
     if (phy.ev_enter_reset) begin
       // The sideband link restarts with the raw interface
-      for (int d = 0; d < 2; d++) sbc[d].line.delete();
+      for (int d = 0; d < 2; d++) sbc[d].restart();
       sbmon.link_reset();
       cfg_known = 1'b0;
       for (int d = 0; d < 2; d++) begin
@@ -457,6 +457,9 @@ class tb_env;
 
   // Final checks common to every test
   function void final_checks();
+    tb_log::note("summary", $sformatf("link properties: %0d retrain exits checked, %0d exit or pairing errors, sideband order errors %0d and %0d, %0d and %0d messages passed while held",
+                                      phy.exits_checked, phy.property_errors, sbc[0].order_errors, sbc[1].order_errors,
+                                      sbc[0].passed_held, sbc[1].passed_held));
     for (int s = 0; s < 2; s++)
       for (int k = 0; k < 2; k++)
         if (proto[s][k].not_active_ready > 0)

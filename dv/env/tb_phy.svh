@@ -53,6 +53,14 @@ class tb_phy;
   bit [3:0]          entry_sts;
   bit [1:0]          shown_active;
 
+  // Link properties that parity agreement relies on
+  int                shown_retrain[2];  // drives in a row that the side has shown RETRAIN
+  bit [1:0]          exit_asked;        // side requested ACTIVE after it saw the link's RETRAIN
+  int                rt_entries[2];     // RETRAIN periods each side has shown since both left RESET
+  int                rt_exits[2];
+  int                exits_checked;
+  int                property_errors;
+
   function new(virtual tb_side_if a, virtual tb_side_if b);
     vif[0] = a;
     vif[1] = b;
@@ -207,5 +215,47 @@ class tb_phy;
     end
     ce_pulse = '0;
     ue_pulse = '0;
+    check_properties(req_active, in_reset);
   endtask
+
+  // Check the exit and pairing properties on the statuses just driven. A request counts for the
+  // exit only from the second drive after the side first showed RETRAIN, because the adapter
+  // registers the status and then its request, so an earlier one was decided before the retrain.
+  function void check_properties(bit [1:0] req_active, bit [1:0] in_reset);
+    bit [1:0] shows_retrain;
+    bit [1:0] shows_reset;
+    for (int s = 0; s < 2; s++) begin
+      if (shown_retrain[s] >= 2 && req_active[s] && !in_reset[s]) exit_asked[s] = 1'b1;
+      shows_retrain[s] = (vif[s].raw_state_sts == `LK_ST_RETRAIN);
+      shows_reset[s] = (vif[s].raw_state_sts == `LK_ST_RESET);
+    end
+
+    // Leave RETRAIN for ACTIVE only after both requests
+    if (ev_enter_retrain) exit_asked = '0;
+    if (state == PHY_ACTIVE && prev_state inside {PHY_RETRAIN, PHY_RETRAIN_EXIT}) exits_checked++;
+    if (state == PHY_ACTIVE && prev_state inside {PHY_RETRAIN, PHY_RETRAIN_EXIT} && !(&exit_asked))
+      property_error($sformatf("left RETRAIN for ACTIVE without an ACTIVE request from %s%s in the retrain",
+                               exit_asked[0] ? "" : "A", exit_asked[1] ? "" : "B"));
+
+    // Pair the RETRAIN periods of the two sides
+    for (int s = 0; s < 2; s++) begin
+      if (shows_retrain[s] && shown_retrain[s] == 0) begin
+        if (rt_exits[1 - s] < rt_entries[s])
+          property_error($sformatf("%s enters RETRAIN period %0d while %s is still in period %0d", side_name(s),
+                                   rt_entries[s] + 1, side_name(1 - s), rt_exits[1 - s] + 1));
+        rt_entries[s]++;
+      end
+      if (!shows_retrain[s] && shown_retrain[s] > 0) rt_exits[s]++;
+      shown_retrain[s] = shows_retrain[s] ? shown_retrain[s] + 1 : 0;
+    end
+    if (|shows_reset) begin
+      rt_entries = '{0, 0};
+      rt_exits = '{0, 0};
+    end
+  endfunction
+
+  function void property_error(string what);
+    property_errors++;
+    tb_log::error("phy link", what);
+  endfunction
 endclass

@@ -26,6 +26,10 @@ class tb_sbchan;
 
   // State
   tb_sb_rec          line[$];
+  tb_sb_rec          sent_q[$];            // every message taken and not yet delivered, in send order
+  bit                injected_now;
+  int                passed_held;
+  int                order_errors;
   int                cooldown;
   int                sent;
   bit                ready_now;
@@ -48,10 +52,12 @@ class tb_sbchan;
     src.m_sb_ready = ready_now;
     dst.s_sb_valid = 1'b0;
     dst.s_sb_data = '0;
+    injected_now = 1'b0;
     if (inject_msg.exists(tb_log::cyc)) begin
       dst.s_sb_valid = 1'b1;
       dst.s_sb_data = inject_msg[tb_log::cyc];
       inject_msg.delete(tb_log::cyc);
+      injected_now = 1'b1;
       return;
     end
 
@@ -65,7 +71,48 @@ class tb_sbchan;
       line.delete(i);
       break;
     end
+    check_order();
   endtask
+
+  // Drop every message in flight when the link restarts
+  function void restart();
+    line.delete();
+    sent_q.delete();
+  endfunction
+
+  // The message on the wire must be the oldest one sent and not delivered. Only the link
+  // management messages of a stack that a test holds on purpose may be passed, and they keep
+  // their own order. An injected message was never sent, so it is not checked.
+  function void check_order();
+    int first;
+    if (dst.s_sb_valid !== 1'b1 || injected_now) return;
+    first = -1;
+    foreach (sent_q[i]) begin
+      if (held(sent_q[i].msg)) continue;
+      first = i;
+      break;
+    end
+    if (first < 0) begin
+      order_error($sformatf("message %h delivered, none is waiting", dst.s_sb_data));
+      return;
+    end
+    if (sent_q[first].msg !== dst.s_sb_data) begin
+      order_error($sformatf("message %h delivered ahead of %h, sent earlier", dst.s_sb_data, sent_q[first].msg));
+      foreach (sent_q[i])
+        if (sent_q[i].msg === dst.s_sb_data) begin
+          sent_q.delete(i);
+          break;
+        end
+      return;
+    end
+    if (first > 0) passed_held++;
+    sent_q.delete(first);
+  endfunction
+
+  function void order_error(string what);
+    order_errors++;
+    tb_log::error($sformatf("%s order", name), what);
+  endfunction
 
   function bit held(sbmsg_t msg);
     return (msg[`LK_SB_OPC] inside {`LK_OPC_LM_REQ, `LK_OPC_LM_RSP, `LK_OPC_LM_PMNAK}) && lm_hold[msg[`LK_SB_STACK]];
@@ -98,6 +145,7 @@ class tb_sbchan;
     if (rec.due <= last_due) rec.due = last_due + 1;
     last_due = rec.due;
     line.push_back(rec);
+    sent_q.push_back(rec);
     cooldown = gap;
   endtask
 endclass
@@ -126,6 +174,7 @@ class tb_sbmon;
   bit [1:0]   par_num_known;      // a PAR_REQ was seen since the side's reset
   int         par_retrains[2];    // retrains begun since the side's last PAR_REQ
   bit [1:0]   num_check = 2'b11;  // sides whose request numbers are checked (not a scripted partner)
+  bit [1:0]   ack_check = 2'b11;  // sides whose PAR_ACK must answer a request for parity
   int         par_stale_answers[2];
   int         par_ack_seen[2];
   int         par_nak_seen[2];
@@ -252,7 +301,7 @@ class tb_sbmon;
         if (!par_num_known[1-side] || payload[9:2] != par_num[1-side]) par_stale_answers[side]++;
         else if (opc == `LK_OPC_PAR_ACK) begin
           par_ack[side] = 1'b1;
-          if (!par_asks[1-side]) tb_log::error(who, "PAR_ACK to a request that asks for no parity");
+          if (!par_asks[1-side] && ack_check[side]) tb_log::error(who, "PAR_ACK to a request that asks for no parity");
         end else par_nak[side] = 1'b1;
         if (opc == `LK_OPC_PAR_ACK) par_ack_seen[side]++;
         else par_nak_seen[side]++;
