@@ -1856,6 +1856,249 @@ class test_parity_stale extends test_parity;
   endtask
 endclass
 
+// Held PAR_REQ rules and an acked request for no parity, against a scripted partner in place of B
+//   held_partner_reset  B's PAR_REQ 0 with code 3 reaches A in ACTIVE, then two CAP_RESTART as
+//                       from a partner whose reset has ended, then in the retrain B's new
+//                       request 0 asks for parity. A must answer only the new one.
+//   held_in_reset       B's PAR_REQ reaches A while A's raw status is RESET, after B's
+//                       CAP_RESTART messages, and must go unanswered in the next retrain.
+//   ack_no_parity       A's enable is clear, and B answers A's code-3 PAR_REQ with PAR_ACK.
+class test_parity_held extends test_parity;
+  int       mode;                  // 0 held_partner_reset, 1 held_in_reset, 2 ack_no_parity
+  bit       recording;
+  bit [5:0] answer_opc[$];         // A's parity answers while recording
+  bit [7:0] answer_num[$];
+  int       a_requests;            // A's PAR_REQ while recording
+  bit [1:0] a_request_code;
+  bit [7:0] a_request_num;
+  int       b_requests;            // B's PAR_REQ while recording
+  bit [1:0] b_request_code;
+  bit [7:0] b_request_num;
+  int       arrivals[bit [5:0]];   // messages reaching A, by opcode, since the last clear
+  bit [3:0] last_par_req_sts;      // A's raw status when the last PAR_REQ reached it
+  bit [7:0] last_par_req_num;
+  bit       ack_armed;             // answer A's next PAR_REQ with PAR_ACK
+  int       ack_edge = -1;         // the injected PAR_ACK reaches A
+  int       exit_edge = -1;        // A requests ACTIVE in RETRAIN after that
+  int       retrain_tick;
+
+  function new(tb_env env, string name, int mode);
+    super.new(env, name);
+    this.mode = mode;
+    count = 600;
+  endfunction
+
+  // Note A's answers and requests, the messages that reach A and A's exit request
+  task automatic watch();
+    forever begin
+      @(negedge env.vif[0].clk);
+      #2;
+      if (env.sbc[0].obs_valid) begin
+        sbmsg_t msg;
+        msg = env.sbc[0].obs_msg;
+        if (recording && msg[`LK_SB_OPC] inside {`LK_OPC_PAR_ACK, `LK_OPC_PAR_NAK}) begin
+          answer_opc.push_back(msg[`LK_SB_OPC]);
+          answer_num.push_back(msg[16:9]);
+          tb_log::note(name, $sformatf("A sends %s number %0d", opc_name(msg[`LK_SB_OPC]), msg[16:9]));
+        end
+        if (recording && msg[`LK_SB_OPC] == `LK_OPC_PAR_REQ) begin
+          a_requests++;
+          a_request_code = msg[8:7];
+          a_request_num = msg[16:9];
+          if (ack_armed) begin
+            ack_armed = 1'b0;
+            env.partner[1].inject_q.push_back(sb_encode(`LK_OPC_PAR_ACK, 1'b0, {46'b0, msg[16:9], 2'b00}));
+            tb_log::note(name, $sformatf("B answers A's PAR_REQ number %0d code %0d with PAR_ACK", msg[16:9], msg[8:7]));
+          end
+        end
+      end
+      if (recording && env.sbc[1].obs_valid && env.sbc[1].obs_msg[`LK_SB_OPC] == `LK_OPC_PAR_REQ) begin
+        b_requests++;
+        b_request_code = env.sbc[1].obs_msg[8:7];
+        b_request_num = env.sbc[1].obs_msg[16:9];
+      end
+      if (env.vif[0].s_sb_valid === 1'b1) begin
+        bit [5:0] opc;
+        opc = env.vif[0].s_sb_data[`LK_SB_OPC];
+        if (arrivals.exists(opc)) arrivals[opc]++;
+        else arrivals[opc] = 1;
+        if (opc == `LK_OPC_PAR_REQ) begin
+          last_par_req_sts = env.vif[0].raw_state_sts;
+          last_par_req_num = env.vif[0].s_sb_data[16:9];
+          tb_log::note(name, $sformatf("PAR_REQ number %0d code %0d reaches A in raw %s", last_par_req_num,
+                                       env.vif[0].s_sb_data[8:7], state_name(last_par_req_sts)));
+        end
+        if (opc == `LK_OPC_PAR_ACK && recording && ack_edge < 0) ack_edge = tb_log::cyc;
+      end
+      if (ack_edge >= 0 && exit_edge < 0 && env.vif[0].raw_state_sts == `LK_ST_RETRAIN &&
+          env.vif[0].raw_state_req == `LK_ST_ACTIVE)
+        exit_edge = tb_log::cyc;
+    end
+  endtask
+
+  function int arrived(bit [5:0] opc);
+    return arrivals.exists(opc) ? arrivals[opc] : 0;
+  endfunction
+
+  // Wait for n messages of one kind to reach A since the last clear
+  task automatic wait_arrivals(bit [5:0] opc, int n, int limit);
+    int k;
+    k = 0;
+    while (arrived(opc) < n && k < limit) begin
+      env.cycles(1);
+      k++;
+    end
+    expect_true(arrived(opc) >= n, $sformatf("%0d %s reached A in %0d cycles, the case needs %0d", arrived(opc),
+                                             opc_name(opc), limit, n));
+  endtask
+
+  // Retrain with A's answers recorded from before the entry until after the exit
+  task automatic recorded_retrain(bit [1:0] on);
+    answer_opc.delete();
+    answer_num.delete();
+    a_requests = 0;
+    b_requests = 0;
+    retrain_tick = env.ticks;
+    recording = 1'b1;
+    expect_given = 1'b1;
+    expect_on = on;
+    negotiate();
+    env.cycles(200);
+    recording = 1'b0;
+    tb_log::note(name, $sformatf("retrain: A sent %0d PAR_REQ and %0d answers, B sent %0d PAR_REQ, Active again after %0d ticks",
+                                 a_requests, answer_opc.size(), b_requests, env.active_tick - retrain_tick));
+    expect_true(b_requests >= 1, "B sent no PAR_REQ in the retrain");
+  endtask
+
+  // A's answers in the retrain are exactly one, of this kind and number
+  function void expect_one_answer(bit [5:0] opc, bit [7:0] num);
+    string seen;
+    seen = "";
+    foreach (answer_opc[i]) seen = {seen, $sformatf(" %s %0d", opc_name(answer_opc[i]), answer_num[i])};
+    if (answer_opc.size() != 1 || answer_opc[0] != opc || answer_num[0] != num)
+      tb_log::error(name, $sformatf("A answered%s in the retrain, expected only %s %0d",
+                                    seen == "" ? " nothing" : seen, opc_name(opc), num));
+  endfunction
+
+  task automatic traffic_round();
+    start_all(count, load);
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+    require_blocks();
+    check_parity_log();
+  endtask
+
+  // B's PAR_REQ reaches A in ACTIVE and is followed by B's two CAP_RESTART
+  task automatic held_then_restart(bit [7:0] num, bit [1:0] code);
+    tb_log::note(name, $sformatf("B sends PAR_REQ number %0d code %0d while A is Active", num, code));
+    arrivals.delete();
+    env.partner[1].inject_q.push_back(sb_encode(`LK_OPC_PAR_REQ, 1'b0, {46'b0, num, code}));
+    wait_arrivals(`LK_OPC_PAR_REQ, 1, 1000);
+    expect_true(last_par_req_sts == `LK_ST_ACTIVE,
+                $sformatf("the held request reached A in raw %s, the case needs ACTIVE", state_name(last_par_req_sts)));
+    tb_log::note(name, "B sends CAP_RESTART twice, as after the end of its reset");
+    repeat (2) env.partner[1].inject_q.push_back(sb_encode(`LK_OPC_CAP_RESTART, 1'b0, 56'b0));
+    wait_arrivals(`LK_OPC_CAP_RESTART, 2, 1000);
+    expect_true(env.vif[0].raw_state_sts == `LK_ST_ACTIVE, "A left ACTIVE before the retrain");
+    env.cycles(20);
+  endtask
+
+  // B's PAR_REQ 0 with code 3 held in ACTIVE, B's restart, then B's new request 0. A second
+  // round holds a request that asks for parity and carries the number of B's next request, so
+  // an answer to it would be a second PAR_ACK of that number.
+  task automatic held_partner_reset();
+    held_then_restart(8'd0, `LK_PAR_OFF);
+    recorded_retrain(2'b11);
+    expect_true(b_request_num == 0 && b_request_code != `LK_PAR_OFF,
+                $sformatf("B's request in the retrain carries number %0d code %0d, the case needs number 0 asking for parity",
+                          b_request_num, b_request_code));
+    expect_one_answer(`LK_OPC_PAR_ACK, 8'd0);
+    traffic_round();
+
+    held_then_restart(8'd1, `LK_PAR_N1);
+    recorded_retrain(2'b11);
+    expect_true(b_request_num == 1, $sformatf("B's request in the second retrain carries number %0d, the case needs 1",
+                                              b_request_num));
+    expect_one_answer(`LK_OPC_PAR_ACK, 8'd1);
+    traffic_round();
+  endtask
+
+  // B's PAR_REQ reaches A in RESET, after B's CAP_RESTART messages of the RESET entry
+  task automatic held_in_reset();
+    bit [7:0] stray;
+    stray = 8'h5A;
+    tb_log::note(name, "raw RESET held by the PHY");
+    env.phy.link_go = 1'b0;
+    env.phy.force_reset = 1'b1;
+    env.cycles(4);
+    expect_true(env.vif[0].raw_state_sts == `LK_ST_RESET, "A's raw status is not RESET");
+    arrivals.delete();
+    wait_arrivals(`LK_OPC_CAP_RESTART, 2, 2000);
+    tb_log::note(name, $sformatf("B sends PAR_REQ number %0d asking for parity while A is in RESET", stray));
+    env.partner[1].inject_q.push_back(sb_encode(`LK_OPC_PAR_REQ, 1'b0, {46'b0, stray, `LK_PAR_N1}));
+    wait_arrivals(`LK_OPC_PAR_REQ, 1, 1000);
+    expect_true(last_par_req_sts == `LK_ST_RESET && last_par_req_num == stray,
+                $sformatf("PAR_REQ number %0d reached A in raw %s, the case needs number %0d in RESET", last_par_req_num,
+                          state_name(last_par_req_sts), stray));
+    env.cycles(100);
+    expect_true(arrived(`LK_OPC_CAP_RESTART) == 2, "another CAP_RESTART reached A after the request");
+    env.phy.link_go = 1'b1;
+    env.wait_link_up(40000);
+    env.check_result();
+
+    recorded_retrain(2'b11);
+    expect_true(b_request_num != stray && b_request_code != `LK_PAR_OFF,
+                $sformatf("B's fresh request carries number %0d code %0d, the case needs another number asking for parity",
+                          b_request_num, b_request_code));
+    expect_one_answer(`LK_OPC_PAR_ACK, b_request_num);
+    traffic_round();
+  endtask
+
+  // B acks A's request for no parity
+  task automatic ack_no_parity();
+    bit [31:0] data;
+    env.partner[1].par_mute = 1'b1;
+    env.sbmon.ack_check[1] = 1'b0;
+    ack_armed = 1'b1;
+    recorded_retrain(2'b00);
+    expect_true(a_requests == 1 && a_request_code == `LK_PAR_OFF,
+                $sformatf("A sent %0d PAR_REQ in the retrain, the last with code %0d, expected one with code 3",
+                          a_requests, a_request_code));
+    expect_true(ack_edge >= 0, "B's PAR_ACK did not reach A in the retrain");
+    expect_true(exit_edge > ack_edge, $sformatf("A did not request ACTIVE after the PAR_ACK (ack at %0d, exit at %0d)",
+                                                ack_edge, exit_edge));
+    expect_true(env.active_tick - retrain_tick < 2048, "the retrain lasted past A's resend period");
+    env.partner[1].par_mute = 1'b0;
+    env.apb[0].read(REG_STATE, data);
+    expect_true(data[12] == 1'b0, "A's STATE bit 12 is set after a PAR_ACK to a request for no parity");
+    traffic_round();
+    expect_true(env.mon[0].data_count >= 2 * 65536,
+                $sformatf("A to B carried %0d data bytes, fewer than two N=1 block periods", env.mon[0].data_count));
+    expect_true(env.mon[0].parity_blocks == 0, $sformatf("%0d parity blocks from A", env.mon[0].parity_blocks));
+    expect_true(env.partner[1].crc_errors == 0, $sformatf("B saw %0d CRC failures in A's stream",
+                                                          env.partner[1].crc_errors));
+    env.apb[0].read(REG_STATE, data);
+    expect_true(data[12] == 1'b0, "A's STATE bit 12 is set after the traffic");
+    log_bit_expect(0, REG_UE_LOG, `LK_UE_HS_TIMEOUT, 1'b0, "handshake timeout log");
+  endtask
+
+  virtual task body();
+    env.set_partner(1, 1'b1);
+    if (mode == 2) set_parity(env, 1'b0, `LK_PAR_N1, 1'b0, `LK_PAR_N1);
+    else set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
+    fork
+      watch();
+    join_none
+    start_reset();
+    bring_up();
+    case (mode)
+      0: held_partner_reset();
+      1: held_in_reset();
+      default: ack_no_parity();
+    endcase
+  endtask
+endclass
+
 function automatic tb_test make_parity_test(tb_env env, string name);
   test_parity t;
   case (name)
@@ -1978,6 +2221,11 @@ function automatic tb_test make_parity_test(tb_env env, string name);
     "parity_stale_ack", "parity_stale_nak", "parity_stale_request": begin
       test_parity_stale q;
       q = new(env, name, (name == "parity_stale_ack") ? 0 : ((name == "parity_stale_nak") ? 1 : 2));
+      return q;
+    end
+    "parity_held_partner_reset", "parity_held_in_reset", "parity_ack_no_parity_request": begin
+      test_parity_held q;
+      q = new(env, name, (name == "parity_held_partner_reset") ? 0 : ((name == "parity_held_in_reset") ? 1 : 2));
       return q;
     end
     "parity_no_answer": begin
