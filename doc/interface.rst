@@ -50,7 +50,10 @@ Flit port transmit (one per stack, N is 0 or 1)
    ============================ ===== ====== ==================================================
    ``s_flitN_valid``            in    1      Beat offered
    ``s_flitN_ready``            out   1      Registered. Low in reset, while the stack is not
-                                             ACTIVE and while the lane queue cannot take a beat
+                                             ACTIVE, while the lane queue cannot take a beat,
+                                             before a power state request (see `Link
+                                             states`_) and near a parity block in 68B format
+                                             (see `Parity`_)
    ``s_flitN_data``             in    2048   Byte i is bits 8i+7 to 8i
    ``s_flitN_lane_valid``       in    4      Lane i is bytes 64i to 64i+63. Must be 1111 in
                                              the 256B formats and in raw format. In 68B format
