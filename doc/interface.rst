@@ -785,7 +785,7 @@ sideband parity or unknown opcode    message dropped                  CE bit 5
 PHY correctable error                none                             CE bit 6
 ack outside the window               LINKERROR                        UE bit 0
 capability exchange timeout          LINKERROR                        UE bit 1
-state handshake timeout              LINKERROR                        UE bit 2
+state or parity handshake timeout    LINKERROR                        UE bit 2
 failed resolution, DP meeting DP     LINKERROR                        UE bit 3
 partner slot rule violation          flit delivered                   UE bit 4
 unit for a closed stack receiver     refused, no ack                  UE bit 5
@@ -816,10 +816,12 @@ Offset      Name         Access  Fields (reset value)
 0x00C       PARITY       RW      bit 0 enable (0), bits 2:1 N code: 0 for N=1, 1 for N=2,
                                  2 for N=4 (0). Code 3 is stored as written and acts as N=4
 0x010       REPLAY       RW      bits 8:0 replay timer threshold (0x100)
-0x020       CE_LOG       RW1C    correctable error bits (0)
-0x024       CE_IRQ_EN    RW      interrupt enables for CE_LOG (0)
-0x028       UE_LOG       RW1C    uncorrectable error bits (0)
-0x02C       UE_IRQ_EN    RW      interrupt enables for UE_LOG (0)
+0x020       CE_LOG       RW1C    bits 6:0 correctable error bits (0), bits 31:7 read zero
+0x024       CE_IRQ_EN    RW      bits 7:0 interrupt enables for CE_LOG (0), bits 31:8 read
+                                 zero. Bit 7 has no source
+0x028       UE_LOG       RW1C    bits 6:0 uncorrectable error bits (0), bits 31:7 read zero
+0x02C       UE_IRQ_EN    RW      bits 7:0 interrupt enables for UE_LOG (0), bits 31:8 read
+                                 zero. Bit 7 has no source
 0x030       REPLAY_CNT   RO/WC   replays started, saturating (0). Any write clears it
 0x034       NAK_CNT      RO/WC   NAKs sent, saturating (0). Any write clears it
 0x040       RESULT       RO      bits 2:0 format, bit 3 retry, bits 5:4 mode, bits 7:6 stack
