@@ -26,25 +26,42 @@ if test $# -gt 0; then
 fi
 test -n "$rows" || exit 0
 
-# Build and run one unit testbench
-run_unit() {
+# Share the cores among the builds that run at once
+# UNIT_BUILD_JOBS, when set, gives the compile jobs of each build instead.
+cores=$(nproc)
+build_jobs=${UNIT_BUILD_JOBS:-$(( (cores + jobs - 1) / jobs ))}
+
+# Build one unit testbench
+# The C++ of the model is compiled file by file at -O1. The default -Os takes
+# minutes on each of the large sequential functions of the gearbox slices,
+# where -O1 takes seconds, and the tests ran no slower.
+build_unit() {
   local name=$1 top=$2 files=$3 dpi=$4
-  shift 4
-  local dir=$out/unit-$name src="" cover=""
+  local dir=$out/unit-$name src=""
   test "$dpi" = "-" || src=$dpi
-  if test -n "${SEED:-}"; then set -- "$SEED"; fi
   rm -rf "$dir" && mkdir -p "$dir"
   echo "unit: building $name"
-  verilator --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique -j 0 \
+  verilator --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
+    --build-jobs "$build_jobs" --output-groups 0 -MAKEFLAGS OPT_FAST=-O1 \
     -Wno-fatal -Irtl ${UNIT_VL_FLAGS:-} --top-module "$top" -f "$files" $src -LDFLAGS -lz -Mdir "$dir/obj" -o Vtb \
     > "$dir/build.log" 2>&1 || echo "unit: $name did not build, see $dir/build.log"
-  for seed in "$@"; do
-    test -z "${UNIT_COVERAGE_DIR:-}" || cover=+verilator+coverage+file+$UNIT_COVERAGE_DIR/unit-$name.$seed.dat
-    dv/verdict.sh "$out/unit-$name.$seed.result" "unit-$name $seed" "$limit" "$dir/obj/Vtb" "$dir/run.$seed.log" \
-      "$dir/obj/Vtb" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" $cover
-  done
 }
 
-export -f run_unit
-export out limit
-xargs -P "$jobs" -L 1 bash -c 'run_unit "$@" || true' _ <<< "$rows"
+# Run one seed of a unit testbench
+# A unit that did not build has no Vtb, and each of its seeds fails as not built.
+run_seed() {
+  local name=$1 seed=$2
+  local dir=$out/unit-$name cover=""
+  test -z "${UNIT_COVERAGE_DIR:-}" || cover=+verilator+coverage+file+$UNIT_COVERAGE_DIR/unit-$name.$seed.dat
+  dv/verdict.sh "$out/unit-$name.$seed.result" "unit-$name $seed" "$limit" "$dir/obj/Vtb" "$dir/run.$seed.log" \
+    "$dir/obj/Vtb" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" $cover
+}
+
+# Build every selected unit, then run every seed
+# The seeds of one unit run side by side, so its longest seed, not the sum of
+# its seeds, sets the time of the step.
+export -f build_unit run_seed
+export out limit build_jobs
+awk '{print $1, $2, $3, $4}' <<< "$rows" | xargs -P "$jobs" -L 1 bash -c 'build_unit "$@" || true' _
+awk -v seed="${SEED:-}" '{ if (seed != "") print $1, seed; else for (i = 5; i <= NF; i++) print $1, $i }' <<< "$rows" |
+  xargs -P "$jobs" -L 1 bash -c 'run_seed "$@" || true' _
