@@ -34,7 +34,7 @@ ifeq ($(filter $(SIM),sim verilator),)
 $(error SIM must be sim or verilator, not '$(SIM)')
 endif
 
-.PHONY: all lint test elab model mutants unit-ram clean coverage formal synth pnr pnr-units pnr-gate
+.PHONY: all lint test elab model mutants unit-ram clean coverage coverage-build formal synth pnr pnr-units pnr-gate
 .PHONY: sim-build test-runs FORCE
 
 all: lint test elab
@@ -55,7 +55,9 @@ elab:
 	$(elab_run)
 
 # Testbench build, once per simulator
-VL_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j 0
+# Verilator compiles its C++ file by file at -O1, as dv/unit/run.sh explains.
+VL_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j 0 \
+  --output-groups 0 -MAKEFLAGS OPT_FAST=-O1
 
 sim-build:
 	@rm -rf $(SIM_DIR) && mkdir -p $(SIM_DIR)
@@ -230,12 +232,18 @@ formal:
 
 # Line, branch and cover point coverage of the design in Verilator, over every
 # test of the list and every unit testbench, against the required 90%
-COVERAGE_JOBS ?= $(shell nproc)
-COVERAGE_DIR  := $(BUILD)/coverage
-COVERAGE_MIN  := 90
+# make coverage-build builds only the top-level testbench, and COVERAGE_BUILT=yes
+# makes the next make coverage run on that build instead of its own.
+COVERAGE_JOBS  ?= $(shell nproc)
+COVERAGE_DIR   := $(BUILD)/coverage
+COVERAGE_MIN   := 90
+COVERAGE_BUILT ?=
 
 coverage:
-	@dv/coverage/run.sh $(COVERAGE_DIR) $(COVERAGE_JOBS) $(TEST_TIMEOUT) $(COVERAGE_MIN)
+	@dv/coverage/run.sh $(if $(COVERAGE_BUILT),--built) $(COVERAGE_DIR) $(COVERAGE_JOBS) $(TEST_TIMEOUT) $(COVERAGE_MIN)
+
+coverage-build:
+	@dv/coverage/run.sh --build-only $(COVERAGE_DIR) $(COVERAGE_JOBS) $(TEST_TIMEOUT) $(COVERAGE_MIN)
 
 # Layout of each unit at the slow and fast corners, outside CI
 # Without PNR_UNITS every unit that the top instantiates is laid out, and a

@@ -3,8 +3,16 @@
 set -u
 
 # Read the arguments
+# --build-only stops after the build of the top-level testbench. --built skips
+# that build and takes the testbench of an earlier --build-only run, which must
+# have passed and must be newer than every file of rtl/ and dv/.
+phase=all
+case ${1:-} in
+  --build-only) phase=build; shift ;;
+  --built) phase=run; shift ;;
+esac
 if test $# -lt 4; then
-  echo "usage: dv/coverage/run.sh OUT JOBS LIMIT MINIMUM" >&2
+  echo "usage: dv/coverage/run.sh [--build-only | --built] OUT JOBS LIMIT MINIMUM" >&2
   exit 2
 fi
 out=$1 jobs=$2 limit=$3 minimum=$4
@@ -26,23 +34,46 @@ for file in $tb_list dv/dpi.list $test_list $known_list $unit_list $exclusions $
   test -f $file || { echo "coverage: $file missing"; exit 1; }
 done
 start=$(date +%s)
-rm -rf "$out" && mkdir -p "$out/runs" "$out/data" "$out/failed"
-out=$(cd "$out" && pwd)
+cover="--coverage-line --coverage-user $config"
 
 # Build the top-level testbench with coverage
-flags="--binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -j $jobs"
-cover="--coverage-line --coverage-user $config"
-# Build each unit testbench on one core, because JOBS of them build at once
-unit_flags="$cover -j 1"
-dpi=$(sed -e 's/#.*//' dv/dpi.list)
-echo "coverage: building the top-level testbench, log in $out/build.log"
-if ! verilator $flags $cover --top-module $tb_top -f $tb_list $dpi -LDFLAGS -lz -Mdir "$out/obj" -o Vtb \
-  > "$out/build.log" 2>&1; then
-  tail -n 40 "$out/build.log"
-  echo "coverage: the testbench did not build"
-  exit 1
+# The C++ is compiled file by file at -O1, as dv/unit/run.sh explains. The
+# marker file built is written only when the build passes.
+if test $phase != run; then
+  rm -rf "$out" && mkdir -p "$out"
+  out=$(cd "$out" && pwd)
+  flags="--binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal"
+  flags="$flags --build-jobs $jobs --output-groups 0 -MAKEFLAGS OPT_FAST=-O1"
+  dpi=$(sed -e 's/#.*//' dv/dpi.list)
+  echo "coverage: building the top-level testbench, log in $out/build.log"
+  if ! verilator $flags $cover --top-module $tb_top -f $tb_list $dpi -LDFLAGS -lz -Mdir "$out/obj" -o Vtb \
+    > "$out/build.log" 2>&1; then
+    tail -n 40 "$out/build.log"
+    echo "coverage: the testbench did not build"
+    exit 1
+  fi
+  touch "$out/built"
+  echo "coverage: build done after $(( $(date +%s) - start )) s"
+  test $phase != build || exit 0
 fi
-echo "coverage: build done after $(( $(date +%s) - start )) s"
+
+# Check the testbench of an earlier build
+if test $phase = run; then
+  if ! test -f "$out/built"; then
+    test -f "$out/build.log" && tail -n 40 "$out/build.log"
+    echo "coverage: no testbench built by dv/coverage/run.sh --build-only in $out"
+    exit 1
+  fi
+  newer=$(find rtl dv -type f -newer "$out/built" | head -n 1)
+  if test -n "$newer"; then
+    echo "coverage: $newer changed after the testbench was built, so the build cannot be used"
+    exit 1
+  fi
+  out=$(cd "$out" && pwd)
+  echo "coverage: taking the testbench built in $out"
+fi
+rm -rf "$out/runs" "$out/data" "$out/failed" "$out/annotate" "$out"/merged.* "$out/gaps.txt"
+mkdir -p "$out/runs" "$out/data" "$out/failed"
 
 # Run every row of the test list
 rows=$(awk '$1 !~ /^#/ && NF >= 2 {print $1, $2}' $test_list)
@@ -61,7 +92,7 @@ xargs -P "$jobs" -L 1 bash -c 'run_row "$@" || true' _ <<< "$rows"
 # Run the unit testbenches with coverage
 units=$(grep -v '^#' $unit_list | awk 'NF >= 5 {runs += NF - 4} END {print runs + 0}')
 echo "coverage: unit testbenches of $unit_list, $units runs"
-UNIT_VL_FLAGS="$unit_flags" UNIT_COVERAGE_DIR="$out/data" dv/unit/run.sh "$out/runs" "$jobs" "$limit"
+UNIT_VL_FLAGS="$cover" UNIT_COVERAGE_DIR="$out/data" dv/unit/run.sh "$out/runs" "$jobs" "$limit"
 
 # Judge the runs
 # Only passing runs add coverage. The data of a failing run is moved aside.
