@@ -185,6 +185,9 @@ run_row() {
 export -f copy_tree run_test run_clean run_row
 export out root sim limit
 
+# Share the cores among the unit testbench builds of the rows that run at once
+export UNIT_BUILD_JOBS=${UNIT_BUILD_JOBS:-$(( ($(nproc) + jobs - 1) / jobs ))}
+
 # List the clean runs: the test of every row, and the tests of each listed unit
 : > "$out/clean.tsv"
 while IFS=$'\t' read -r id place unit kind operator old new test; do
