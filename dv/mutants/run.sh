@@ -123,7 +123,13 @@ run_test() {
   else select="TESTS=$name UNITS="; fi
   env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES make -C "$tree" --no-print-directory test \
     BUILD=build SIM="$sim" TEST_JOBS=1 TEST_TIMEOUT="$limit" SEED="$seed" $select > "$tree/test.log" 2>&1
-  results=$(cat "$tree"/build/test/*.result 2> /dev/null)
+  name_outcome "$tree"/build/test/*.result
+}
+
+# Name the outcome of a set of result files
+name_outcome() {
+  local results
+  results=$(cat "$@" 2> /dev/null)
   if grep -q -e ': TEST FAILED' -e ': exit code 1 ' <<< "$results"; then echo failed
   elif grep -q ': not in ' <<< "$results"; then echo "unknown test"
   elif grep -q ': not built' <<< "$results"; then echo "not built"
@@ -182,24 +188,35 @@ run_row() {
     "$outcome $name${seed:+ $seed}${detail:+ ($detail)}, $(( $(date +%s) - start )) s"
 }
 
-export -f copy_tree run_test run_clean run_row
+export -f copy_tree run_test name_outcome run_clean run_row
 export out root sim limit
 
 # Share the cores among the unit testbench builds of the rows that run at once
 export UNIT_BUILD_JOBS=${UNIT_BUILD_JOBS:-$(( ($(nproc) + jobs - 1) / jobs ))}
 
 # List the clean runs: the test of every row, and the tests of each listed unit
+# A row's unit testbench seed that a listed unit already runs among all of its
+# listed seeds is read from that run, so the testbench is not built twice.
+declare -A listed_runs taken_from
+for unit in "${!unit_tests[@]}"; do
+  for name in ${unit_tests[$unit]}; do listed_runs[$name]=1; done
+done
 : > "$out/clean.tsv"
+for name in "${!listed_runs[@]}"; do printf '%s\t%s\t\n' "$name" "$name" >> "$out/clean.tsv"; done
 while IFS=$'\t' read -r id place unit kind operator old new test; do
   case $test in equivalent* | waived* | "") continue ;; esac
   test -z "${row_miss[$id]:-}" || continue
   read -r name seed _ <<< "$test"
   [[ $seed =~ ^[0-9]+$ ]] || seed=""
+  if test -n "$seed" && test -n "${listed_runs[$name]:-}" &&
+    awk -v unit="${name#unit-}" -v seed="$seed" '
+      $1 == unit && NF >= 5 { for (i = 5; i <= NF; i++) if ($i == seed) found = 1 }
+      END { exit !found }' <(grep -v '^#' dv/unit/list.txt); then
+    taken_from[$name.$seed]=$name
+    continue
+  fi
   printf '%s\t%s\t%s\n' "$name${seed:+.$seed}" "$name" "$seed" >> "$out/clean.tsv"
 done < "$out/selected.tsv"
-for unit in "${!unit_tests[@]}"; do
-  for name in ${unit_tests[$unit]}; do printf '%s\t%s\t\n' "$name" "$name" >> "$out/clean.tsv"; done
-done
 sort -u -o "$out/clean.tsv" "$out/clean.tsv"
 
 # Run the clean tests in parallel
@@ -211,6 +228,10 @@ declare -A clean
 while IFS=$'\t' read -r key name seed; do
   clean[$key]=$(cat "$out/clean-$key.outcome" 2> /dev/null || echo "no result")
 done < "$out/clean.tsv"
+for key in "${!taken_from[@]}"; do
+  clean[$key]=$(name_outcome "$out/clean-${taken_from[$key]}/build/test/$key.result")
+  echo "mutants: clean tree, $key: ${clean[$key]}, from the run of ${taken_from[$key]}"
+done
 
 # Hold back the rows whose test or unit fails on the clean tree
 killed=0 survived=0 other=0 skipped=0
