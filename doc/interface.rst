@@ -554,7 +554,12 @@ Agreement of the two sides
 
    Numbers repeat after 256 requests and start again at 0 after a reset. A message that waits in
    the sideband through 256 retrains, or through the reset of either adapter, can carry the
-   number of a current request, and the two sides can then disagree until the next retrain.
+   number of a current request, and the two sides can then disagree until the next retrain. The
+   same holds for a request held from before the partner's reset when both copies of the
+   partner's CAP_RESTART are lost and this side's raw interface does not pass through RESET
+   before the next RETRAIN. While the two sides disagree, the receiver takes data for parity
+   bytes or parity bytes for data, so CRC checks fail and the units are replayed until the
+   replay count rolls over and the retrain that follows negotiates again.
 
 Sideband messages
 -----------------
