@@ -1,6 +1,11 @@
 // Parity unit testbench
 
 module tb_lk_parity;
+  // Set the precision here, because step() waits 0.2 ns after the edge. Under a simulator's
+  // default precision of 1 ns that delay rounds to zero, and every check then reads the values
+  // from before the edge.
+  timeunit 1ns; timeprecision 1ps;
+
   `include "lk_defs.vh"
 
   localparam int TICK_DIV = 2;
