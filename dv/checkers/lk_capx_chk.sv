@@ -95,9 +95,16 @@ module lk_capx_chk (
     local_reg
   };
 
+  // Disable every property by the sampled reset, which is the value the unit's flops took at
+  // the edge. With the current value, an attempt that starts on the edge releasing a reset
+  // driven from a flop is checked, though the unit spent that cycle in reset.
+  let rst_sampled = $sampled(
+      rst
+  );
+
   // Sideband requests hold their offer until taken
   a_cap_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (cap_tx_valid && !cap_tx_ready) |=>
       (cap_tx_valid && $stable(
       cap_tx_opc
@@ -106,40 +113,44 @@ module lk_capx_chk (
   )));
 
   a_stall_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (stall_tx_valid && !stall_tx_ready) |=> stall_tx_valid);
 
   a_cap_opc :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       cap_tx_valid |-> ((cap_tx_opc == `LK_OPC_ADV_CAP) || (cap_tx_opc == `LK_OPC_FIN_CAP) ||
                         (cap_tx_opc == `LK_OPC_CAP_RESTART)));
 
   // Only a DP finalizes, and nothing is advertised while cap_hold is set
   a_fin_from_dp :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (cap_tx_valid && (cap_tx_opc == `LK_OPC_FIN_CAP)) |->
       (local_reg[`LK_CAP_DP] && !local_reg[`LK_CAP_STREAMING]));
 
   a_adv_not_held :
-  assert property (@(posedge clk) disable iff (rst) ($rose(
+  assert property (@(posedge clk) disable iff (rst_sampled) ($rose(
       cap_tx_valid
   ) && (cap_tx_opc == `LK_OPC_ADV_CAP)) |-> !$past(
       ctrl_cap_hold
   ));
 
   a_adv_word :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (cap_tx_valid && (cap_tx_opc == `LK_OPC_ADV_CAP)) |-> (cap_tx_word == local_reg));
 
   a_stall_when_held :
-  assert property (@(posedge clk) disable iff (rst) $rose(stall_tx_valid) |-> $past(holding));
+  assert property (@(posedge clk) disable iff (rst_sampled) $rose(
+      stall_tx_valid
+  ) |-> $past(
+      holding
+  ));
 
   // The timer never passes the limit and counts only ticks while raw is Active
   a_timer_range :
-  assert property (@(posedge clk) disable iff (rst) timer_reg < `LK_TIMEOUT_TICKS);
+  assert property (@(posedge clk) disable iff (rst_sampled) timer_reg < `LK_TIMEOUT_TICKS);
 
   a_timer_step :
-  assert property (@(posedge clk) disable iff (rst) (timer_reg != 0) |-> ($past(
+  assert property (@(posedge clk) disable iff (rst_sampled) (timer_reg != 0) |-> ($past(
       timer_reg
   ) == timer_reg) || (($past(
       timer_reg
@@ -150,56 +161,56 @@ module lk_capx_chk (
   )));
 
   a_timer_stall :
-  assert property (@(posedge clk) disable iff (rst) rx_stall |=> (timer_reg == 0));
+  assert property (@(posedge clk) disable iff (rst_sampled) rx_stall |=> (timer_reg == 0));
 
   a_timer_held :
-  assert property (@(posedge clk) disable iff (rst) holding |=> (timer_reg == 0));
+  assert property (@(posedge clk) disable iff (rst_sampled) holding |=> (timer_reg == 0));
 
   a_timeout_count :
-  assert property (@(posedge clk) disable iff (rst) ue_cap_timeout |-> ($past(
+  assert property (@(posedge clk) disable iff (rst_sampled) ue_cap_timeout |-> ($past(
       timer_reg
   ) == `LK_TIMEOUT_TICKS - 1) && $past(
       tick
   ));
 
   a_stall_range :
-  assert property (@(posedge clk) disable iff (rst) stall_cnt_reg < `LK_STALL_TICKS);
+  assert property (@(posedge clk) disable iff (rst_sampled) stall_cnt_reg < `LK_STALL_TICKS);
 
   // Failure pulses
   a_fail_pulse :
-  assert property (@(posedge clk) disable iff (rst) cap_fail |=> !cap_fail);
+  assert property (@(posedge clk) disable iff (rst_sampled) cap_fail |=> !cap_fail);
 
   a_fail_cause :
-  assert property (@(posedge clk) disable iff (rst) cap_fail == (ue_cap_timeout || ue_resolve));
+  assert property (@(posedge clk) disable iff (rst_sampled) cap_fail == (ue_cap_timeout || ue_resolve));
 
   a_fail_one_cause :
-  assert property (@(posedge clk) disable iff (rst) !(ue_cap_timeout && ue_resolve));
+  assert property (@(posedge clk) disable iff (rst_sampled) !(ue_cap_timeout && ue_resolve));
 
   a_fail_not_done :
-  assert property (@(posedge clk) disable iff (rst) cap_fail |-> !cfg_valid);
+  assert property (@(posedge clk) disable iff (rst_sampled) cap_fail |-> !cfg_valid);
 
   // An applied result is usable and holds until raw RESET
   a_cfg_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (cfg_valid && !raw_is_reset) |=> (cfg_valid && $stable(
       cfg_all
   )));
 
   a_cfg_fmt :
-  assert property (@(posedge clk) disable iff (rst) cfg_valid |-> (cfg_fmt <= `LK_FMT_68B));
+  assert property (@(posedge clk) disable iff (rst_sampled) cfg_valid |-> (cfg_fmt <= `LK_FMT_68B));
 
   a_cfg_retry :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       cfg_valid |-> (cfg_retry == (cfg_fmt != `LK_FMT_RAW)));
 
   a_cfg_stacks :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       cfg_valid |-> ((cfg_mux == `LK_MUX_SINGLE) ? $onehot(
       cfg_stack_en
   ) : ((cfg_stack_en == 2'b11) && (cfg_fmt != `LK_FMT_RAW) && (cfg_mux != 2'd3))));
 
   a_cfg_not_running :
-  assert property (@(posedge clk) disable iff (rst) cfg_valid |-> !running);
+  assert property (@(posedge clk) disable iff (rst_sampled) cfg_valid |-> !running);
 
   // Quiet outputs in reset and in the first cycle after it
   a_reset_quiet :
@@ -207,19 +218,19 @@ module lk_capx_chk (
       rst |=> (!cap_tx_valid && !stall_tx_valid && !cfg_valid && !cap_fail));
 
   c_done :
-  cover property (@(posedge clk) disable iff (rst) $rose(cfg_valid));
+  cover property (@(posedge clk) disable iff (rst_sampled) $rose(cfg_valid));
 
   c_timeout :
-  cover property (@(posedge clk) disable iff (rst) ue_cap_timeout);
+  cover property (@(posedge clk) disable iff (rst_sampled) ue_cap_timeout);
 
   c_resolve_fail :
-  cover property (@(posedge clk) disable iff (rst) ue_resolve);
+  cover property (@(posedge clk) disable iff (rst_sampled) ue_resolve);
 
   c_stall_sent :
-  cover property (@(posedge clk) disable iff (rst) stall_tx_valid && stall_tx_ready);
+  cover property (@(posedge clk) disable iff (rst_sampled) stall_tx_valid && stall_tx_ready);
 
   c_stall_restart :
-  cover property (@(posedge clk) disable iff (rst) rx_stall && running && (timer_reg != 0));
+  cover property (@(posedge clk) disable iff (rst_sampled) rx_stall && running && (timer_reg != 0));
 
   // Count the stall restarts of the running exchange
   logic [1:0] restarts_reg;
@@ -233,21 +244,21 @@ module lk_capx_chk (
   end
 
   c_stalls_then_timeout :
-  cover property (@(posedge clk) disable iff (rst) ue_cap_timeout && (restarts_reg >= 2'd2));
+  cover property (@(posedge clk) disable iff (rst_sampled) ue_cap_timeout && (restarts_reg >= 2'd2));
 
   // A kept advertisement lives at most one exchange timeout in RESET
   a_keep_age_range :
-  assert property (@(posedge clk) disable iff (rst) keep_age_reg < `LK_TIMEOUT_TICKS);
+  assert property (@(posedge clk) disable iff (rst_sampled) keep_age_reg < `LK_TIMEOUT_TICKS);
 
   a_keep_age_idle :
-  assert property (@(posedge clk) disable iff (rst) !keeping |=> (keep_age_reg == 0));
+  assert property (@(posedge clk) disable iff (rst_sampled) !keeping |=> (keep_age_reg == 0));
 
   a_keep_drop :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (keeping && tick && (keep_age_reg == `LK_TIMEOUT_TICKS - 1) && !rx_adv_cap) |=> !pend_reg);
 
   c_keep_drop :
-  cover property (@(posedge clk) disable iff (rst)
+  cover property (@(posedge clk) disable iff (rst_sampled)
       keeping && tick && (keep_age_reg == `LK_TIMEOUT_TICKS - 1));
 
   // A restart is announced after reset and on every raw RESET entry, ahead of the next
@@ -256,14 +267,14 @@ module lk_capx_chk (
   assert property (@(posedge clk) rst |=> restart_pend);
 
   a_restart_on_entry :
-  assert property (@(posedge clk) disable iff (rst) raw_reset_entry |=> restart_pend);
+  assert property (@(posedge clk) disable iff (rst_sampled) raw_reset_entry |=> restart_pend);
 
   a_restart_word :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (cap_tx_valid && (cap_tx_opc == `LK_OPC_CAP_RESTART)) |-> (cap_tx_word == '0));
 
   a_restart_first :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       ($rose(
       cap_tx_valid
   ) && (cap_tx_opc != `LK_OPC_CAP_RESTART)) |-> !$past(
@@ -271,12 +282,12 @@ module lk_capx_chk (
   ));
 
   a_restart_offered :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (restart_pend && !cap_tx_valid) |=>
       (cap_tx_valid && (cap_tx_opc == `LK_OPC_CAP_RESTART)));
 
   a_restart_drop :
-  assert property (@(posedge clk) disable iff (rst) restart_drop |=> !pend_reg);
+  assert property (@(posedge clk) disable iff (rst_sampled) restart_drop |=> !pend_reg);
 
   // Two CAP_RESTART messages leave after reset and after every raw RESET entry before the next
   // ADV_CAP or FIN_CAP
@@ -294,15 +305,15 @@ module lk_capx_chk (
   end
 
   a_restart_twice :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (cap_taken && (cap_tx_opc != `LK_OPC_CAP_RESTART)) |-> (restarts_owed_q == 2'd0));
 
   c_restart_second :
-  cover property (@(posedge clk) disable iff (rst)
+  cover property (@(posedge clk) disable iff (rst_sampled)
       cap_taken && (cap_tx_opc == `LK_OPC_CAP_RESTART) && (restarts_owed_q == 2'd1));
 
   c_restart_drop :
-  cover property (@(posedge clk) disable iff (rst) restart_drop && pend_reg);
+  cover property (@(posedge clk) disable iff (rst_sampled) restart_drop && pend_reg);
 
 endmodule
 

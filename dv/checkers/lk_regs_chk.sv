@@ -69,12 +69,19 @@ module lk_regs_chk (
   assign wr_replay_cnt = access && s_apb_pwrite && (s_apb_paddr == 12'h030);
   assign wr_nak_cnt = access && s_apb_pwrite && (s_apb_paddr == 12'h034);
 
+  // Disable every property by the sampled reset, which is the value the unit's flops took at
+  // the edge. With the current value, an attempt that starts on the edge releasing a reset
+  // driven from a flop is checked, though the unit spent that cycle in reset.
+  let rst_sampled = $sampled(
+      rst
+  );
+
   // APB4 transfer shape
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (rst) setup |=> access);
+  assert property (@(posedge clk) disable iff (rst_sampled) setup |=> access);
 
   a_stable_in_access :
-  assert property (@(posedge clk) disable iff (rst) setup |=> ($stable(
+  assert property (@(posedge clk) disable iff (rst_sampled) setup |=> ($stable(
       s_apb_paddr
   ) && $stable(
       s_apb_pwrite
@@ -85,7 +92,7 @@ module lk_regs_chk (
   )));
 
   a_read_strobes :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (s_apb_psel && !s_apb_pwrite) |-> (s_apb_pstrb == 4'd0));
 
   // Wait states only in reset, and responses only in the access phase
@@ -104,36 +111,36 @@ module lk_regs_chk (
   )));
 
   a_pslverr_access :
-  assert property (@(posedge clk) disable iff (rst) s_apb_pslverr |-> access);
+  assert property (@(posedge clk) disable iff (rst_sampled) s_apb_pslverr |-> access);
 
   a_prdata_idle :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       !(access && !s_apb_pwrite) |-> (s_apb_prdata == 32'd0));
 
   // Error logs: a hardware set always lands, a bit falls only on a write of one
   a_ce_set_lands :
-  assert property (@(posedge clk) disable iff (rst) (ce_set != 0) |=> ((ce_log_reg & $past(
+  assert property (@(posedge clk) disable iff (rst_sampled) (ce_set != 0) |=> ((ce_log_reg & $past(
       ce_set
   )) == $past(
       ce_set
   )));
 
   a_ue_set_lands :
-  assert property (@(posedge clk) disable iff (rst) (ue_set != 0) |=> ((ue_log_reg & $past(
+  assert property (@(posedge clk) disable iff (rst_sampled) (ue_set != 0) |=> ((ue_log_reg & $past(
       ue_set
   )) == $past(
       ue_set
   )));
 
   a_ce_clear_by_write :
-  assert property (@(posedge clk) disable iff (rst) !wr_ce_log |=> ((ce_log_reg & $past(
+  assert property (@(posedge clk) disable iff (rst_sampled) !wr_ce_log |=> ((ce_log_reg & $past(
       ce_log_reg
   )) == $past(
       ce_log_reg
   )));
 
   a_ue_clear_by_write :
-  assert property (@(posedge clk) disable iff (rst) !wr_ue_log |=> ((ue_log_reg & $past(
+  assert property (@(posedge clk) disable iff (rst_sampled) !wr_ue_log |=> ((ue_log_reg & $past(
       ue_log_reg
   )) == $past(
       ue_log_reg
@@ -141,7 +148,7 @@ module lk_regs_chk (
 
   // Counters step by one, saturate and fall only on a write
   a_replay_cnt_step :
-  assert property (@(posedge clk) disable iff (rst) !wr_replay_cnt |=> (replay_cnt_reg == $past(
+  assert property (@(posedge clk) disable iff (rst_sampled) !wr_replay_cnt |=> (replay_cnt_reg == $past(
       replay_cnt_reg
   ) + {31'd0, $past(
       ev_replay
@@ -150,7 +157,7 @@ module lk_regs_chk (
   ) != 32'hFFFF_FFFF)}));
 
   a_nak_cnt_step :
-  assert property (@(posedge clk) disable iff (rst) !wr_nak_cnt |=> (nak_cnt_reg == $past(
+  assert property (@(posedge clk) disable iff (rst_sampled) !wr_nak_cnt |=> (nak_cnt_reg == $past(
       nak_cnt_reg
   ) + {31'd0, $past(
       ev_nak_sent
@@ -159,42 +166,42 @@ module lk_regs_chk (
   ) != 32'hFFFF_FFFF)}));
 
   a_replay_cnt_write :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       wr_replay_cnt |=> (replay_cnt_reg == {31'd0, $past(
       ev_replay
   )}));
 
   a_nak_cnt_write :
-  assert property (@(posedge clk) disable iff (rst) wr_nak_cnt |=> (nak_cnt_reg == {31'd0, $past(
+  assert property (@(posedge clk) disable iff (rst_sampled) wr_nak_cnt |=> (nak_cnt_reg == {31'd0, $past(
       ev_nak_sent
   )}));
 
   // Interrupt follows the enabled log bits one cycle later
   a_irq :
-  assert property (@(posedge clk) disable iff (rst) ##1 (irq == ($past(
+  assert property (@(posedge clk) disable iff (rst_sampled) ##1 (irq == ($past(
       |(ce_log_reg & ce_irq_en_reg)
   ) || $past(
       |(ue_log_reg & ue_irq_en_reg)
   ))));
 
   a_retrain_pulse :
-  assert property (@(posedge clk) disable iff (rst) ctrl_retrain |=> !ctrl_retrain);
+  assert property (@(posedge clk) disable iff (rst_sampled) ctrl_retrain |=> !ctrl_retrain);
 
   // Quiet outputs in reset and in the first cycle after it
   a_reset_quiet :
   assert property (@(posedge clk) rst |=> (!irq && !ctrl_retrain));
 
   c_slverr :
-  cover property (@(posedge clk) disable iff (rst) s_apb_pslverr);
+  cover property (@(posedge clk) disable iff (rst_sampled) s_apb_pslverr);
 
   c_set_and_clear :
-  cover property (@(posedge clk) disable iff (rst) wr_ce_log && (ce_set != 0));
+  cover property (@(posedge clk) disable iff (rst_sampled) wr_ce_log && (ce_set != 0));
 
   c_write_and_count :
-  cover property (@(posedge clk) disable iff (rst) wr_replay_cnt && ev_replay);
+  cover property (@(posedge clk) disable iff (rst_sampled) wr_replay_cnt && ev_replay);
 
   c_irq :
-  cover property (@(posedge clk) disable iff (rst) irq);
+  cover property (@(posedge clk) disable iff (rst_sampled) irq);
 
   // Byte flags of the counters
   function automatic logic [3:0] bytes_full(logic [31:0] value);
@@ -202,9 +209,13 @@ module lk_regs_chk (
   endfunction
 
   a_replay_full_flags :
-  assert property (@(posedge clk) disable iff (rst) replay_full_reg == bytes_full(replay_cnt_reg));
+  assert property (@(posedge clk) disable iff (rst_sampled) replay_full_reg == bytes_full(
+      replay_cnt_reg
+  ));
   a_nak_full_flags :
-  assert property (@(posedge clk) disable iff (rst) nak_full_reg == bytes_full(nak_cnt_reg));
+  assert property (@(posedge clk) disable iff (rst_sampled) nak_full_reg == bytes_full(
+      nak_cnt_reg
+  ));
 
 endmodule
 

@@ -116,24 +116,31 @@ module lk_sb_chk (
     ce_sb
   };
 
+  // Disable every property by the sampled reset, which is the value the unit's flops took at
+  // the edge. With the current value, an attempt that starts on the edge releasing a reset
+  // driven from a flop is checked, though the unit spent that cycle in reset.
+  let rst_sampled = $sampled(
+      rst
+  );
+
   // Transmit handshake and encoding
   a_out_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (m_sb_valid && !m_sb_ready) |=> (m_sb_valid && $stable(
       m_sb_data
   )));
 
   a_out_parity :
-  assert property (@(posedge clk) disable iff (rst) m_sb_valid |-> !(^m_sb_data));
+  assert property (@(posedge clk) disable iff (rst_sampled) m_sb_valid |-> !(^m_sb_data));
 
   a_out_opc :
-  assert property (@(posedge clk) disable iff (rst) m_sb_valid |-> opc_known(
+  assert property (@(posedge clk) disable iff (rst_sampled) m_sb_valid |-> opc_known(
       m_sb_data[`LK_SB_OPC]
   ));
 
   // Request interfaces hold their offer until taken
   a_lm_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (lm_tx_valid && !lm_tx_ready) |=>
       (lm_tx_valid && $stable(
       lm_tx_opc
@@ -144,7 +151,7 @@ module lk_sb_chk (
   )));
 
   a_par_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (par_tx_valid && !par_tx_ready) |=> (par_tx_valid && $stable(
       par_tx_opc
   ) && $stable(
@@ -154,7 +161,7 @@ module lk_sb_chk (
   )));
 
   a_cap_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (cap_tx_valid && !cap_tx_ready) |=>
       (cap_tx_valid && $stable(
       cap_tx_opc
@@ -163,58 +170,58 @@ module lk_sb_chk (
   )));
 
   a_stall_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (stall_tx_valid && !stall_tx_ready) |=> stall_tx_valid);
 
   // Each class offers only its own opcodes
   a_lm_opc :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       lm_tx_valid |-> ((lm_tx_opc == `LK_OPC_LM_REQ) || (lm_tx_opc == `LK_OPC_LM_RSP) ||
                        (lm_tx_opc == `LK_OPC_LM_PMNAK)));
 
   a_par_opc :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       par_tx_valid |-> ((par_tx_opc == `LK_OPC_PAR_REQ) || (par_tx_opc == `LK_OPC_PAR_ACK) ||
                         (par_tx_opc == `LK_OPC_PAR_NAK)));
 
   a_cap_opc :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       cap_tx_valid |-> ((cap_tx_opc == `LK_OPC_ADV_CAP) || (cap_tx_opc == `LK_OPC_FIN_CAP) ||
                         (cap_tx_opc == `LK_OPC_CAP_RESTART)));
 
   // Class priority at the output register
   a_prio_stall :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       load_stall |-> (!lm_buf_valid_reg && !par_buf_valid_reg));
 
   a_prio_cap :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       load_cap |-> (!lm_buf_valid_reg && !par_buf_valid_reg && !stall_buf_valid_reg));
 
   a_load_one :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(
+  assert property (@(posedge clk) disable iff (rst_sampled) $onehot0(
       {load_lm, load_par, load_stall, load_cap}
   ));
 
   // Receive: one pulse per message, two cycles after it arrives
   a_rx_one :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(rx_pulses));
+  assert property (@(posedge clk) disable iff (rst_sampled) $onehot0(rx_pulses));
 
   a_rx_good :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       in_good |-> ##2 ((rx_pulses != 11'd0) && !ce_sb));
 
   a_rx_bad :
-  assert property (@(posedge clk) disable iff (rst) (s_sb_valid && !in_good) |-> ##2 ce_sb);
+  assert property (@(posedge clk) disable iff (rst_sampled) (s_sb_valid && !in_good) |-> ##2 ce_sb);
 
   a_rx_par_n :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (in_good && (s_sb_data[`LK_SB_OPC] == `LK_OPC_PAR_REQ)) |-> ##2 (rx_par_n == $past(
       s_sb_data[`LK_SB_STACK+1+:`LK_PAR_N_W], 2
   )));
 
   a_rx_par_tag :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (in_good && ((s_sb_data[`LK_SB_OPC] == `LK_OPC_PAR_REQ) ||
                    (s_sb_data[`LK_SB_OPC] == `LK_OPC_PAR_ACK) ||
                    (s_sb_data[`LK_SB_OPC] == `LK_OPC_PAR_NAK))) |-> ##2 (rx_par_tag == $past(
@@ -222,11 +229,11 @@ module lk_sb_chk (
   )));
 
   a_rx_restart :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (in_good && (s_sb_data[`LK_SB_OPC] == `LK_OPC_CAP_RESTART)) |-> ##2 rx_cap_restart);
 
   a_rx_idle :
-  assert property (@(posedge clk) disable iff (rst) !s_sb_valid |-> ##2 (rx_pulses == 11'd0));
+  assert property (@(posedge clk) disable iff (rst_sampled) !s_sb_valid |-> ##2 (rx_pulses == 11'd0));
 
   // Quiet outputs in reset and in the first cycle after it
   a_reset_quiet :
@@ -322,49 +329,49 @@ module lk_sb_chk (
 
   // Every taken request goes out once, in order within its class
   a_sent_owed :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       m_sb_valid |-> (owed_q[sent_class] != 2'd0) && (m_sb_data == owed_msg0_q[sent_class]));
 
   a_owed_bound :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (owed_q[0] <= 2'd2) && (owed_q[1] <= 2'd2) && (owed_q[2] <= 2'd2) && (owed_q[3] <= 2'd2));
 
   // Link management and parity take turns while both wait
   a_lm_par_turns :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       out_loaded && (sent_class <= 2'd1) && waiting_q[0] && waiting_q[1] && turn_seen_q |->
       ((sent_class == 2'd1) != turn_par_q));
 
   // Nothing stays behind once requests stop
   a_idle_drains :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       (idle_q >= 3'd5) |-> !m_sb_valid && (owed_q[0] == 2'd0) && (owed_q[1] == 2'd0) &&
       (owed_q[2] == 2'd0) && (owed_q[3] == 2'd0));
 
   c_lm_sent :
-  cover property (@(posedge clk) disable iff (rst) load_lm);
+  cover property (@(posedge clk) disable iff (rst_sampled) load_lm);
 
   c_par_sent :
-  cover property (@(posedge clk) disable iff (rst) load_par);
+  cover property (@(posedge clk) disable iff (rst_sampled) load_par);
 
   c_stall_sent :
-  cover property (@(posedge clk) disable iff (rst) load_stall);
+  cover property (@(posedge clk) disable iff (rst_sampled) load_stall);
 
   c_cap_sent :
-  cover property (@(posedge clk) disable iff (rst) load_cap);
+  cover property (@(posedge clk) disable iff (rst_sampled) load_cap);
 
   c_backpressure :
-  cover property (@(posedge clk) disable iff (rst) m_sb_valid && !m_sb_ready);
+  cover property (@(posedge clk) disable iff (rst_sampled) m_sb_valid && !m_sb_ready);
 
   c_dropped :
-  cover property (@(posedge clk) disable iff (rst) ce_sb);
+  cover property (@(posedge clk) disable iff (rst_sampled) ce_sb);
 
   c_restart_sent :
-  cover property (@(posedge clk) disable iff (rst)
+  cover property (@(posedge clk) disable iff (rst_sampled)
       m_sb_valid && m_sb_ready && (m_sb_data[`LK_SB_OPC] == `LK_OPC_CAP_RESTART));
 
   c_restart_received :
-  cover property (@(posedge clk) disable iff (rst) rx_cap_restart);
+  cover property (@(posedge clk) disable iff (rst_sampled) rx_cap_restart);
 
 endmodule
 
