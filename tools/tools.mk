@@ -22,6 +22,38 @@ sim_run = poppy sim -f $(TB_LIST) $(DPI_SRCS) --top $(TB_TOP) -sv_lib $(basename
 
 sim_unit = poppy sim -f $(1) --top $(2) --seed $(3) +seed=$(3)
 
+# Unit testbenches in Poppy
+# The rows of UNIT_LIST named by UNITS, or all of them, run with SEED or with
+# their listed seeds, TEST_JOBS at a time. A row with a DPI source gets it and
+# zlib. A name not in the list fails, and so does every run that
+# dv/verdict.sh does not pass.
+UNIT_SIM_DIR := $(BUILD)/unit-sim
+
+unit_sim_rows = grep -v '^\#' $(UNIT_LIST) | awk -v keep="$(UNITS)" -v seed="$(SEED)" ' \
+  BEGIN { n = split(keep, names, " "); for (i = 1; i <= n; i++) want[names[i]] = 1 } \
+  NF >= 5 && (n == 0 || $$1 in want) { found[$$1] = 1; \
+    if (seed != "") print $$1, $$2, $$3, $$4, seed; else for (i = 5; i <= NF; i++) print $$1, $$2, $$3, $$4, $$i } \
+  END { for (name in want) if (!(name in found)) print name, "-", "-", "-", "none" }'
+
+unit_sim_one = name=$$1 top=$$2 list=$$3 dpi=$$4 seed=$$5; \
+  if test "$$top" = -; then echo "FAIL unit-$$name: not in $(UNIT_LIST)" | tee $(UNIT_SIM_DIR)/unit-$$name.none.result; exit 0; fi; \
+  extra=""; test "$$dpi" = - || extra="$$dpi -sv_lib $(basename $(ZLIB_SO))"; \
+  dv/verdict.sh $(UNIT_SIM_DIR)/unit-$$name.$$seed.result "unit-$$name $$seed" $(TEST_TIMEOUT) $$list \
+    $(UNIT_SIM_DIR)/unit-$$name.$$seed.log poppy sim -f $$list $$extra --top $$top --seed $$seed +seed=$$seed || true
+
+define unit_sim_run
+	@test -f $(UNIT_LIST) || { echo "unit-sim: $(UNIT_LIST) missing"; exit 1; }
+	@test -f "$(ZLIB_SO)" || { echo "unit-sim: libz.so not found, install zlib1g-dev"; exit 1; }
+	@rm -rf $(UNIT_SIM_DIR) && mkdir -p $(UNIT_SIM_DIR)
+	@echo "unit-sim: unit testbenches of $(UNIT_LIST)$(if $(UNITS),: $(UNITS)) in Poppy, logs in $(UNIT_SIM_DIR)"
+	@$(unit_sim_rows) | xargs -P $(TEST_JOBS) -L 1 sh -c '$(unit_sim_one)' _
+	@runs=$$($(unit_sim_rows) | wc -l); \
+	  results=$$(ls $(UNIT_SIM_DIR) | grep -c '\.result$$'); \
+	  passed=$$(cat $(UNIT_SIM_DIR)/*.result /dev/null | grep -c '^PASS'); \
+	  echo "unit-sim: $$passed of $$runs runs passed"; \
+	  test $$runs -gt 0 && test $$results -eq $$runs && test $$passed -eq $$runs
+endef
+
 # Elaboration checks (gatesyn)
 # The lint run refuses latches, loops, undriven and multiply driven nets,
 # asynchronous resets, falling edges and three-state logic. Its list of start
