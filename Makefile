@@ -34,7 +34,7 @@ ifeq ($(filter $(SIM),sim verilator),)
 $(error SIM must be sim or verilator, not '$(SIM)')
 endif
 
-.PHONY: all lint test elab model mutants unit-ram clean coverage coverage-build formal synth pnr pnr-units pnr-gate
+.PHONY: all lint test elab model mutants unit-ram unit-sim clean coverage coverage-build formal synth pnr pnr-units pnr-gate
 .PHONY: sim-build test-runs FORCE
 
 all: lint test elab
@@ -157,6 +157,12 @@ ifeq ($(SIM),verilator)
 endif
 	@dv/verdict.sh $(RAM_UNIT_DIR)/result "unit-ram $(RAM_UNIT_SEED)" $(TEST_TIMEOUT) $(RAM_UNIT_BUILT) $(RAM_UNIT_DIR)/run.log \
 	  $(ram_unit_cmd); code=$$?; cat $(RAM_UNIT_DIR)/run.log; exit $$code
+
+# Unit testbenches in the simulator, outside CI
+# make test runs them in Verilator. This target runs the rows of UNITS, or
+# every row, with SEED or the listed seeds, so both simulators can be compared.
+unit-sim:
+	$(unit_sim_run)
 
 # Murphi models, outside CI
 # MODEL_THREADS is the verifier's thread count, 0 for every core
