@@ -1,6 +1,11 @@
 // State hierarchy unit testbench
 
 module tb_lk_lsm;
+  // Set the precision here, because the bench waits 0.1 ns after an edge. Under a simulator's
+  // default precision of 1 ns that delay rounds to zero, and the reads that follow it then see
+  // the values from before the edge.
+  timeunit 1ns; timeprecision 1ps;
+
   `include "lk_defs.vh"
 
   localparam int SIDES = 2;

@@ -1,6 +1,11 @@
 // Receive retry stage testbench
 
 module tb_rxretry;
+  // Set the precision here, because the bench waits 0.5 ns after an edge. Under a simulator's
+  // default precision of 1 ns that delay rounds to zero, and the reads that follow it then see
+  // the values from before the edge.
+  timeunit 1ns; timeprecision 1ps;
+
   `include "lk_defs.vh"
 
   localparam int Lanes = `LK_LANES;
