@@ -493,45 +493,45 @@ Flit port ready near a block
 
 Negotiation
    Parity is negotiated in every retrain and only there. To enable it, set PARITY.enable on both
-   adapters and request a retrain once RESULT.valid is set. In the first cycle of every retrain
-   each adapter samples its PARITY register and its negotiated format, which counts as raw while
-   the capability exchange has not finished, and sends PAR_REQ with its request number. With the enable set, the N code of
-   PAR_REQ is the PARITY N code (code 3 is sent as 2). With the enable clear, and always in raw
-   format, it is 3, which asks for no parity. A write to PARITY during a retrain takes effect in
-   the next one.
+   adapters and request a retrain once RESULT.valid is set. In the first cycle of every retrain each
+   adapter samples its PARITY register and its negotiated format, which counts as raw while the
+   capability exchange has not finished, and sends PAR_REQ with its request number. With the enable
+   set, the N code of PAR_REQ is the PARITY N code (code 3 is sent as 2). With the enable clear, and
+   always in raw format, it is 3, which asks for no parity. A write to PARITY during a retrain takes
+   effect in the next one.
 
-   The partner answers with PAR_ACK when the request asks for parity, its own sampled enable is
-   set and its format is not raw, and with PAR_NAK otherwise. The answer carries the request
-   number of the PAR_REQ that it answers. A direction inserts parity only after a request that
-   asks for parity was acked. A receiver follows its latest answer in the retrain: after a PAR_ACK it expects parity with the N of the request
-   it acked, and after a PAR_NAK it expects none. The requester sends PAR_REQ again every 2048
-   ticks until it gets an answer, because a lost answer would leave the two sides disagreeing.
-   The adapter does not request the retrain exit until its request is answered. When 8192 ticks
-   pass after the request became due without an answer, it requests LINKERROR and logs a
-   handshake timeout (UE bit 2).
+   The partner answers with PAR_ACK when the request asks for parity, its own sampled enable is set
+   and its format is not raw, and with PAR_NAK otherwise. The answer carries the request number of
+   the PAR_REQ that it answers. A direction inserts parity only after a request that asks for parity
+   was acked. A receiver follows its latest answer in the retrain: after a PAR_ACK it expects parity
+   with the N of the request it acked, and after a PAR_NAK it expects none. The requester sends
+   PAR_REQ again every 2048 ticks until it gets an answer, because a lost answer would leave the two
+   sides disagreeing. The adapter does not request the retrain exit until its request is answered.
+   When 8192 ticks pass after the request became due without an answer, it requests LINKERROR and
+   logs a handshake timeout (UE bit 2).
 
    The request number is 8 bits. It is 0 in the first request after reset and advances by one,
-   modulo 256, with the request of every retrain, which keeps its number even when the retrain
-   ends before its PAR_REQ has left. The resends of a request carry its number. An answer counts
-   when it arrives in RETRAIN while a request is outstanding whose first PAR_REQ has left, and
-   carries that request's number. One that arrives before that PAR_REQ has left can be dropped.
-   Any other PAR_ACK or PAR_NAK is dropped without a log and changes nothing. An answer that
-   waited in the sideband through a retrain therefore never answers the next request.
+   modulo 256, with the request of every retrain, which keeps its number even when the retrain ends
+   before its PAR_REQ has left. The resends of a request carry its number. An answer counts when it
+   arrives in RETRAIN while a request is outstanding whose first PAR_REQ has left, and carries that
+   request's number. One that arrives before that PAR_REQ has left can be dropped. Any other PAR_ACK
+   or PAR_NAK is dropped without a log and changes nothing. An answer that waited in the sideband
+   through a retrain therefore never answers the next request.
 
-   An adapter answers PAR_REQ only in RETRAIN. One that arrives in any other state (the
-   partner's PHY entered RETRAIN first, from ACTIVE or from a power state) is held and answered in
-   the first cycle of the next RETRAIN. When more than one arrives outside RETRAIN, the last one
-   is held. A held PAR_REQ is dropped, and one that arrives is not held, while the raw interface
-   is in RESET, and a held one is also dropped when CAP_RESTART arrives, because its sender has
-   been reset since. A current request dropped this way is answered at its next resend. A
-   PAR_REQ that arrives while this adapter's answer to an earlier one has not yet been sent can
-   go without an answer of its own, because the requester's next resend gets one.
+   An adapter answers PAR_REQ only in RETRAIN. One that arrives in any other state (the partner's
+   PHY entered RETRAIN first, from ACTIVE or from a power state) is held and answered in the first
+   cycle of the next RETRAIN. When more than one arrives outside RETRAIN, the last one is held. A
+   held PAR_REQ is dropped, and one that arrives is not held, while the raw interface is in RESET,
+   and a held one is also dropped when CAP_RESTART arrives, because its sender has been reset since.
+   A current request dropped this way is answered at its next resend. A PAR_REQ that arrives while
+   this adapter's answer to an earlier one has not yet been sent can go without an answer of its
+   own, because the requester's next resend gets one.
 
    Parity states clear when the raw interface enters RETRAIN and whenever it is in a state other
    than ACTIVE or RETRAIN, so each retrain negotiates them again. An answer decided in the first
    cycle of RETRAIN, to a held request, takes effect after the clear of that cycle. STATE bits 12
-   and 13 show the states. Because L1 and L2 clear the states, a link that goes from a power state back to
-   ACTIVE without passing through RETRAIN runs without parity until its next retrain.
+   and 13 show the states. Because L1 and L2 clear the states, a link that goes from a power state
+   back to ACTIVE without passing through RETRAIN runs without parity until its next retrain.
 
 Agreement of the two sides
    The rules above make the two sides agree on each direction at every ACTIVE entry, whatever
@@ -648,14 +648,14 @@ Sequence
    the partner's exchange has timed out by then. A replacing ADV_CAP starts the wait again. An
    ADV_CAP or FIN_CAP that the current step does not expect fails the exchange.
 
-   The adapter sends CAP_RESTART twice, one right after the other, when its reset ends and
-   whenever its raw interface enters RESET from another state, and it sends its next ADV_CAP or
-   FIN_CAP only after both. A received CAP_RESTART drops a kept ADV_CAP and a held PAR_REQ (see
-   `Parity`_) and has no other effect, so the second copy only matters when the first is lost. A partner that resets and returns
-   therefore announces itself before its new ADV_CAP even when one of the two messages is lost to
-   a sideband error, and the first exchange after its return resolves on its new capabilities,
-   however soon it returns. This relies on a CAP_RESTART reaching the partner before the link,
-   trained again, shows ACTIVE there, because a sideband message takes far less time than
+   The adapter sends CAP_RESTART twice, one right after the other, when its reset ends and whenever
+   its raw interface enters RESET from another state, and it sends its next ADV_CAP or FIN_CAP only
+   after both. A received CAP_RESTART drops a kept ADV_CAP and a held PAR_REQ (see `Parity`_) and
+   has no other effect, so the second copy only matters when the first is lost. A partner that
+   resets and returns therefore announces itself before its new ADV_CAP even when one of the two
+   messages is lost to a sideband error, and the first exchange after its return resolves on its new
+   capabilities, however soon it returns. This relies on a CAP_RESTART reaching the partner before
+   the link, trained again, shows ACTIVE there, because a sideband message takes far less time than
    training. When both copies are lost, only the other rules above drop the kept word.
 
    With CTRL.cap_hold set the adapter holds its ADV_CAP back and sends ADV_STALL every 2048
