@@ -464,6 +464,16 @@ module tb_lk_parity;
     PARTNER_AFTER
   } partner_t;
 
+  // Close a retrain once the own request is answered, check the states and return to Active
+  task automatic finish_retrain(bit tx_en, bit rx_en, string where);
+    wait_done(ANSWER_CYCLES);
+    step(ANSWER_CYCLES);
+    check_states(tx_en, rx_en, where);
+    expect_no_msg(where);
+    raw_state_sts = `LK_ST_ACTIVE;
+    step(4);
+  endtask
+
   // One retrain with a negotiation, checked against the rules
   task automatic negotiate(bit own_en, logic [`LK_PAR_N_W-1:0] own_code, answer_t answer,
                            partner_t partner, logic [`LK_PAR_N_W-1:0] partner_code, string where);
@@ -645,12 +655,7 @@ module tb_lk_parity;
     check(sb_errors == errors_before, "stale: dropped answers were logged");
     expect_no_msg("stale answers");
     partner_send(`LK_OPC_PAR_NAK, 2'd0);
-    wait_done(ANSWER_CYCLES);
-    step(ANSWER_CYCLES);
-    check_states(1'b0, 1'b0, "stale: after the answer with the right number");
-    expect_no_msg("stale: after the answer");
-    raw_state_sts = `LK_ST_ACTIVE;
-    step(4);
+    finish_retrain(1'b0, 1'b0, "stale: after the answer with the right number");
 
     $display("[%0d] case: the answer to a resend of an earlier retrain is dropped", cycle);
     par_en = 1'b1;
@@ -731,12 +736,7 @@ module tb_lk_parity;
     if (found) check(taken_tag == fresh_tag, {where, ": answer with another number"});
     check(par_rx_en && (par_rx_n == `LK_PAR_N1), {where, ": fresh request not acked"});
     partner_send(`LK_OPC_PAR_NAK, 2'd0);
-    wait_done(ANSWER_CYCLES);
-    step(ANSWER_CYCLES);
-    check_states(1'b0, 1'b1, {where, ": after the answers"});
-    expect_no_msg({where, ": one answer for the fresh request"});
-    raw_state_sts = `LK_ST_ACTIVE;
-    step(4);
+    finish_retrain(1'b0, 1'b1, {where, ": after the answers"});
   endtask
 
   task automatic case_held_drop();
@@ -779,12 +779,7 @@ module tb_lk_parity;
     if (found) check(taken_tag == partner_tag, "request after CAP_RESTART: answer with another number");
     take_requests(0, 0, `LK_PAR_N1, 24, "request after CAP_RESTART");
     partner_send(`LK_OPC_PAR_ACK, 2'd0);
-    wait_done(ANSWER_CYCLES);
-    step(ANSWER_CYCLES);
-    check_states(1'b1, 1'b1, "request after CAP_RESTART");
-    expect_no_msg("request after CAP_RESTART: one answer");
-    raw_state_sts = `LK_ST_ACTIVE;
-    step(4);
+    finish_retrain(1'b1, 1'b1, "request after CAP_RESTART");
 
     // Check that a request arriving in Reset is not held, also in the last Reset cycle
     for (int last = 0; last < 2; last++) begin
@@ -973,12 +968,7 @@ module tb_lk_parity;
       if (found) check(taken_tag == partner_tag, {where, ": answer with another number"});
       take_requests(0, 0, `LK_PAR_N1, 24, where);
       partner_send(`LK_OPC_PAR_NAK, 2'd0);
-      wait_done(ANSWER_CYCLES);
-      step(ANSWER_CYCLES);
-      check_states(1'b0, 1'b1, {where, ": after Retrain"});
-      expect_no_msg({where, ": after Retrain"});
-      raw_state_sts = `LK_ST_ACTIVE;
-      step(4);
+      finish_retrain(1'b0, 1'b1, {where, ": after Retrain"});
     end
 
     case_held_drop();
@@ -1013,12 +1003,7 @@ module tb_lk_parity;
     check(par_rx_en && (par_rx_n == `LK_PAR_N2), "latest answer: last request not acked");
     take_requests(0, 0, `LK_PAR_N1, 24, "latest answer");
     partner_send(`LK_OPC_PAR_NAK, 2'd0);
-    wait_done(ANSWER_CYCLES);
-    step(ANSWER_CYCLES);
-    check_states(1'b0, 1'b1, "latest answer");
-    expect_no_msg("latest answer");
-    raw_state_sts = `LK_ST_ACTIVE;
-    step(4);
+    finish_retrain(1'b0, 1'b1, "latest answer");
 
     $display("[%0d] case: the enable sampled on Retrain entry answers the whole retrain", cycle);
     par_en = 1'b1;
@@ -1031,12 +1016,7 @@ module tb_lk_parity;
     take_msg(`LK_OPC_PAR_ACK, code, found);
     check(par_rx_en, "sampled enable: a write in Retrain changed the answer");
     partner_send(`LK_OPC_PAR_ACK, 2'd0);
-    wait_done(ANSWER_CYCLES);
-    step(ANSWER_CYCLES);
-    check_states(1'b1, 1'b1, "sampled enable");
-    expect_no_msg("sampled enable");
-    raw_state_sts = `LK_ST_ACTIVE;
-    step(4);
+    finish_retrain(1'b1, 1'b1, "sampled enable");
 
     $display("[%0d] case: held request answered with the enable at Retrain entry", cycle);
     par_en = 1'b0;
@@ -1077,12 +1057,7 @@ module tb_lk_parity;
     if (found) check(taken_tag == partner_tag, "held through L1: answer with another number");
     take_requests(0, 0, `LK_PAR_N1, 24, "held through L1");
     partner_send(`LK_OPC_PAR_ACK, 2'd0);
-    wait_done(ANSWER_CYCLES);
-    step(ANSWER_CYCLES);
-    check_states(1'b1, 1'b1, "held through L1");
-    expect_no_msg("held through L1");
-    raw_state_sts = `LK_ST_ACTIVE;
-    step(4);
+    finish_retrain(1'b1, 1'b1, "held through L1");
 
     $display("[%0d] case: requests while an answer waits keep that one answer", cycle);
     for (int v = 0; v < 2; v++) begin
