@@ -578,8 +578,8 @@ Bits    Field       Meaning
 ======= ============ =========================================================================
 Opcode  Name         Payload
 ======= ============ =========================================================================
-0x01    ADV_CAP      Bits 23:0 the advertised capability word
-0x02    FIN_CAP      Bits 23:0 the resolved capability word
+0x01    ADV_CAP      Bits 24:0 the advertised capability word
+0x02    FIN_CAP      Bits 24:0 the resolved capability word
 0x03    ADV_STALL    None. Restarts the partner's exchange timer
 0x04    FIN_STALL    None. Restarts the partner's exchange timer
 0x05    CAP_RESTART  None. The sender's reset has ended or its raw interface has entered RESET.
@@ -622,6 +622,7 @@ Capability word
    21:13  credits          The retimer's credits, one per 256 bytes of its buffer
    22     dp               The sender is the downstream port
    23     streaming        The sender is in streaming mode
+   24     modules          The sender's module count minus one (see `Two-module build`_)
    ====== ================ ==================================================================
 
 Local capabilities
@@ -666,7 +667,7 @@ Sequence
 FIN_CAP word
    The FIN_CAP word has exactly one format bit set, the retry bit as resolved, the bit of the
    chosen mode (none for single stack), the enabled stack bits and dp set. All other bits are
-   zero. The upstream port compares all 24 bits with its own resolution.
+   zero. The upstream port compares all 25 bits with its own resolution.
 
 Resolution
    The common word is the AND of the two words.
@@ -874,3 +875,182 @@ after the beat holding its own last byte, with or without a parity block inside 
 
 The payload-slot fraction is the share of raw beats accepted by the PHY that carry payload
 flits. The goodput is the same share counting only flits delivered for the first time.
+
+Two-module build
+----------------
+
+``lk_adapter`` takes a parameter, ``MODULES``, of 1 or 2. With 1 (the default) it is the
+one-module adapter that the sections above describe. With 2 it drives two bonded x64 modules and
+moves 512 bytes per clock in each direction. The PHY trains both modules, deskews them and
+presents one raw state machine and one beat per cycle, so the adapter still sees one raw
+interface, twice as wide. Everything above holds at ``MODULES`` = 2 except where this section
+says otherwise. The one-module build is unchanged by the parameter, apart from the flit port rule
+under `Partial units`_, which holds in both builds.
+
+Ports
+   Only the data and lane valid ports change width. The sideband, APB, interrupt, timebase and
+   every state port are the same in both builds.
+
+   ============================ ===== ====== ==================================================
+   Port                         Dir   Width  Description at ``MODULES`` = 2
+   ============================ ===== ====== ==================================================
+   ``s_flitN_data``             in    4096   Module slot m is bytes 256m to 256m+255
+   ``s_flitN_lane_valid``       in    8      Lane i is bytes 64i to 64i+63, so module slot m
+                                             is lanes 4m to 4m+3
+   ``m_flitN_data``             out   4096   As ``s_flitN_data``
+   ``m_flitN_lane_valid``       out   8      As ``s_flitN_lane_valid``
+   ``m_raw_data``               out   4096   Module m is bits 2048m to 2048m+2047
+   ``s_raw_data``               in    4096   As ``m_raw_data``
+   ============================ ===== ====== ==================================================
+
+Module streams
+   Each module carries its own stream, exactly as a one-module link does, with its own headers,
+   CRCs, 68B groups, fill NOPs and parity blocks. One ``m_raw_valid`` and one ``s_raw_valid``
+   cover both modules, so every valid beat carries 256 stream bytes on each module. Both streams
+   therefore have the same byte count, the same phase and the same block positions, and an
+   empty raw cycle is empty on both. In raw format a flit port beat of 4096 bits becomes one raw
+   beat, and the lane valids must be all ones.
+
+Units and slot order
+   A unit is two slots, one on each module, that are issued, numbered, stored and replayed
+   together: two 256-byte flits in the 256B formats, or two 68B groups in 68B format. The slot
+   order of the link is module 0's slots of a unit, then module 1's, then the next unit. In 68B
+   format that is flits 0 to 3 of module 0's group, then flits 0 to 3 of module 1's group. The
+   slot rules of `Multiplexing and slot rules`_ apply over this order, so adjacency runs across
+   the module boundary inside a unit and from module 1's last slot to module 0's first slot of
+   the next unit. In static mode, and for a stack limited to 50%, a stack therefore gets at most
+   one of a unit's two slots in the 256B formats and at most four of its eight 68B flits.
+
+Transmit beats
+   In the 256B formats a beat offers one flit (lane valids 00001111) or two (11111111). In 68B
+   format it offers one to eight 64-byte flit payloads, packed from lane 0. The flits of a beat
+   are placed in lane order into the slot order, and those that do not fit the current unit
+   leave in the next one. The receive side of the flit port is unchanged in kind: a flit leaves
+   on the lanes of the module slot in which it arrived, with no compaction, so a beat can carry
+   module 1's slot alone (11110000). The protocol layer assembles each module slot on its own.
+   The flits of one stack are in stack order when read module slot by module slot in slot
+   order, beat by beat.
+
+Partial units
+   A stack that can use only part of a unit offers at most that part per beat. This applies in
+   static mode and, in dynamic mode, to a stack whose partner receiver advertised a 50% limit,
+   in both builds:
+
+   ============================ ================== ==================
+   Format                       ``MODULES`` = 1    ``MODULES`` = 2
+   ============================ ================== ==================
+   256B formats                 one flit (1111)    one flit
+                                                   (00001111)
+   68B                          two flits (0011)   four flits
+                                                   (00001111)
+   ============================ ================== ==================
+
+   Extra flits could leave only in the next unit, one cycle past the transmit latency limit,
+   and the stack could not use the bandwidth anyway. A beat that breaks the rule is still
+   carried in order, but the latency limit does not apply to it. In both builds the latency
+   limit applies to a flit that meets no contention from the other stack.
+
+Numbers, acks and headers
+   A unit with at least one payload slot takes the next sequence number and one replay entry of
+   512 bytes. A unit of NOP slots takes none. At most 64 units are unacknowledged, so the
+   window holds up to 128 flits in the 256B formats and 512 in 68B format.
+
+   In the 256B formats module 0's flit of a numbered unit carries numkind 0 and the unit's
+   number, and module 1's flit carries numkind 1 and the ack or NAK, whatever the types of the
+   two flits. A NOP on module 0 of a numbered unit therefore carries the explicit number. Both
+   flits of a unit of NOPs carry the ack or NAK. The alternation of explicit and implicit numbers
+   of the one-module build does not apply. In 68B format each group of a unit carries the unit's
+   number in flits 0 and 2 and the ack or NAK in flits 1 and 3, as in the one-module build, and
+   both groups carry the same number.
+
+   The ack of a unit is read from the first of these headers that passes its CRC and has
+   numkind 1: in the 256B formats module 1's flit, then module 0's; in 68B format flit 3 of
+   module 1, flit 3 of module 0, flit 1 of module 1, flit 1 of module 0. The CRCs of the other
+   slots do not matter for the ack. A header counts as sent once the last byte of its unit has
+   entered the raw transmit buffer.
+
+Receiving units
+   A received unit is accepted only when every CRC of both slots passes and no flit has a
+   reserved type. Any failure fails the whole unit and starts an error episode, as a CRC failure
+   does in the one-module build. The unit's number is module 0's number (flit 0 of module 0's
+   group in 68B format), and d is computed from it as under `Retry`_. A unit whose slots are
+   both NOPs is dropped after its ack is read. In the 256B formats a numbered unit whose module
+   0 header has numkind 1 is treated as a CRC failure.
+
+   A unit that holds a payload flit for a closed stack receiver is refused as a whole: the
+   expected number does not advance, no ack covers it and UE bit 5 is logged. The payload flits
+   of a stack in LINKRESET or DISABLED are consumed without delivery, and the rest of the unit
+   is delivered.
+
+Latency-optimized halves
+   The two first halves of a unit are released together, when both first-half CRCs pass and the
+   unit carries the expected number. One first-half marker covers the unit, and it suppresses
+   both first halves when the unit is replayed. The two second halves are delivered together when
+   both second-half CRCs pass. If either second half fails, neither is delivered, an error
+   episode starts if none is open, and the marker stays, so the replayed unit delivers both second
+   halves only. The tables under `Latency-optimized halves`_ apply with "first half" read as
+   both first halves of the unit and "CRC failure" as a failure of either.
+
+Replay
+   A replay resends whole units. The NOP slots that a replay sends before the first replayed
+   unit, before each flagged unit and after the last one are NOP units, two NOP slots each, and
+   carry the ack or NAK in both headers.
+
+Retimer credits
+   A retimer partner keeps one credit pool for the link. Every 256 bytes on either module cost
+   one credit, so a unit costs two credits in the 256B formats and 34/16 in 68B format, and
+   parity bytes cost nothing. Each module's headers and NOP bodies return credits as in the
+   one-module build, each module's count being the running count of the credits returned on
+   that module. The transmitter adds the two counts. A retimer partner must send a NOP with its
+   full count on a module at least once for every four credits that it returns on that module.
+   Both counts restart at zero when the raw interface enters ACTIVE.
+
+Parity
+   Each module's stream gets its own parity blocks, at the same positions on both modules. The
+   bytes of module m's block cover module m's data bytes only, so a block tests exactly that
+   module's lanes. The receiver checks each module on its own. A mismatch on module m logs CE bit
+   4 and bit 4+m of MOD_LOG. One negotiation covers the link.
+
+Capability word
+   Bit 24 of the capability word, ``modules``, is the sender's module count minus one, so a
+   one-module adapter advertises 0 there as release 1.0 did, where the bit was unused. ADV_CAP
+   and FIN_CAP carry bits 24:0. Two words that differ in bit 24 fail the resolution (UE bit 3,
+   LINKERROR), in both builds and in every mode. FIN_CAP carries the common value in bit 24, and
+   the upstream port compares all 25 bits.
+
+Registers
+   Two offsets that are reserved in the one-module build are mapped at ``MODULES`` = 2. On the
+   one-module build they stay reserved: they read zero and complete with ``s_apb_pslverr`` high,
+   as in release 1.0, so software that reads MODULES gets the module count minus one on either
+   build.
+
+   =========== ============ ======= ===========================================================
+   Offset      Name         Access  Fields (reset value), ``MODULES`` = 2 only
+   =========== ============ ======= ===========================================================
+   0x048       MODULES      RO      bit 0 module count minus one (1), bits 31:1 read zero
+   0x04C       MOD_LOG      RW1C    bit 0 CRC failure on module 0, bit 1 CRC failure on module
+                                    1, bit 4 parity mismatch on module 0, bit 5 parity
+                                    mismatch on module 1 (0), other bits read zero
+   =========== ============ ======= ===========================================================
+
+   A CRC failure on module m sets CE bit 0 and MOD_LOG bit m. A flit with a reserved type sets
+   the same bits as a CRC failure of its own slot. MOD_LOG does not drive ``irq``. REPLAY_CNT and
+   NAK_CNT count per link.
+
+Targets of the two-module build
+   The pipeline and the latency limits are those of the one-module build, measured per flit as
+   `Latency and throughput`_ defines them. The payload-slot fraction counts two slots per
+   accepted beat.
+
+   ================================================================ ==========================
+   Item                                                             ``MODULES`` = 2
+   ================================================================ ==========================
+   Payload slots, both stacks loaded, standard 256B, PHY ready 15   at least 98% of accepted
+   cycles in 16, 48-cycle round trip, no errors                     slots
+   Goodput, same load, one flit in 2,000 corrupted at random        at least 90%
+   Goodput, same load, one flit in 1,000 corrupted at random        at least 85%
+   68B payload flits per accepted beat, same load                   at least 7.40
+   Transmit latency, flit port to raw                               5 cycles
+   Receive latency, raw to flit port                                7 cycles, 5 for a
+                                                                    latency-optimized first half
+   ================================================================ ==========================

@@ -3,7 +3,8 @@
 `ifndef LK_DEFS_VH
 `define LK_DEFS_VH
 
-// Datapath widths
+// Datapath widths of one module; a build of MODULES modules has MODULES times
+// the data and lane bits, module m on the m-th slice
 `define LK_DATA_W        2048
 `define LK_BEAT_BYTES    256
 `define LK_LANES         4
@@ -12,6 +13,7 @@
 `define LK_CHUNK_BYTES   16
 `define LK_CHUNKS        16
 `define LK_PHASE_W       4
+`define LK_MODULES_MAX   2
 
 // Data slices of the transmit arbiter, each holding the same bits of every lane
 `define LK_TXARB_SLICES  8
@@ -120,7 +122,7 @@
 `define LK_OPC_PAR_NAK   6'h12
 
 // Capability word, bit positions within the sideband payload
-`define LK_CAP_W            24
+`define LK_CAP_W            25
 `define LK_CAP_FMT_RAW      0
 `define LK_CAP_FMT_STD      1
 `define LK_CAP_FMT_LAT      2
@@ -137,6 +139,7 @@
 `define LK_CAP_CREDITS      21:13
 `define LK_CAP_DP           22
 `define LK_CAP_STREAMING    23
+`define LK_CAP_MODULES      24
 
 // Retimer credits
 `define LK_CREDIT_W      9
@@ -175,6 +178,12 @@
 `define LK_UE_SLOT_RULE      4
 `define LK_UE_CLOSED_STACK   5
 `define LK_UE_PHY            6
+
+// Per-module error log bits
+`define LK_ME_CRC0           0
+`define LK_ME_CRC1           1
+`define LK_ME_PARITY0        4
+`define LK_ME_PARITY1        5
 
 // APB
 `define LK_APB_AW        12
