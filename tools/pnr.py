@@ -173,7 +173,7 @@ def synthesize(unit, args, folder):
     os.makedirs(os.path.dirname(stages))
     env = dict(os.environ, SYNTH_STAGES=stages, TMPDIR="/tmp")
     command = ["gatesyn", "tools/synth.tcl", unit.name, args.list, args.sdc, synth, "unit",
-               str(args.cores), args.dont_use] + args.libs
+               str(args.cores), args.dont_use, "1"] + args.libs
     code = run(command, os.path.join(synth, "synth.log"), unit, args, env=env)
     summary = read_summary(os.path.join(synth, "summary.txt"))
     if code != 0:

@@ -1,13 +1,14 @@
 # Synthesis and timing reports
 
 # The words are: top, file list, SDC, output folder, whole or unit, thread
-# count, cell patterns not to use, and the Liberty files in reading order.
-if {[llength $argv] < 8} {
-  puts "synth: usage: gatesyn synth.tcl TOP LIST SDC OUT whole|unit THREADS DONT_USE LIB.."
+# count, cell patterns not to use, module count, and the Liberty files in
+# reading order.
+if {[llength $argv] < 9} {
+  puts "synth: usage: gatesyn synth.tcl TOP LIST SDC OUT whole|unit THREADS DONT_USE MODULES LIB.."
   exit 2
 }
-lassign $argv top list sdc out scope threads dont_use
-set libs [lrange $argv 7 end]
+lassign $argv top list sdc out scope threads dont_use modules
+set libs [lrange $argv 8 end]
 set path_count 10
 set endpoint_count 5000
 
@@ -48,6 +49,9 @@ close $handle
 set read_options {}
 foreach dir $includes {
   lappend read_options -include $dir
+}
+if {$modules ne "1"} {
+  lappend read_options -parameter MODULES=$modules
 }
 if {$scope eq "whole"} {
   set missing {}

@@ -62,15 +62,15 @@ endef
 # 4,096 bits that is not a macro stops synthesis. Both read the simulation
 # model of the RAM macro only for its ports and keep the macro a black box.
 define elab_run
-	@echo "elab: design rules on $(TOP)"
-	gatesyn lint --top $(TOP) --rules chip --no-latches --no-async --rising-only --no-three-state --portable \
-	  --ours $(MACRO_MODEL) --blackbox fakeram7_64x256 --lists $(ELAB_DIR)/lint_ -f $(RTL_LIST)
-	@echo "elab: registers with start values"
-	@test -f $(ELAB_DIR)/lint_init.txt || { echo "elab: list of start values missing"; exit 1; }
-	@if test -s $(ELAB_DIR)/lint_init.txt; then cat $(ELAB_DIR)/lint_init.txt; echo "elab: start values found"; exit 1; fi
-	@echo "elab: memories built from registers"
-	gatesyn --top $(TOP) --blackbox fakeram7_64x256 --stop-after wopt -f $(RTL_LIST) $(MACRO_MODEL)
-	@echo "elab: passed"
+	@echo "elab: design rules on $(TOP), MODULES=$(1)"
+	gatesyn lint --top $(TOP) -G MODULES=$(1) --rules chip --no-latches --no-async --rising-only --no-three-state --portable \
+	  --ours $(MACRO_MODEL) --blackbox fakeram7_64x256 --lists $(2)/lint_ -f $(RTL_LIST)
+	@echo "elab: registers with start values, MODULES=$(1)"
+	@test -f $(2)/lint_init.txt || { echo "elab: list of start values missing"; exit 1; }
+	@if test -s $(2)/lint_init.txt; then cat $(2)/lint_init.txt; echo "elab: start values found"; exit 1; fi
+	@echo "elab: memories built from registers, MODULES=$(1)"
+	gatesyn --top $(TOP) -G MODULES=$(1) --blackbox fakeram7_64x256 --stop-after wopt -f $(RTL_LIST) $(MACRO_MODEL)
+	@echo "elab: passed, MODULES=$(1)"
 endef
 
 # Synthesis and timing (gatesyn)
@@ -85,7 +85,7 @@ define synth_run
 	@for lib in $(SYNTH_LIBS); do test -f $$lib || { echo "synth: $$lib missing"; exit 1; }; done
 	@echo "synth: $(SYNTH_TOP) ($(SYNTH_SCOPE)) at the ASAP7 slow corner, log in $(SYNTH_DIR)/synth.log"
 	@{ gatesyn tools/synth.tcl $(SYNTH_TOP) $(RTL_LIST) $(SYNTH_SDC) $(SYNTH_DIR) $(SYNTH_SCOPE) \
-	  $(SYNTH_THREADS) '$(SYNTH_DONT_USE)' $(SYNTH_LIBS); echo $$? > $(SYNTH_DIR)/exit_code; } 2>&1 \
+	  $(SYNTH_THREADS) '$(SYNTH_DONT_USE)' $(MODULES) $(SYNTH_LIBS); echo $$? > $(SYNTH_DIR)/exit_code; } 2>&1 \
 	  | tee $(SYNTH_DIR)/synth.log | grep -E '^(synth:|ERROR|Warning)' || true
 	@code=$$(cat $(SYNTH_DIR)/exit_code); test "$$code" = 0 || { echo "synth: gatesyn ended with exit code $$code"; exit 1; }
 	@test -f $(SYNTH_DIR)/summary.txt || { echo "synth: summary missing"; exit 1; }
