@@ -6,12 +6,21 @@ RTL_LIST    := rtl/lk_adapter.f
 LINT_WAIVER := rtl/lint.vlt
 RTL_SOURCES  = $(shell grep -v '^+' $(RTL_LIST))
 MACRO_MODEL := dv/models/fakeram7_64x256.v
-TB_LIST     := dv/tb.f
 TB_TOP      := tb_top
-TEST_LIST   := dv/tests/list.txt
 DPI_LIST    := dv/dpi.list
 UNIT_LIST   := dv/unit/list.txt
-KNOWN_LIST  := dv/tests/known_failures.txt
+
+# Build size: MODULES=1 is the one-module adapter, MODULES=2 the two-module one.
+# Each size has its own testbench list, test list, known failures and builds.
+MODULES     ?= 1
+ifeq ($(filter $(MODULES),1 2),)
+$(error MODULES must be 1 or 2, not '$(MODULES)')
+endif
+SIZE_TAG    := $(if $(filter 2,$(MODULES)),-m2)
+LIST_TAG    := $(if $(filter 2,$(MODULES)),_m2)
+TB_LIST     := dv/tb$(LIST_TAG).f
+TEST_LIST   := dv/tests/list$(LIST_TAG).txt
+KNOWN_LIST  := dv/tests/known_failures$(LIST_TAG).txt
 DPI_SRCS     = $(shell sed -e 's/#.*//' $(DPI_LIST) 2>/dev/null)
 
 SIM          ?= sim
@@ -25,8 +34,12 @@ MODEL_TIMEOUT ?= 300
 MODEL_THREADS ?= 0
 
 ELAB_DIR := $(BUILD)/elab
-SIM_DIR  := $(BUILD)/sim-$(SIM)
-TEST_DIR := $(BUILD)/test
+SIM_DIR  := $(BUILD)/sim-$(SIM)$(SIZE_TAG)
+TEST_DIR := $(BUILD)/test$(SIZE_TAG)
+UNIT_DIR := $(BUILD)/test
+
+# make test runs both sizes, unless MODULES is given on the command line
+TEST_MODULES := $(if $(filter command line,$(origin MODULES)),$(MODULES),1 2)
 
 include tools/tools.mk
 
@@ -35,24 +48,27 @@ $(error SIM must be sim or verilator, not '$(SIM)')
 endif
 
 .PHONY: all lint test elab model mutants unit-ram unit-sim clean coverage coverage-build formal synth pnr pnr-units pnr-gate
-.PHONY: sim-build test-runs FORCE
+.PHONY: sim-build test-size test-units test-runs FORCE
 
 all: lint test elab
 
-# Lint
+# Lint of both sizes
 lint:
-	@echo "lint: Verilator -Wall on $(RTL_LIST)"
-	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVER) -f $(RTL_LIST) $(MACRO_MODEL)
-	@echo "lint: slang on $(RTL_LIST)"
-	slang -q --top $(TOP) -Wextra -Werror -f $(RTL_LIST) $(MACRO_MODEL)
+	@for size in 1 2; do \
+	  echo "lint: Verilator -Wall on $(RTL_LIST), MODULES=$$size"; \
+	  verilator --lint-only -Wall --top-module $(TOP) -GMODULES=$$size $(LINT_WAIVER) -f $(RTL_LIST) $(MACRO_MODEL) || exit 1; \
+	  echo "lint: slang on $(RTL_LIST), MODULES=$$size"; \
+	  slang -q --top $(TOP) -G MODULES=$$size -Wextra -Werror -f $(RTL_LIST) $(MACRO_MODEL) || exit 1; \
+	done
 	@echo "lint: Verible format of the RTL (--verify only reports, it rewrites nothing)"
 	verible-verilog-format --verify --inplace $(RTL_SOURCES)
 	@echo "lint: passed"
 
-# Elaboration checks in synthesis
+# Elaboration checks in synthesis, of both sizes
 elab:
-	@rm -rf $(ELAB_DIR) && mkdir -p $(ELAB_DIR)
-	$(elab_run)
+	@rm -rf $(ELAB_DIR) && mkdir -p $(ELAB_DIR)/m1 $(ELAB_DIR)/m2
+	$(call elab_run,1,$(ELAB_DIR)/m1)
+	$(call elab_run,2,$(ELAB_DIR)/m2)
 
 # Testbench build, once per simulator
 # Verilator compiles its C++ file by file at -O1, as dv/unit/run.sh explains.
@@ -74,10 +90,10 @@ vl_run = $(SIM_DIR)/Vtb +verilator+seed+$(2) +verilator+rand+reset+2 +test=$(1) 
 run_cmd = $(if $(filter verilator,$(SIM)),$(call vl_run,$(1),$(2)),$(call sim_run,$(1),$(2)))
 
 # Test selection: rows "name seed" of the list by TESTS, unit testbenches by
-# UNITS, with SEED over the listed seeds, and everything when neither is set
+# UNITS, with SEED over the listed seeds, and everything when neither is set.
+# A name of TESTS must be in the list of at least one size that runs.
 TEST_ROWS := $(shell awk '$$1 !~ /^\#/ && NF >= 2 {print $$1 "." $$2}' $(TEST_LIST) 2>/dev/null)
 ifneq ($(TESTS),)
-TEST_MISSING := $(filter-out $(basename $(TEST_ROWS)),$(TESTS))
 TEST_ROWS := $(foreach row,$(TEST_ROWS),$(if $(filter $(basename $(row)),$(TESTS)),$(row)))
 else ifneq ($(UNITS),)
 TEST_ROWS :=
@@ -85,6 +101,9 @@ endif
 ifneq ($(SEED),)
 TEST_ROWS := $(sort $(addsuffix .$(SEED),$(basename $(TEST_ROWS))))
 endif
+TEST_LISTS   := $(foreach size,$(TEST_MODULES),dv/tests/list$(if $(filter 2,$(size)),_m2).txt)
+LISTED_NAMES := $(shell cat $(TEST_LISTS) /dev/null 2>/dev/null | awk '$$1 !~ /^\#/ && NF >= 2 {print $$1}')
+TEST_MISSING := $(if $(TESTS),$(filter-out $(LISTED_NAMES),$(TESTS)))
 TEST_RESULTS := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TEST_ROWS)))
 UNIT_SELECTED := $(if $(TESTS),$(if $(UNITS),yes),yes)
 UNIT_RUNS := $(if $(UNIT_SELECTED),$(shell awk -v keep="$(UNITS)" -v seed="$(SEED)" ' \
@@ -92,43 +111,80 @@ UNIT_RUNS := $(if $(UNIT_SELECTED),$(shell awk -v keep="$(UNITS)" -v seed="$(SEE
   $$1 !~ /^\#/ && NF >= 5 && (n == 0 || $$1 in want) { runs += (seed == "") ? NF - 4 : 1; found[$$1] = 1 } \
   END { for (name in want) if (!(name in found)) runs++; print runs + 0 }' $(UNIT_LIST) 2>/dev/null),0)
 
-# Run every selected test
+# Run every selected test of each size, then the unit testbenches
 # dv/verdict.sh decides each run. A result that is missing at the end counts
-# as a failure, and so does every failure not in the known list.
+# as a failure, and so does every failure not in the known list of its size.
+# Each size prints its own counts, and the last line gives the sum.
 test:
-	@test -f $(TEST_LIST) || { echo "test: $(TEST_LIST) missing"; exit 1; }
 	@test -f $(UNIT_LIST) || { echo "test: $(UNIT_LIST) missing"; exit 1; }
-	@test -n "$(strip $(TEST_ROWS) $(TEST_MISSING))" || test "$(UNIT_RUNS)" -gt 0 || { echo "test: no test selected"; exit 1; }
-	@rm -rf $(TEST_DIR) && mkdir -p $(TEST_DIR)
+	@for list in $(TEST_LISTS); do test -f $$list || { echo "test: $$list missing"; exit 1; }; done
+	@rm -rf $(BUILD)/test $(BUILD)/test-m2 && mkdir -p $(UNIT_DIR)
+	@for name in $(TEST_MISSING); do echo "FAIL $$name: not in $(TEST_LISTS)" | tee $(UNIT_DIR)/$$name.none.result; done
+	@for size in $(TEST_MODULES); do $(MAKE) --no-print-directory test-size MODULES=$$size; done
+ifneq ($(UNIT_SELECTED),)
+	@$(MAKE) --no-print-directory test-units
+endif
+	@passed=0; failed=0; \
+	for size in $(TEST_MODULES); do \
+	  dir=$(BUILD)/test$$(test $$size = 2 && echo -m2); \
+	  if test -f $$dir/counts; then read p f < $$dir/counts; passed=$$((passed + p)); failed=$$((failed + f)); \
+	  else echo "test: no counts for MODULES=$$size"; failed=$$((failed + 1)); fi; \
+	done; \
+	if test -n "$(UNIT_SELECTED)"; then \
+	  if test -f $(UNIT_DIR)/unit-counts; then read p f < $(UNIT_DIR)/unit-counts; passed=$$((passed + p)); failed=$$((failed + f)); \
+	  else echo "test: no counts for the unit testbenches"; failed=$$((failed + 1)); fi; \
+	fi; \
+	missing=$$(ls $(UNIT_DIR) | grep -v '^unit-' | grep -c '\.none\.result$$'); failed=$$((failed + missing)); \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# Top-level tests of one size
+# The counts go to the size's folder as "passed failed" for the sum above.
+test-size:
+	@mkdir -p $(TEST_DIR)
 ifneq ($(strip $(TEST_ROWS)),)
-	@echo "test: building the testbench (SIM=$(SIM))"
+	@echo "test: building the testbench with MODULES=$(MODULES) (SIM=$(SIM))"
 	@if $(MAKE) --no-print-directory sim-build > $(TEST_DIR)/build.log 2>&1; then \
 	  echo "test: build done"; \
 	else \
 	  tail -n 40 $(TEST_DIR)/build.log; echo "test: build failed, see $(TEST_DIR)/build.log"; \
 	fi
-	@echo "test: running $(words $(TEST_ROWS)) tests, $(TEST_JOBS) at a time"
+	@echo "test: running $(words $(TEST_ROWS)) tests with MODULES=$(MODULES), $(TEST_JOBS) at a time"
 	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target test-runs || true
 endif
-	@for name in $(TEST_MISSING); do echo "FAIL $$name: not in $(TEST_LIST)" | tee $(TEST_DIR)/$$name.none.result; done
-ifneq ($(UNIT_SELECTED),)
-	@echo "test: unit testbenches of $(UNIT_LIST)$(if $(UNITS),: $(UNITS))"
-	@SEED="$(SEED)" dv/unit/run.sh $(TEST_DIR) $(TEST_JOBS) $(TEST_TIMEOUT) $(UNITS)
-endif
-	@expected=$$(( $(words $(TEST_ROWS) $(TEST_MISSING)) + $(UNIT_RUNS) )); \
-	results=$$(ls $(TEST_DIR) | grep -c '\.result$$'); \
+	@expected=$(words $(TEST_ROWS)); \
+	results=$$(ls $(TEST_DIR) | grep -v '\.none\.result$$' | grep -c '\.result$$'); \
 	passed=$$(cat $(TEST_DIR)/*.result /dev/null 2>/dev/null | grep -c '^PASS'); \
 	failed=0; known=0; \
+	if test $(TEST_DIR) = $(UNIT_DIR); then results=$$(ls $(TEST_DIR) | grep -v -e '\.none\.result$$' -e '^unit-' | grep -c '\.result$$'); fi; \
 	if test $$results -ne $$expected; then \
 	  echo "test: $$results results for $$expected runs"; failed=$$(( expected > results ? expected - results : 1 )); fi; \
-	for row in $$(cat $(TEST_DIR)/*.result /dev/null 2>/dev/null | awk '$$1 == "FAIL" {sub(":", "", $$2); sub(":", "", $$3); print $$2 "." $$3}'); do \
+	for row in $$(cat $(TEST_DIR)/*.result /dev/null 2>/dev/null | awk '$$1 == "FAIL" && $$2 !~ /^unit-/ && $$3 != "not" {sub(":", "", $$2); sub(":", "", $$3); print $$2 "." $$3}'); do \
 	  if awk '$$1 !~ /^#/ {print $$1 "." $$2}' $(KNOWN_LIST) | grep -qx "$$row"; then \
 	    echo "known failure: $$row (listed in $(KNOWN_LIST))"; known=$$((known + 1)); \
 	  else failed=$$((failed + 1)); fi; \
 	done; \
-	echo "test: $$known known failures do not fail the run"; \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	echo "test: MODULES=$(MODULES) has $$known known failures, which do not fail the run"; \
+	echo "test: MODULES=$(MODULES) gave $$passed passes and $$failed failures"; \
+	echo "$$passed $$failed" > $(TEST_DIR)/counts
+
+# Unit testbenches, each listed size
+test-units:
+	@echo "test: unit testbenches of $(UNIT_LIST)$(if $(UNITS),: $(UNITS))"
+	@SEED="$(SEED)" dv/unit/run.sh $(UNIT_DIR) $(TEST_JOBS) $(TEST_TIMEOUT) $(UNITS)
+	@expected=$(UNIT_RUNS); \
+	results=$$(ls $(UNIT_DIR) | grep '^unit-' | grep -v '\.none\.result$$' | grep -c '\.result$$'); \
+	passed=$$(cat $(UNIT_DIR)/unit-*.result /dev/null 2>/dev/null | grep -c '^PASS'); \
+	failed=0; known=0; \
+	for row in $$(cat $(UNIT_DIR)/unit-*.result /dev/null 2>/dev/null | awk '$$1 == "FAIL" && $$3 != "not" {sub(":", "", $$2); sub(":", "", $$3); print $$2 "." $$3}'); do \
+	  if awk '$$1 !~ /^#/ {print $$1 "." $$2}' dv/tests/known_failures.txt | grep -qx "$$row"; then \
+	    echo "known failure: $$row (listed in dv/tests/known_failures.txt)"; known=$$((known + 1)); \
+	  else failed=$$((failed + 1)); fi; \
+	done; \
+	if test $$results -ne $$expected; then \
+	  echo "test: $$results unit results for $$expected runs"; failed=$$(( failed + (expected > results ? expected - results : 1) )); fi; \
+	echo "test: unit testbenches gave $$passed passes and $$failed failures"; \
+	echo "$$passed $$failed" > $(UNIT_DIR)/unit-counts
 
 test-runs: $(TEST_RESULTS)
 
@@ -211,7 +267,7 @@ mutants:
 UNIT          ?=
 SYNTH_TOP     := $(if $(UNIT),$(UNIT),$(TOP))
 SYNTH_SCOPE   := $(if $(UNIT),unit,whole)
-SYNTH_DIR     := $(BUILD)/synth/$(SYNTH_TOP)
+SYNTH_DIR     := $(BUILD)/synth/$(SYNTH_TOP)$(SIZE_TAG)
 SYNTH_SDC     := syn/constraints.sdc
 SYNTH_THREADS ?= $(shell nproc)
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -271,7 +327,7 @@ GATE_TEST    ?= std_random
 GATE_SEED    ?= 1
 GATE_TIMEOUT ?= 3600
 GATE_DIR     := $(BUILD)/gate
-GATE_NETLIST := $(BUILD)/synth/$(TOP)/netlist.v
+GATE_NETLIST := $(BUILD)/synth/$(TOP)$(SIZE_TAG)/netlist.v
 GATE_CHECKER := dv/gate/lk_adapter_known_chk.sv
 
 pnr:

@@ -121,7 +121,7 @@ run_test() {
   local tree=$1 name=$2 seed=${3:-} results select
   if test "${name#unit-}" != "$name"; then select="UNITS=${name#unit-} TESTS="
   else select="TESTS=$name UNITS="; fi
-  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES make -C "$tree" --no-print-directory test \
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES make -C "$tree" --no-print-directory test MODULES=1 \
     BUILD=build SIM="$sim" TEST_JOBS=1 TEST_TIMEOUT="$limit" SEED="$seed" $select > "$tree/test.log" 2>&1
   name_outcome "$tree"/build/test/*.result
 }
