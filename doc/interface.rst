@@ -666,8 +666,8 @@ Sequence
 
 FIN_CAP word
    The FIN_CAP word has exactly one format bit set, the retry bit as resolved, the bit of the
-   chosen mode (none for single stack), the enabled stack bits and dp set. All other bits are
-   zero. The upstream port compares all 25 bits with its own resolution.
+   chosen mode (none for single stack), the enabled stack bits, dp set and the common modules
+   bit. All other bits are zero. The upstream port compares all 25 bits with its own resolution.
 
 Resolution
    The common word is the AND of the two words.
