@@ -1,6 +1,8 @@
 // Transmit retry
 
-module lk_txretry (
+module lk_txretry #(
+    parameter MODULES = 1
+) (
     clk,
     rst,
     t1_valid,
@@ -44,16 +46,18 @@ module lk_txretry (
 
   `include "lk_defs.vh"
 
-  localparam LANES = `LK_LANES;
-  localparam KIND_BITS = `LK_LANES * `LK_KIND_W;
-  localparam PART_W = `LK_CHUNKS * 32;
+  localparam LANES = `LK_LANES * MODULES;
+  localparam KIND_BITS = LANES * `LK_KIND_W;
+  localparam DATA_W = `LK_DATA_W * MODULES;
+  localparam MODULE_PART_W = `LK_CHUNKS * 32;
+  localparam PART_W = MODULE_PART_W * MODULES;
   localparam SEQ_W = `LK_SEQ_W;
   localparam WIN_W = `LK_WIN_W;
   localparam AW = `LK_RAM_AW;
   localparam DEPTH = `LK_WIN_UNITS;
   localparam TIMER_W = `LK_TIMER_W;
   localparam COUNT_W = `LK_REPLAY_CNT_W;
-  localparam CHARGE_W = 5;
+  localparam CHARGE_W = (MODULES > 1) ? 6 : 5;
 
   // Tag fields of a replay entry
   localparam TAG_KIND_LSB = 0;
@@ -61,8 +65,10 @@ module lk_txretry (
   localparam TAG_SEP = KIND_BITS + LANES;
   localparam TAG_W = KIND_BITS + LANES + 1;
 
-  localparam [CHARGE_W-1:0] FLIT_CHUNKS = `LK_CHUNKS;
-  localparam [CHARGE_W-1:0] GROUP_CHUNKS = `LK_68B_GROUP_CHUNKS;
+  localparam FLIT_CHUNK_COUNT = `LK_CHUNKS * MODULES;
+  localparam GROUP_CHUNK_COUNT = `LK_68B_GROUP_CHUNKS * MODULES;
+  localparam [CHARGE_W-1:0] FLIT_CHUNKS = FLIT_CHUNK_COUNT[CHARGE_W-1:0];
+  localparam [CHARGE_W-1:0] GROUP_CHUNKS = GROUP_CHUNK_COUNT[CHARGE_W-1:0];
   localparam [TIMER_W-1:0] TIMER_MAX = `LK_TIMER_MAX;
 
   // Replay phases
@@ -75,7 +81,7 @@ module lk_txretry (
   input wire clk;
   input wire rst;
   input wire t1_valid;
-  input wire [`LK_DATA_W-1:0] t1_data;
+  input wire [DATA_W-1:0] t1_data;
   input wire [KIND_BITS-1:0] t1_kind;
   input wire [LANES-1:0] t1_stack;
   input wire [1:0] t1_unit_stack;
@@ -93,7 +99,7 @@ module lk_txretry (
   input wire rx_ack_nak;
   input wire [TIMER_W-1:0] replay_threshold;
   output wire t2_valid;
-  output wire [`LK_DATA_W-1:0] t2_data;
+  output wire [DATA_W-1:0] t2_data;
   output wire [KIND_BITS-1:0] t2_kind;
   output wire [LANES-1:0] t2_stack;
   output wire t2_unit;
@@ -145,7 +151,7 @@ module lk_txretry (
 
   // T2 register
   reg t2_valid_reg;
-  reg [`LK_DATA_W-1:0] t2_data_reg;
+  reg [DATA_W-1:0] t2_data_reg;
   reg [KIND_BITS-1:0] t2_kind_reg;
   reg [LANES-1:0] t2_stack_reg;
   reg t2_unit_reg;
@@ -223,12 +229,12 @@ module lk_txretry (
   wire replay_start;
   wire resume;
   wire resume_replay;
-  wire [`LK_DATA_W-1:0] ram_rdata;
+  wire [DATA_W-1:0] ram_rdata;
   wire ram_we;
   wire ram_rd;
   wire ram_ce;
   wire [AW-1:0] ram_addr;
-  wire [`LK_DATA_W-1:0] sel_data;
+  wire [DATA_W-1:0] sel_data;
   wire [PART_W-1:0] sel_crc_part;
   wire [1:0] t1_stack_hit;
 
@@ -714,7 +720,7 @@ module lk_txretry (
 
   lk_ram_1p #(
       .DEPTH (DEPTH),
-      .WIDTH (`LK_DATA_W),
+      .WIDTH (DATA_W),
       .ADDR_W(AW)
   ) u_ram (
       .clk  (clk),
@@ -734,13 +740,19 @@ module lk_txretry (
   // picks the data, which keeps the late T1 valid off the CRC inputs.
   assign sel_data = (phase_reg == PH_UNIT) ? ram_rdata : t1_data;
 
-  lk_crc_s1 #(
-      .COVER_RESERVED(0)
-  ) u_crc_s1 (
-      .data(sel_data),
-      .fmt (fmt_reg),
-      .part(sel_crc_part)
-  );
+  genvar module_index;
+
+  generate
+    for (module_index = 0; module_index < MODULES; module_index = module_index + 1) begin : g_module
+      lk_crc_s1 #(
+          .COVER_RESERVED(0)
+      ) u_crc_s1 (
+          .data(sel_data[module_index*`LK_DATA_W+:`LK_DATA_W]),
+          .fmt (fmt_reg),
+          .part(sel_crc_part[module_index*MODULE_PART_W+:MODULE_PART_W])
+      );
+    end
+  endgenerate
 
   // Load T2
   always @(posedge clk) begin
@@ -802,7 +814,7 @@ module lk_txretry (
   end
 
   assign t2_valid = t2_valid_reg;
-  assign t2_data = t2_data_reg & {`LK_DATA_W{!t2_blank_reg}};
+  assign t2_data = t2_data_reg & {DATA_W{!t2_blank_reg}};
   assign t2_kind = t2_kind_reg;
   assign t2_stack = t2_stack_reg;
   assign t2_unit = t2_unit_reg;

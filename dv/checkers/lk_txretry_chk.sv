@@ -1,6 +1,8 @@
 // Transmit retry checker
 
-module lk_txretry_chk (
+module lk_txretry_chk #(
+    parameter MODULES = 1
+) (
     input logic       clk,
     input logic       rst,
     input logic       raw_reset_seen,
@@ -34,10 +36,14 @@ module lk_txretry_chk (
     input logic       t1_valid,
     input logic       unit_phase,
     input logic       load_t2,
-    input logic       emit_nop
+    input logic       emit_nop,
+    input logic       charge_valid,
+    input logic [5:0] charge_chunks
 );
 
   localparam int WINDOW = 64;
+  localparam int FLIT_CHUNKS = 16;
+  localparam int GROUP_CHUNKS = 17;
 
   // Shadow the replay entries of unacknowledged units
   logic [WINDOW-1:0] owned_reg;
@@ -120,6 +126,20 @@ module lk_txretry_chk (
   assert property (@(posedge clk) disable iff (rst) t2_valid && t2_unit && fmt_68b && retry_on |->
       t2_explicit)
   else $error("lk_txretry: 68B group without an explicit number");
+
+  // Every numbered unit of two modules carries its own number
+  if (MODULES > 1) begin : g_two_modules
+    a_unit_explicit :
+    assert property (@(posedge clk) disable iff (rst) t2_valid && t2_unit && retry_on |->
+        t2_explicit)
+    else $error("lk_txretry: unit of two modules without an explicit number");
+  end
+
+  // Every word is charged its 16-byte chunks over all modules
+  a_charge :
+  assert property (@(posedge clk) disable iff (rst) charge_valid |->
+      int'(charge_chunks) == (fmt_68b ? GROUP_CHUNKS : FLIT_CHUNKS) * MODULES)
+  else $error("lk_txretry: charge of %0d chunks", charge_chunks);
 
   // A sequencer load of T2 carries a NOP or a unit
   // The load leaves out the pointer, which only picks between the two.
@@ -213,7 +233,9 @@ module lk_txretry_chk (
 
 endmodule
 
-bind lk_txretry lk_txretry_chk u_lk_txretry_chk (
+bind lk_txretry lk_txretry_chk #(
+    .MODULES(MODULES)
+) u_lk_txretry_chk (
     .clk           (clk),
     .rst           (rst),
     .raw_reset_seen(raw_reset_seen),
@@ -247,5 +269,7 @@ bind lk_txretry lk_txretry_chk u_lk_txretry_chk (
     .t1_valid      (t1_valid),
     .unit_phase    (phase_reg == 2'd3),
     .load_t2       (load_t2),
-    .emit_nop      (emit_nop)
+    .emit_nop      (emit_nop),
+    .charge_valid  (charge_valid_reg),
+    .charge_chunks (6'(charge_chunks_reg))
 );

@@ -3,7 +3,13 @@
 module tb_lk_txretry;
   `include "lk_defs.vh"
 
-  localparam int DataW = `LK_DATA_W;
+  localparam int MODULES = `ifdef TB_MODULES `TB_MODULES `else 1 `endif;
+  localparam int ModuleW = `LK_DATA_W;
+  localparam int DataW = ModuleW * MODULES;
+  localparam int Lanes = `LK_LANES * MODULES;
+  localparam int KindW = 2 * Lanes;
+  localparam int PartW = 512 * MODULES;
+  localparam int ChargeW = (MODULES > 1) ? 6 : 5;
   localparam int LaneW = `LK_LANE_W;
   localparam int Window = 64;
   localparam int DrainLimit = 20000;
@@ -20,8 +26,8 @@ module tb_lk_txretry;
   // One stored unit, as the model keeps it
   typedef struct {
     logic [DataW-1:0] data;
-    logic [7:0] kind;
-    logic [3:0] stack;
+    logic [KindW-1:0] kind;
+    logic [Lanes-1:0] stack;
     logic sep;
     int unsigned index;
   } unit_t;
@@ -31,8 +37,8 @@ module tb_lk_txretry;
     bit take;
     bit t1_unit;
     logic [DataW-1:0] t1_data;
-    logic [7:0] t1_kind;
-    logic [3:0] t1_stack;
+    logic [KindW-1:0] t1_kind;
+    logic [Lanes-1:0] t1_stack;
     bit ack_valid;
     logic [7:0] ack_num;
     bit ack_nak;
@@ -95,8 +101,8 @@ module tb_lk_txretry;
   // DUT inputs
   logic t1_valid;
   logic [DataW-1:0] t1_data;
-  logic [7:0] t1_kind;
-  logic [3:0] t1_stack;
+  logic [KindW-1:0] t1_kind;
+  logic [Lanes-1:0] t1_stack;
   logic [1:0] t1_unit_stack;
   logic hold;
   logic [2:0] cfg_fmt;
@@ -116,16 +122,16 @@ module tb_lk_txretry;
   // DUT outputs
   logic t2_valid;
   logic [DataW-1:0] t2_data;
-  logic [7:0] t2_kind;
-  logic [3:0] t2_stack;
+  logic [KindW-1:0] t2_kind;
+  logic [Lanes-1:0] t2_stack;
   logic t2_unit;
   logic [7:0] t2_seq;
   logic t2_explicit;
-  logic [511:0] t2_crc_part;
+  logic [PartW-1:0] t2_crc_part;
   logic [6:0] win_used;
   logic replay_busy;
   logic charge_valid;
-  logic [4:0] charge_chunks;
+  logic [ChargeW-1:0] charge_chunks;
   logic [1:0] stack_unacked;
   logic retrain_req;
   logic ev_replay;
@@ -133,7 +139,9 @@ module tb_lk_txretry;
   logic ce_replay_roll;
   logic ue_ack_window;
 
-  lk_txretry dut (
+  lk_txretry #(
+      .MODULES(MODULES)
+  ) dut (
       .clk              (clk),
       .rst              (rst),
       .t1_valid         (t1_valid),
@@ -178,8 +186,21 @@ module tb_lk_txretry;
   // Stacks of the T1 word's payload lanes, as the arbiter registers them
   always_comb begin
     t1_unit_stack = 2'b00;
-    for (int lane = 0; lane < 4; lane++)
+    for (int lane = 0; lane < Lanes; lane++)
       if (t1_valid && (t1_kind[2*lane+:2] == `LK_KIND_PAYLOAD)) t1_unit_stack[t1_stack[lane]] = 1'b1;
+  end
+
+  // Stage-1 CRC partials of each module slot of the T2 word
+  logic [PartW-1:0] crc_part_expect;
+
+  for (genvar slot = 0; slot < MODULES; slot++) begin : g_slot_crc
+    lk_crc_s1 #(
+        .COVER_RESERVED(0)
+    ) u_crc_s1 (
+        .data(t2_data[slot*ModuleW+:ModuleW]),
+        .fmt (cfg_fmt),
+        .part(crc_part_expect[slot*512+:512])
+    );
   end
 
   always #1 clk = ~clk;
@@ -210,8 +231,48 @@ module tb_lk_txretry;
     return sc.fmt == `LK_FMT_68B;
   endfunction
 
+  // Every numbered unit carries its own number in 68B format and in a two-module build
+  function automatic bit all_explicit();
+    return fmt_68b() || (MODULES > 1);
+  endfunction
+
   function automatic bit retry_on();
     return sc.retry && (sc.fmt != `LK_FMT_RAW);
+  endfunction
+
+  // Module slots of a word that hold a payload flit
+  function automatic logic [MODULES-1:0] slot_payload(logic [KindW-1:0] kind);
+    logic [MODULES-1:0] slots = '0;
+    for (int lane = 0; lane < Lanes; lane++)
+      if (kind[2*lane+:2] == `LK_KIND_PAYLOAD) slots[lane/4] = 1'b1;
+    return slots;
+  endfunction
+
+  // One unit of two module slots with at least one payload slot
+  // Either slot may be the only payload slot. A 256B payload slot is one flit of one stack, and
+  // a 68B one holds one to four flits from lane 0 of its group, each of either stack.
+  function automatic void slot_pair(output logic [DataW-1:0] data, output logic [KindW-1:0] kind,
+                                    output logic [Lanes-1:0] stack);
+    int pattern = $urandom_range(3);
+    data  = random_data();
+    kind  = '0;
+    stack = '0;
+    for (int slot = 0; slot < MODULES; slot++) begin
+      bit payload = (pattern < 2) || (pattern - 2 == slot);
+      int lanes = !payload ? 0 : fmt_68b() ? $urandom_range(4, 1) : 4;
+      bit flit_stack = 1'($urandom_range(1));
+      logic [1:0] nop_kind = (!fmt_68b() && chance(500)) ? `LK_KIND_ACKNOP : `LK_KIND_FILL;
+      for (int index = 0; index < 4; index++) begin
+        int lane = 4 * slot + index;
+        if (index < lanes) begin
+          kind[2*lane+:2] = `LK_KIND_PAYLOAD;
+          stack[lane] = fmt_68b() ? 1'($urandom_range(1)) : flit_stack;
+        end else begin
+          kind[2*lane+:2] = nop_kind;
+          data[lane*LaneW+:LaneW] = '0;
+        end
+      end
+    end
   endfunction
 
   // Offered units, in the order the block took them
@@ -258,6 +319,9 @@ module tb_lk_txretry;
   int st_max_window;
   int st_tail_fills;
   int st_near_trails;
+  int st_slot_units[1<<MODULES];
+  int st_nop_units;
+  int st_max_slots;
 
   function automatic void model_reset();
     m_units.delete();
@@ -286,7 +350,8 @@ module tb_lk_txretry;
 
   // Compare a loaded word with what the model expects
   function automatic void expect_word(string what, bit unit, logic [7:0] seq, bit expl,
-                                      logic [DataW-1:0] data, logic [7:0] kind, logic [3:0] stack);
+                                      logic [DataW-1:0] data, logic [KindW-1:0] kind,
+                                      logic [Lanes-1:0] stack);
     if (t2_unit !== unit) begin
       fail($sformatf("%s: t2_unit %0b, expected %0b", what, t2_unit, unit));
       return;
@@ -316,7 +381,7 @@ module tb_lk_txretry;
           fail("leading NOP not loaded");
           return;
         end
-        expect_word("leading NOP", 1'b0, 8'd0, 1'b0, '0, 8'h00, 4'h0);
+        expect_word("leading NOP", 1'b0, 8'd0, 1'b0, '0, '0, '0);
         m_phase = PH_UNIT;
         m_explicit = 1'b1;
       end
@@ -327,7 +392,7 @@ module tb_lk_txretry;
           return;
         end
         if (offset > 8'(unacked())) begin
-          expect_word("NOP of the cycle that skips freed units", 1'b0, 8'd0, 1'b0, '0, 8'h00, 4'h0);
+          expect_word("NOP of the cycle that skips freed units", 1'b0, 8'd0, 1'b0, '0, '0, '0);
           m_ptr = m_una;
           m_explicit = 1'b1;
           m_sep_sent = 1'b1;
@@ -335,15 +400,15 @@ module tb_lk_txretry;
           return;
         end
         if (offset == 8'(unacked())) begin
-          expect_word("trailing NOP", 1'b0, 8'd0, 1'b0, '0, 8'h00, 4'h0);
+          expect_word("trailing NOP", 1'b0, 8'd0, 1'b0, '0, '0, '0);
           if (near) st_near_trails++;
           else m_phase = PH_IDLE;
         end else if (m_units[offset].sep && !m_first && !m_sep_sent) begin
-          expect_word("separator NOP", 1'b0, 8'd0, 1'b0, '0, 8'h00, 4'h0);
+          expect_word("separator NOP", 1'b0, 8'd0, 1'b0, '0, '0, '0);
           m_sep_sent = 1'b1;
           st_seps++;
         end else begin
-          expect_word("replayed unit", 1'b1, m_ptr, fmt_68b() || m_explicit, m_units[offset].data,
+          expect_word("replayed unit", 1'b1, m_ptr, all_explicit() || m_explicit, m_units[offset].data,
                       m_units[offset].kind, m_units[offset].stack);
           m_ptr = m_ptr + 8'd1;
           m_first = 1'b0;
@@ -365,18 +430,18 @@ module tb_lk_txretry;
       return;
     end
     if (m_phase == PH_LEAD) begin
-      expect_word("leading NOP", 1'b0, 8'd0, 1'b0, '0, 8'h00, 4'h0);
+      expect_word("leading NOP", 1'b0, 8'd0, 1'b0, '0, '0, '0);
       m_phase = PH_UNIT;
       m_explicit = 1'b1;
       return;
     end
     offset = m_ptr - m_una;
     if (offset == 8'(unacked())) begin
-      expect_word("trailing NOP", 1'b0, 8'd0, 1'b0, '0, 8'h00, 4'h0);
+      expect_word("trailing NOP", 1'b0, 8'd0, 1'b0, '0, '0, '0);
       if (near) st_near_trails++;
       else m_phase = PH_IDLE;
     end else begin
-      expect_word("FILL NOP behind a replayed unit", 1'b0, 8'd0, 1'b0, '0, 8'h00, 4'h0);
+      expect_word("FILL NOP behind a replayed unit", 1'b0, 8'd0, 1'b0, '0, '0, '0);
       m_sep_sent = 1'b1;
       st_tail_fills++;
     end
@@ -438,16 +503,18 @@ module tb_lk_txretry;
         unit.index = offered_count;
         offered[offered_count++] = r.t1_data;
         m_units.push_back(unit);
+        st_slot_units[slot_payload(r.t1_kind)]++;
         if (r.active) begin
           m_unit_sent = 1'b1;
           if (!loaded) fail("new unit not loaded into T2");
           else
-            expect_word("new unit", 1'b1, m_next, fmt_68b() || m_explicit, r.t1_data, r.t1_kind,
+            expect_word("new unit", 1'b1, m_next, all_explicit() || m_explicit, r.t1_data, r.t1_kind,
                         r.t1_stack);
           m_explicit = !m_explicit;
         end else if (loaded) fail("unit loaded into T2 while the link is down");
         m_next = m_next + 8'd1;
       end else if (r.active) begin
+        st_nop_units++;
         if (!loaded) fail("NOP word not loaded into T2");
         else expect_word("NOP word", 1'b0, 8'd0, 1'b0, r.t1_data, r.t1_kind, r.t1_stack);
       end
@@ -482,7 +549,7 @@ module tb_lk_txretry;
         m_una = m_una + offset;
         nak_ok = r.ack_nak && r.active && (phase_before != PH_WAIT);
         repeat_nak = ((phase_before == PH_LEAD) || (phase_before == PH_UNIT)) &&
-            (ptr_before == m_una) && explicit_before;
+            (ptr_before == m_una) && (explicit_before || (MODULES > 1));
         if (nak_ok) st_naks++;
         if (nak_ok && repeat_nak) st_twins++;
         kept = unacked() - (took_unit ? 1 : 0);
@@ -635,8 +702,8 @@ module tb_lk_txretry;
   function automatic void drive_idle();
     t1_valid <= 1'b0;
     t1_data <= '0;
-    t1_kind <= 8'h00;
-    t1_stack <= 4'h0;
+    t1_kind <= '0;
+    t1_stack <= '0;
     rx_ack_valid <= 1'b0;
     rx_ack_num <= 8'h00;
     rx_ack_nak <= 1'b0;
@@ -653,9 +720,10 @@ module tb_lk_txretry;
       flight_t word;
       int lanes;
       logic [DataW-1:0] data;
-      logic [7:0] kind;
-      logic [3:0] stack;
+      logic [KindW-1:0] kind;
+      logic [Lanes-1:0] stack;
       logic [1:0] model_stacks;
+      int slots;
       ack_t header;
 
       // Check the step of the previous cycle
@@ -688,12 +756,15 @@ module tb_lk_txretry;
         if (replay_busy !== (m_phase != PH_IDLE))
           fail($sformatf("replay_busy %0b, model phase %s", replay_busy, m_phase.name()));
         model_stacks = 2'b00;
+        slots = 0;
         foreach (m_units[i]) begin
-          for (int lane = 0; lane < 4; lane++) begin
+          slots += $countones(slot_payload(m_units[i].kind));
+          for (int lane = 0; lane < Lanes; lane++) begin
             if (m_units[i].kind[lane*2+:2] == `LK_KIND_PAYLOAD)
               model_stacks[m_units[i].stack[lane]] = 1'b1;
           end
         end
+        if (slots > st_max_slots) st_max_slots = slots;
         if (stack_unacked !== model_stacks)
           fail($sformatf("stack_unacked %b, model %b", stack_unacked, model_stacks));
       end
@@ -709,13 +780,14 @@ module tb_lk_txretry;
         if (ue_ack_window !== x_ue)
           fail($sformatf("ue_ack_window %0b, expected %0b", ue_ack_window, x_ue));
       end
-      if (charge_valid && (charge_chunks !== (fmt_68b() ? 5'd17 : 5'd16)))
+      if (charge_valid && (t2_crc_part !== crc_part_expect))
+        fail("CRC partials of the T2 word differ from those of its module slots");
+      if (charge_valid && (int'(charge_chunks) != (fmt_68b() ? 17 : 16) * MODULES))
         fail($sformatf("charge of %0d chunks", charge_chunks));
 
       // Record this cycle's inputs for the model
       now.take = t1_valid && !hold;
-      now.t1_unit = t1_valid && (t1_kind[1:0] == `LK_KIND_PAYLOAD || t1_kind[3:2] == `LK_KIND_PAYLOAD ||
-                                 t1_kind[5:4] == `LK_KIND_PAYLOAD || t1_kind[7:6] == `LK_KIND_PAYLOAD);
+      now.t1_unit = t1_valid && (slot_payload(t1_kind) != '0);
       now.t1_data = t1_data;
       now.t1_kind = t1_kind;
       now.t1_stack = t1_stack;
@@ -757,10 +829,16 @@ module tb_lk_txretry;
         window_ok = (int'(win_used) + ((t1_valid && now.t1_unit) ? 1 : 0)) < Window;
         issue_payload = may_issue && (!retry_on() || window_ok) && chance(sc.load_pm);
         issue_nop = may_issue && !issue_payload && retry_on() && chance(sc.nop_pm);
-        if (issue_payload) begin
+        if (issue_payload && (MODULES > 1)) begin
+          slot_pair(data, kind, stack);
+          t1_valid <= 1'b1;
+          t1_data  <= data;
+          t1_kind  <= kind;
+          t1_stack <= stack;
+        end else if (issue_payload) begin
           data  = random_data();
-          kind  = {4{`LK_KIND_PAYLOAD}};
-          stack = {4{1'($urandom_range(1))}};
+          kind  = {Lanes{`LK_KIND_PAYLOAD}};
+          stack = {Lanes{1'($urandom_range(1))}};
           if (fmt_68b()) begin
             lanes = $urandom_range(4, 1);
             for (int lane = 0; lane < 4; lane++) begin
@@ -780,8 +858,8 @@ module tb_lk_txretry;
         end else if (issue_nop) begin
           t1_valid <= 1'b1;
           t1_data  <= '0;
-          t1_kind  <= chance(500) ? {4{`LK_KIND_ACKNOP}} : {4{`LK_KIND_FILL}};
-          t1_stack <= 4'h0;
+          t1_kind  <= chance(500) ? {Lanes{`LK_KIND_ACKNOP}} : {Lanes{`LK_KIND_FILL}};
+          t1_stack <= '0;
         end
       end else begin
         t1_valid <= t1_valid;
@@ -865,6 +943,9 @@ module tb_lk_txretry;
     st_nak_mid = 0;
     st_resumes = 0;
     st_max_window = 0;
+    st_max_slots = 0;
+    st_nop_units = 0;
+    foreach (st_slot_units[i]) st_slot_units[i] = 0;
     @(posedge clk);
     running = 1'b1;
   endtask
@@ -906,9 +987,19 @@ module tb_lk_txretry;
         st_naks, st_nak_mid, st_twins, st_retrains, st_seps, st_skips, st_bogus);
     $display("  %0d FILL NOPs behind a replayed unit on the credit reserve", st_tail_fills);
     $display("  %0d trailing NOPs repeated near a parity block", st_near_trails);
+    if (MODULES > 1)
+      $display(
+          "  new units: %0d with payload in module 0's slot only, %0d in module 1's only, %0d in both, %0d NOP units; up to %0d payload slots unacknowledged",
+          st_slot_units[1], st_slot_units[2], st_slot_units[3], st_nop_units, st_max_slots);
 
     // The scenario must have reached the cases it is there for
     if (s.need_window && st_max_window != Window) fail("window never filled");
+    if (MODULES > 1 && s.need_window && st_max_slots <= Window)
+      fail("the full window of units never held more than 64 payload slots");
+    if (MODULES > 1 && retry_on() &&
+        (st_slot_units[1] == 0 || st_slot_units[2] == 0 || st_slot_units[3] == 0))
+      fail("no new unit with payload in module 0's slot alone, in module 1's alone or in both");
+    if (MODULES > 1 && retry_on() && s.nop_pm != 0 && st_nop_units == 0) fail("no NOP unit");
     if (s.need_nak && (st_naks == 0 || st_nak_mid == 0)) fail("no NAK during a replay");
     if (s.need_repeat && st_twins == 0) fail("no repeated NAK");
     if (s.need_timeout && st_timeouts == 0) fail("no timer replay");
