@@ -1,5 +1,8 @@
 // Transmit format assembly
-module lk_txasm (
+module lk_txasm #(
+    parameter MODULES = 1,
+    parameter MODULE_INDEX = 0
+) (
     clk,
     rst,
     t2_valid,
@@ -15,6 +18,7 @@ module lk_txasm (
     ack_num,
     ack_nak,
     hold,
+    unit_ack_any,
     unit_valid,
     unit_image,
     unit_image_par,
@@ -55,6 +59,7 @@ module lk_txasm (
   input wire [`LK_SEQ_W-1:0] ack_num;
   input wire ack_nak;
   input wire hold;
+  input wire unit_ack_any;
   output wire unit_valid;
   output wire [UNIT_W-1:0] unit_image;
   output wire [UNIT_BYTES-1:0] unit_image_par;
@@ -112,6 +117,23 @@ module lk_txasm (
       .crc (payload_crc)
   );
 
+  // Choose the numbered 256B header
+  // With one module a payload flit carries its number when it is explicit.
+  // With two, module 0's flit of a numbered unit carries the number and
+  // module 1's the ack, whatever their kinds.
+  function seq_header;
+    input payload;
+    input numbered;
+    input explicit;
+    begin
+      if (MODULES == 1) begin
+        seq_header = payload && explicit;
+      end else begin
+        seq_header = (MODULE_INDEX == 0) && numbered;
+      end
+    end
+  endfunction
+
   reg [UNIT_W-1:0] image_next;
   reg [HDR4_W-1:0] hdr_next;
   reg [`LK_LANES-1:0] hdr_ack_next;
@@ -168,7 +190,7 @@ module lk_txasm (
           must_next = 1'b1;
         end
       end else if (field_lane == 0 && !fmt_raw) begin
-        if (lane_payload && t2_explicit) begin
+        if (seq_header(lane_payload, t2_unit, t2_explicit)) begin
           lane_hdr[`LK_HDR_NUMKIND] = `LK_NUMKIND_SEQ;
           lane_hdr[`LK_HDR_NUM] = t2_seq;
         end else begin
@@ -353,12 +375,14 @@ module lk_txasm (
   end
 
   // Mark the NAK as formed
+  // Each module keeps its own copy, set when any module's header of the
+  // unit carried the NAK, so all copies agree.
   wire consume = raw_active && t3_valid_reg && !hold;
 
   always @(posedge clk) begin
     if (rst || !raw_active || !ack_nak) begin
       nak_formed_reg <= 1'b0;
-    end else if (consume && t3_carries_ack_reg && nak_field) begin
+    end else if (consume && unit_ack_any && nak_field) begin
       nak_formed_reg     <= 1'b1;
       nak_formed_num_reg <= ack_num;
     end

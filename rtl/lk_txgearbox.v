@@ -1,5 +1,7 @@
 // Transmit gearbox
-module lk_txgearbox (
+module lk_txgearbox #(
+    parameter MODULES = 1
+) (
     clk,
     rst,
     cfg_fmt,
@@ -48,17 +50,17 @@ module lk_txgearbox (
   input wire par_tx_en;
   input wire [`LK_PAR_N_W-1:0] par_tx_n;
   input wire unit_valid;
-  input wire [UNIT_W-1:0] unit_image;
-  input wire [UNIT_BYTES-1:0] unit_image_par;
-  input wire [LATE_W-1:0] unit_late;
-  input wire [LATE_BYTES-1:0] unit_late_par;
+  input wire [MODULES*UNIT_W-1:0] unit_image;
+  input wire [MODULES*UNIT_BYTES-1:0] unit_image_par;
+  input wire [MODULES*LATE_W-1:0] unit_late;
+  input wire [MODULES*LATE_BYTES-1:0] unit_late_par;
   input wire unit_must;
   input wire unit_carries_ack;
   input wire [`LK_SEQ_W-1:0] ack_num;
   input wire ack_nak;
   output wire m_raw_valid;
   input wire m_raw_ready;
-  output wire [BEAT_W-1:0] m_raw_data;
+  output wire [MODULES*BEAT_W-1:0] m_raw_data;
   output wire hold;
   output wire gb_need_fill;
   output wire tx_ack_done;
@@ -112,53 +114,65 @@ module lk_txgearbox (
       .obuf_pop        (obuf_pop)
   );
 
-  // Slice k takes byte columns COLS*k to COLS*k+COLS-1 of every chunk
+  // Build each module's beats in its own slices under the shared control
+  // Slice k of a module takes byte columns COLS*k to COLS*k+COLS-1 of every
+  // chunk of that module's unit and beat.
+  genvar module_index;
   genvar slice;
   genvar chunk;
   generate
-    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
-      localparam [`LK_GB_SLICE_W-1:0] INDEX = slice;
-      wire [UNIT_CHUNKS*SLICE_CHUNK_W-1:0] image;
-      wire [UNIT_CHUNKS*COLS-1:0] image_par;
-      wire [BEAT_CHUNKS*SLICE_CHUNK_W-1:0] data;
+    for (module_index = 0; module_index < MODULES; module_index = module_index + 1) begin : g_module
+      localparam IMAGE_BASE = module_index * UNIT_W;
+      localparam PAR_BASE = module_index * UNIT_BYTES;
+      localparam LATE_BASE = module_index * LATE_W;
+      localparam LATE_PAR_BASE = module_index * LATE_BYTES;
+      localparam BEAT_BASE = module_index * BEAT_W;
 
-      for (chunk = 0; chunk < UNIT_CHUNKS; chunk = chunk + 1) begin : g_image
-        assign image[chunk*SLICE_CHUNK_W+:SLICE_CHUNK_W] =
-            unit_image[chunk*CHUNK_W+slice*SLICE_CHUNK_W+:SLICE_CHUNK_W];
-        assign image_par[chunk*COLS+:COLS] = unit_image_par[chunk*`LK_CHUNK_BYTES+slice*COLS+:COLS];
+      for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+        localparam [`LK_GB_SLICE_W-1:0] INDEX = slice;
+        wire [UNIT_CHUNKS*SLICE_CHUNK_W-1:0] image;
+        wire [UNIT_CHUNKS*COLS-1:0] image_par;
+        wire [BEAT_CHUNKS*SLICE_CHUNK_W-1:0] data;
+
+        for (chunk = 0; chunk < UNIT_CHUNKS; chunk = chunk + 1) begin : g_image
+          assign image[chunk*SLICE_CHUNK_W+:SLICE_CHUNK_W] =
+              unit_image[IMAGE_BASE+chunk*CHUNK_W+slice*SLICE_CHUNK_W+:SLICE_CHUNK_W];
+          assign image_par[chunk*COLS+:COLS] =
+              unit_image_par[PAR_BASE+chunk*`LK_CHUNK_BYTES+slice*COLS+:COLS];
+        end
+
+        for (chunk = 0; chunk < BEAT_CHUNKS; chunk = chunk + 1) begin : g_data
+          assign m_raw_data[BEAT_BASE+chunk*CHUNK_W+slice*SLICE_CHUNK_W+:SLICE_CHUNK_W] =
+              data[chunk*SLICE_CHUNK_W+:SLICE_CHUNK_W];
+        end
+
+        lk_txgb_slice u_slice (
+            .clk            (clk),
+            .rst            (rst),
+            .cfg_fmt        (cfg_fmt),
+            .raw_active     (raw_active),
+            .par_tx_en      (par_tx_en),
+            .par_tx_n       (par_tx_n),
+            .slice_index    (INDEX),
+            .consume        (consume),
+            .drain          (drain),
+            .geo_load       (geo_load),
+            .geo_start      (geo_start),
+            .after_near     (after_near),
+            .after_far      (after_far),
+            .after_ahead    (after_ahead),
+            .after_block    (after_block),
+            .after_block_sel(after_block_sel),
+            .res_block      (res_block),
+            .obuf_load      (obuf_load),
+            .obuf_pop       (obuf_pop),
+            .unit_image     (image),
+            .unit_image_par (image_par),
+            .unit_late      (unit_late[LATE_BASE+slice*SLICE_CHUNK_W+:SLICE_CHUNK_W]),
+            .unit_late_par  (unit_late_par[LATE_PAR_BASE+slice*COLS+:COLS]),
+            .raw_data       (data)
+        );
       end
-
-      for (chunk = 0; chunk < BEAT_CHUNKS; chunk = chunk + 1) begin : g_data
-        assign m_raw_data[chunk*CHUNK_W+slice*SLICE_CHUNK_W+:SLICE_CHUNK_W] =
-            data[chunk*SLICE_CHUNK_W+:SLICE_CHUNK_W];
-      end
-
-      lk_txgb_slice u_slice (
-          .clk            (clk),
-          .rst            (rst),
-          .cfg_fmt        (cfg_fmt),
-          .raw_active     (raw_active),
-          .par_tx_en      (par_tx_en),
-          .par_tx_n       (par_tx_n),
-          .slice_index    (INDEX),
-          .consume        (consume),
-          .drain          (drain),
-          .geo_load       (geo_load),
-          .geo_start      (geo_start),
-          .after_near     (after_near),
-          .after_far      (after_far),
-          .after_ahead    (after_ahead),
-          .after_block    (after_block),
-          .after_block_sel(after_block_sel),
-          .res_block      (res_block),
-          .obuf_load      (obuf_load),
-          .obuf_pop       (obuf_pop),
-          .unit_image     (image),
-          .unit_image_par (image_par),
-          .unit_late      (unit_late[slice*SLICE_CHUNK_W+:SLICE_CHUNK_W]),
-          .unit_late_par  (unit_late_par[slice*COLS+:COLS]),
-          .raw_data       (data)
-      );
     end
   endgenerate
 

@@ -1,6 +1,8 @@
 // Transmit formatter checker
 
-module lk_txfmt_chk (
+module lk_txfmt_chk #(
+    parameter int MODULES = 1
+) (
     clk,
     rst,
     cfg_fmt,
@@ -15,6 +17,15 @@ module lk_txfmt_chk (
     m_raw_data,
     t3_valid,
     t3_image,
+    t3_valid_last,
+    t3_image_last,
+    t3_hdr,
+    t3_hdr_ack,
+    t3_hdr_last,
+    t3_hdr_ack_last,
+    nak_field,
+    nak_field_last,
+    t2_seq,
     obuf_count,
     obuf_write,
     res_chunks,
@@ -38,21 +49,32 @@ module lk_txfmt_chk (
   localparam logic [5:0] ResBeat = 6'd16;
   localparam logic [5:0] ResMax = 6'd32;
   localparam int UnitW = 8 * `LK_68B_GROUP_BYTES;
+  localparam int Lanes = MODULES * `LK_LANES;
+  localparam int HdrW = `LK_LANES * `LK_HDR_W;
 
   input logic clk;
   input logic rst;
   input logic [`LK_FMT_W-1:0] cfg_fmt;
   input logic raw_active;
   input logic t2_valid;
-  input logic [`LK_LANES*`LK_KIND_W-1:0] t2_kind;
-  input logic [`LK_DATA_W-1:0] t2_data;
+  input logic [Lanes*`LK_KIND_W-1:0] t2_kind;
+  input logic [MODULES*`LK_DATA_W-1:0] t2_data;
   input logic t2_unit;
   input logic hold;
   input logic m_raw_valid;
   input logic m_raw_ready;
-  input logic [`LK_DATA_W-1:0] m_raw_data;
+  input logic [MODULES*`LK_DATA_W-1:0] m_raw_data;
   input logic t3_valid;
   input logic [UnitW-1:0] t3_image;
+  input logic t3_valid_last;
+  input logic [UnitW-1:0] t3_image_last;
+  input logic [HdrW-1:0] t3_hdr;
+  input logic [`LK_LANES-1:0] t3_hdr_ack;
+  input logic [HdrW-1:0] t3_hdr_last;
+  input logic [`LK_LANES-1:0] t3_hdr_ack_last;
+  input logic nak_field;
+  input logic nak_field_last;
+  input logic [`LK_SEQ_W-1:0] t2_seq;
   input logic [1:0] obuf_count;
   input logic obuf_write;
   input logic [5:0] res_chunks;
@@ -71,17 +93,34 @@ module lk_txfmt_chk (
   input logic [`LK_68B_GROUP_CHUNKS-1:0] block_ahead;
 
   logic fmt_68b;
-  logic [`LK_LANES-1:0] nop_lane_dirty;
-  logic [`LK_LANES-1:0] payload_lane;
+  logic [Lanes-1:0] nop_lane_dirty;
+  logic [Lanes-1:0] payload_lane;
+  logic [MODULES-1:0] nop_slot_dirty;
+  logic [MODULES-1:0] slot_payload;
   logic stream_start;
+  logic t3_unit;
+  logic [`LK_SEQ_W-1:0] t3_seq;
 
   assign fmt_68b = (cfg_fmt == `LK_FMT_68B);
 
-  // Find NOP lanes that carry data
+  // Find NOP lanes and 256B NOP slots that carry data
   always_comb begin
-    for (int lane = 0; lane < `LK_LANES; lane++) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
       payload_lane[lane]   = (t2_kind[lane*`LK_KIND_W+:`LK_KIND_W] == `LK_KIND_PAYLOAD);
       nop_lane_dirty[lane] = !payload_lane[lane] && (t2_data[lane*`LK_LANE_W+:`LK_LANE_W] != '0);
+    end
+    for (int slot = 0; slot < MODULES; slot++) begin
+      slot_payload[slot] = payload_lane[slot*`LK_LANES];
+      nop_slot_dirty[slot] = !slot_payload[slot] &&
+          (t2_data[slot*`LK_DATA_W+:`LK_DATA_W] != '0);
+    end
+  end
+
+  // Follow the number of the unit in T3
+  always_ff @(posedge clk) begin
+    if (t2_valid && !hold) begin
+      t3_unit <= t2_unit;
+      t3_seq  <= t2_seq;
     end
   end
 
@@ -158,14 +197,13 @@ module lk_txfmt_chk (
   a_nop_body_zero :
   assert property (@(posedge clk) disable iff (rst)
       t2_valid && !hold && raw_active && cfg_fmt != `LK_FMT_RAW |->
-      (fmt_68b ? (nop_lane_dirty == '0) :
-       (t2_kind[`LK_KIND_W-1:0] == `LK_KIND_PAYLOAD || t2_data == '0)));
+      (fmt_68b ? (nop_lane_dirty == '0) : (nop_slot_dirty == '0)));
 
   // A retry unit is a word with payload
   a_unit_has_payload :
   assert property (@(posedge clk) disable iff (rst)
       t2_valid && !hold && raw_active && cfg_fmt != `LK_FMT_RAW |->
-      t2_unit == (fmt_68b ? (payload_lane != '0) : payload_lane[0]));
+      t2_unit == (fmt_68b ? (payload_lane != '0) : (slot_payload != '0)));
 
   // The format settles before the first unit of a stream
   // The capability exchange applies it while the raw interface is active.
@@ -195,37 +233,88 @@ module lk_txfmt_chk (
   a_gap_range :
   assert property (@(posedge clk) disable iff (rst) par_left <= 15'd16384);
 
+  // The modules' stages advance in lockstep and form the same NAK field
+  if (MODULES > 1) begin : g_lockstep
+    a_module_valid :
+    assert property (@(posedge clk) disable iff (rst) t3_valid_last == t3_valid);
+
+    a_module_nak :
+    assert property (@(posedge clk) disable iff (rst) t3_valid |-> nak_field_last == nak_field);
+
+    a_module_image_kept :
+    assert property (@(posedge clk) disable iff (rst)
+        !rst && hold && t3_valid |=> !raw_active || $stable(
+        t3_image_last
+    ));
+
+    // Module 0 carries the number of a numbered 256B unit, module 1 the ack
+    a_m2_seq_header :
+    assert property (@(posedge clk) disable iff (rst)
+        t3_valid && !fmt_68b && cfg_fmt != `LK_FMT_RAW && t3_unit |->
+        !t3_hdr_ack[0] && t3_hdr[`LK_HDR_NUMKIND] == `LK_NUMKIND_SEQ &&
+        t3_hdr[`LK_HDR_NUM] == t3_seq);
+
+    a_m2_ack_header :
+    assert property (@(posedge clk) disable iff (rst)
+        t3_valid && !fmt_68b && cfg_fmt != `LK_FMT_RAW |->
+        t3_hdr_ack_last[0] && t3_hdr_last[`LK_HDR_NUMKIND] == `LK_NUMKIND_ACK &&
+        (t3_unit || (t3_hdr_ack[0] && t3_hdr[`LK_HDR_NUMKIND] == `LK_NUMKIND_ACK)));
+
+    // Both groups of a 68B unit carry the same number
+    a_m2_68b_number :
+    assert property (@(posedge clk) disable iff (rst)
+        t3_valid && fmt_68b |-> t3_hdr_ack == 4'b1010 && t3_hdr_ack_last == 4'b1010 &&
+        t3_hdr[`LK_HDR_NUM] == t3_hdr_last[`LK_HDR_NUM]);
+
+    c_m2_nop_numbered :
+    cover property (@(posedge clk) t3_valid && !fmt_68b && t3_unit &&
+                    t3_hdr[`LK_HDR_TYPE] == `LK_TYPE_NOP);
+    c_m2_nop_unit :
+    cover property (@(posedge clk) t3_valid && !fmt_68b && !t3_unit && cfg_fmt != `LK_FMT_RAW);
+  end
+
 endmodule
 
-bind lk_txfmt lk_txfmt_chk u_lk_txfmt_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .cfg_fmt      (cfg_fmt),
-    .raw_active   (raw_active),
-    .t2_valid     (t2_valid),
-    .t2_kind      (t2_kind),
-    .t2_data      (t2_data),
-    .t2_unit      (t2_unit),
-    .hold         (hold),
-    .m_raw_valid  (m_raw_valid),
-    .m_raw_ready  (m_raw_ready),
-    .m_raw_data   (m_raw_data),
-    .t3_valid     (u_asm.t3_valid_reg),
-    .t3_image     (u_asm.t3_image_reg),
-    .obuf_count   (u_gearbox.u_ctl.obuf_count_reg),
-    .obuf_write   (u_gearbox.u_ctl.obuf_write),
-    .res_chunks   (u_gearbox.u_ctl.res_chunks_reg),
-    .res_must     (u_gearbox.u_ctl.res_must_reg),
-    .consume      (u_gearbox.consume),
-    .drain        (u_gearbox.drain),
-    .gb_need_fill (gb_need_fill),
-    .tx_ack_done  (tx_ack_done),
-    .par_on       (u_gearbox.u_ctl.par_on),
-    .par_left     (u_gearbox.u_ctl.par_left_reg),
-    .block_now    (u_gearbox.u_ctl.block_now_reg),
-    .block_start  (u_gearbox.u_ctl.block_start_reg),
-    .block_chunks (u_gearbox.u_ctl.block_chunks),
-    .unit_chunks  (u_gearbox.u_ctl.unit_chunks),
-    .shift_hot    (u_gearbox.g_slice[0].u_slice.shift_hot_reg),
-    .block_ahead  (u_gearbox.g_slice[0].u_slice.block_ahead_reg)
+bind lk_txfmt lk_txfmt_chk #(
+    .MODULES(MODULES)
+) u_lk_txfmt_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .cfg_fmt        (cfg_fmt),
+    .raw_active     (raw_active),
+    .t2_valid       (t2_valid),
+    .t2_kind        (t2_kind),
+    .t2_data        (t2_data),
+    .t2_unit        (t2_unit),
+    .hold           (hold),
+    .m_raw_valid    (m_raw_valid),
+    .m_raw_ready    (m_raw_ready),
+    .m_raw_data     (m_raw_data),
+    .t3_valid       (g_module[0].u_asm.t3_valid_reg),
+    .t3_image       (g_module[0].u_asm.t3_image_reg),
+    .t3_valid_last  (g_module[MODULES-1].u_asm.t3_valid_reg),
+    .t3_image_last  (g_module[MODULES-1].u_asm.t3_image_reg),
+    .t3_hdr         (g_module[0].u_asm.t3_hdr_reg),
+    .t3_hdr_ack     (g_module[0].u_asm.t3_hdr_ack_reg),
+    .t3_hdr_last    (g_module[MODULES-1].u_asm.t3_hdr_reg),
+    .t3_hdr_ack_last(g_module[MODULES-1].u_asm.t3_hdr_ack_reg),
+    .nak_field      (g_module[0].u_asm.nak_field),
+    .nak_field_last (g_module[MODULES-1].u_asm.nak_field),
+    .t2_seq         (t2_seq),
+    .obuf_count     (u_gearbox.u_ctl.obuf_count_reg),
+    .obuf_write     (u_gearbox.u_ctl.obuf_write),
+    .res_chunks     (u_gearbox.u_ctl.res_chunks_reg),
+    .res_must       (u_gearbox.u_ctl.res_must_reg),
+    .consume        (u_gearbox.consume),
+    .drain          (u_gearbox.drain),
+    .gb_need_fill   (gb_need_fill),
+    .tx_ack_done    (tx_ack_done),
+    .par_on         (u_gearbox.u_ctl.par_on),
+    .par_left       (u_gearbox.u_ctl.par_left_reg),
+    .block_now      (u_gearbox.u_ctl.block_now_reg),
+    .block_start    (u_gearbox.u_ctl.block_start_reg),
+    .block_chunks   (u_gearbox.u_ctl.block_chunks),
+    .unit_chunks    (u_gearbox.u_ctl.unit_chunks),
+    .shift_hot      (u_gearbox.g_module[0].g_slice[0].u_slice.shift_hot_reg),
+    .block_ahead    (u_gearbox.g_module[0].g_slice[0].u_slice.block_ahead_reg)
 );

@@ -1,6 +1,8 @@
 // Transmit gearbox checker
 
-module lk_txgearbox_chk (
+module lk_txgearbox_chk #(
+    parameter int MODULES = 1
+) (
     clk,
     rst,
     raw_active,
@@ -26,7 +28,13 @@ module lk_txgearbox_chk (
     slice_ahead,
     slice_shift_hot,
     slice_block_sel,
-    slice_unit_sel
+    slice_unit_sel,
+    last_fmt,
+    last_block_now,
+    last_ahead,
+    last_shift_hot,
+    last_block_sel,
+    last_unit_sel
 );
   `include "lk_defs.vh"
 
@@ -65,6 +73,12 @@ module lk_txgearbox_chk (
   input logic [Slices*`LK_CHUNKS-1:0] slice_shift_hot;
   input logic [Slices*WinChunks-1:0] slice_block_sel;
   input logic [Slices*SelW-1:0] slice_unit_sel;
+  input logic [Slices*FmtW-1:0] last_fmt;
+  input logic [Slices-1:0] last_block_now;
+  input logic [Slices*UnitChunks-1:0] last_ahead;
+  input logic [Slices*`LK_CHUNKS-1:0] last_shift_hot;
+  input logic [Slices*WinChunks-1:0] last_block_sel;
+  input logic [Slices*SelW-1:0] last_unit_sel;
 
   logic [3:0] shift;
   logic [3:0] phase;
@@ -185,6 +199,24 @@ module lk_txgearbox_chk (
     assert property (slice_unit_sel[slice*SelW+:SelW] == slice_unit_sel[SelW-1:0]);
   end
 
+  // Every module's slices load the same geometry as module 0's
+  // The streams advance in lockstep, so the last module places its unit,
+  // its block and its residue exactly where module 0 does.
+  if (MODULES > 1) begin : g_lockstep
+    a_module_fmt :
+    assert property (last_fmt == slice_fmt);
+    a_module_block_now :
+    assert property (last_block_now == slice_block_now);
+    a_module_ahead :
+    assert property (last_ahead == slice_ahead);
+    a_module_shift :
+    assert property (last_shift_hot == slice_shift_hot);
+    a_module_block_sel :
+    assert property (last_block_sel == slice_block_sel);
+    a_module_unit_sel :
+    assert property (last_unit_sel == slice_unit_sel);
+  end
+
   // Blocks placed per N
   c_tx_block_n1 :
   cover property ((block_in_unit || block_before) && par_n1);
@@ -211,7 +243,9 @@ module lk_txgearbox_chk (
 
 endmodule
 
-bind lk_txgearbox lk_txgearbox_chk u_lk_txgearbox_chk (
+bind lk_txgearbox lk_txgearbox_chk #(
+    .MODULES(MODULES)
+) u_lk_txgearbox_chk (
     .clk            (clk),
     .rst            (rst),
     .raw_active     (raw_active),
@@ -230,54 +264,102 @@ bind lk_txgearbox lk_txgearbox_chk u_lk_txgearbox_chk (
     .obuf_count_reg (u_ctl.obuf_count_reg),
     .obuf_load      (obuf_load),
     .obuf_pop       (obuf_pop),
-    .block_ahead_reg(g_slice[0].u_slice.block_ahead_reg),
-    .shift_hot_reg  (g_slice[0].u_slice.shift_hot_reg),
+    .block_ahead_reg(g_module[0].g_slice[0].u_slice.block_ahead_reg),
+    .shift_hot_reg  (g_module[0].g_slice[0].u_slice.shift_hot_reg),
     .slice_fmt      ({
-      g_slice[3].u_slice.fmt_68b,
-      g_slice[3].u_slice.par_on,
-      g_slice[3].u_slice.par_n1,
-      g_slice[3].u_slice.par_n2,
-      g_slice[2].u_slice.fmt_68b,
-      g_slice[2].u_slice.par_on,
-      g_slice[2].u_slice.par_n1,
-      g_slice[2].u_slice.par_n2,
-      g_slice[1].u_slice.fmt_68b,
-      g_slice[1].u_slice.par_on,
-      g_slice[1].u_slice.par_n1,
-      g_slice[1].u_slice.par_n2,
-      g_slice[0].u_slice.fmt_68b,
-      g_slice[0].u_slice.par_on,
-      g_slice[0].u_slice.par_n1,
-      g_slice[0].u_slice.par_n2
+      g_module[0].g_slice[3].u_slice.fmt_68b,
+      g_module[0].g_slice[3].u_slice.par_on,
+      g_module[0].g_slice[3].u_slice.par_n1,
+      g_module[0].g_slice[3].u_slice.par_n2,
+      g_module[0].g_slice[2].u_slice.fmt_68b,
+      g_module[0].g_slice[2].u_slice.par_on,
+      g_module[0].g_slice[2].u_slice.par_n1,
+      g_module[0].g_slice[2].u_slice.par_n2,
+      g_module[0].g_slice[1].u_slice.fmt_68b,
+      g_module[0].g_slice[1].u_slice.par_on,
+      g_module[0].g_slice[1].u_slice.par_n1,
+      g_module[0].g_slice[1].u_slice.par_n2,
+      g_module[0].g_slice[0].u_slice.fmt_68b,
+      g_module[0].g_slice[0].u_slice.par_on,
+      g_module[0].g_slice[0].u_slice.par_n1,
+      g_module[0].g_slice[0].u_slice.par_n2
     }),
     .slice_block_now({
-      g_slice[3].u_slice.block_now_reg,
-      g_slice[2].u_slice.block_now_reg,
-      g_slice[1].u_slice.block_now_reg,
-      g_slice[0].u_slice.block_now_reg
+      g_module[0].g_slice[3].u_slice.block_now_reg,
+      g_module[0].g_slice[2].u_slice.block_now_reg,
+      g_module[0].g_slice[1].u_slice.block_now_reg,
+      g_module[0].g_slice[0].u_slice.block_now_reg
     }),
     .slice_ahead    ({
-      g_slice[3].u_slice.block_ahead_reg,
-      g_slice[2].u_slice.block_ahead_reg,
-      g_slice[1].u_slice.block_ahead_reg,
-      g_slice[0].u_slice.block_ahead_reg
+      g_module[0].g_slice[3].u_slice.block_ahead_reg,
+      g_module[0].g_slice[2].u_slice.block_ahead_reg,
+      g_module[0].g_slice[1].u_slice.block_ahead_reg,
+      g_module[0].g_slice[0].u_slice.block_ahead_reg
     }),
     .slice_shift_hot({
-      g_slice[3].u_slice.shift_hot_reg,
-      g_slice[2].u_slice.shift_hot_reg,
-      g_slice[1].u_slice.shift_hot_reg,
-      g_slice[0].u_slice.shift_hot_reg
+      g_module[0].g_slice[3].u_slice.shift_hot_reg,
+      g_module[0].g_slice[2].u_slice.shift_hot_reg,
+      g_module[0].g_slice[1].u_slice.shift_hot_reg,
+      g_module[0].g_slice[0].u_slice.shift_hot_reg
     }),
     .slice_block_sel({
-      g_slice[3].u_slice.block_sel_reg,
-      g_slice[2].u_slice.block_sel_reg,
-      g_slice[1].u_slice.block_sel_reg,
-      g_slice[0].u_slice.block_sel_reg
+      g_module[0].g_slice[3].u_slice.block_sel_reg,
+      g_module[0].g_slice[2].u_slice.block_sel_reg,
+      g_module[0].g_slice[1].u_slice.block_sel_reg,
+      g_module[0].g_slice[0].u_slice.block_sel_reg
     }),
     .slice_unit_sel ({
-      g_slice[3].u_slice.unit_sel,
-      g_slice[2].u_slice.unit_sel,
-      g_slice[1].u_slice.unit_sel,
-      g_slice[0].u_slice.unit_sel
+      g_module[0].g_slice[3].u_slice.unit_sel,
+      g_module[0].g_slice[2].u_slice.unit_sel,
+      g_module[0].g_slice[1].u_slice.unit_sel,
+      g_module[0].g_slice[0].u_slice.unit_sel
+    }),
+    .last_fmt      ({
+      g_module[MODULES-1].g_slice[3].u_slice.fmt_68b,
+      g_module[MODULES-1].g_slice[3].u_slice.par_on,
+      g_module[MODULES-1].g_slice[3].u_slice.par_n1,
+      g_module[MODULES-1].g_slice[3].u_slice.par_n2,
+      g_module[MODULES-1].g_slice[2].u_slice.fmt_68b,
+      g_module[MODULES-1].g_slice[2].u_slice.par_on,
+      g_module[MODULES-1].g_slice[2].u_slice.par_n1,
+      g_module[MODULES-1].g_slice[2].u_slice.par_n2,
+      g_module[MODULES-1].g_slice[1].u_slice.fmt_68b,
+      g_module[MODULES-1].g_slice[1].u_slice.par_on,
+      g_module[MODULES-1].g_slice[1].u_slice.par_n1,
+      g_module[MODULES-1].g_slice[1].u_slice.par_n2,
+      g_module[MODULES-1].g_slice[0].u_slice.fmt_68b,
+      g_module[MODULES-1].g_slice[0].u_slice.par_on,
+      g_module[MODULES-1].g_slice[0].u_slice.par_n1,
+      g_module[MODULES-1].g_slice[0].u_slice.par_n2
+    }),
+    .last_block_now({
+      g_module[MODULES-1].g_slice[3].u_slice.block_now_reg,
+      g_module[MODULES-1].g_slice[2].u_slice.block_now_reg,
+      g_module[MODULES-1].g_slice[1].u_slice.block_now_reg,
+      g_module[MODULES-1].g_slice[0].u_slice.block_now_reg
+    }),
+    .last_ahead    ({
+      g_module[MODULES-1].g_slice[3].u_slice.block_ahead_reg,
+      g_module[MODULES-1].g_slice[2].u_slice.block_ahead_reg,
+      g_module[MODULES-1].g_slice[1].u_slice.block_ahead_reg,
+      g_module[MODULES-1].g_slice[0].u_slice.block_ahead_reg
+    }),
+    .last_shift_hot({
+      g_module[MODULES-1].g_slice[3].u_slice.shift_hot_reg,
+      g_module[MODULES-1].g_slice[2].u_slice.shift_hot_reg,
+      g_module[MODULES-1].g_slice[1].u_slice.shift_hot_reg,
+      g_module[MODULES-1].g_slice[0].u_slice.shift_hot_reg
+    }),
+    .last_block_sel({
+      g_module[MODULES-1].g_slice[3].u_slice.block_sel_reg,
+      g_module[MODULES-1].g_slice[2].u_slice.block_sel_reg,
+      g_module[MODULES-1].g_slice[1].u_slice.block_sel_reg,
+      g_module[MODULES-1].g_slice[0].u_slice.block_sel_reg
+    }),
+    .last_unit_sel ({
+      g_module[MODULES-1].g_slice[3].u_slice.unit_sel,
+      g_module[MODULES-1].g_slice[2].u_slice.unit_sel,
+      g_module[MODULES-1].g_slice[1].u_slice.unit_sel,
+      g_module[MODULES-1].g_slice[0].u_slice.unit_sel
     })
 );
