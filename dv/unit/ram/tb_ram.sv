@@ -2,8 +2,13 @@
 
 module tb_ram;
 
+`ifdef TB_MODULES
+  localparam MODULES = `TB_MODULES;
+`else
+  localparam MODULES = 1;
+`endif
   localparam DEPTH = 64;
-  localparam WIDTH = 2048;
+  localparam WIDTH = 2048 * MODULES;
   localparam ADDR_W = 6;
   localparam OPS = 4000;
   localparam WATCHDOG_CYCLES = 20000;
@@ -101,7 +106,7 @@ module tb_ram;
       seed = 1;
     end
     void'($urandom(seed));
-    $display("tb_ram: seed %0d, %0d random accesses", seed, OPS);
+    $display("tb_ram: seed %0d, %0d random accesses, %0d-bit words", seed, OPS, WIDTH);
     repeat (2) @(posedge clk);
 
     // Fill every word
