@@ -17,6 +17,9 @@ const
   -- CAP_RESTART messages sent when a reset ends; 1 gives the rule before the repeat
   RESTART_COPIES : 2;
 
+  -- FIN_CAP carries the common module bit; false leaves it zero, as release 1.0 sent it
+  FIN_MODULES : true;
+
 type
   side_t : 0..1;
   word_n_t : 0..1023;
@@ -42,6 +45,7 @@ type
     stack1 : boolean;
     dp : boolean;
     streaming : boolean;
+    modules : boolean;  -- module count minus one
   end;
 
   result_t : record
@@ -50,6 +54,7 @@ type
     mux : mux_t;
     stack0 : boolean;
     stack1 : boolean;
+    modules : boolean;
   end;
 
   msg_kind_t : enum { MSG_ADV, MSG_FIN, MSG_STALL, MSG_RESTART };
@@ -106,7 +111,7 @@ var
   ch : array [side_t] of chan_t;   -- ch[i] carries messages sent by side i
 
 -- Local word from the enable bits; formats other than raw need retry
-function make_caps(n : word_n_t; dp : boolean; streaming : boolean) : cap_t;
+function make_caps(n : word_n_t; dp : boolean; streaming : boolean; two : boolean) : cap_t;
   var c : cap_t;
 begin
   c.f_raw := (n % 2) = 1;
@@ -121,6 +126,7 @@ begin
   c.stack1 := ((n / 512) % 2) = 1;
   c.dp := dp;
   c.streaming := streaming;
+  c.modules := two;
   return c;
 end;
 
@@ -143,6 +149,10 @@ function resolve(a : cap_t; b : cap_t; var r : result_t) : boolean;
   var s1 : boolean;
 begin
   undefine r;
+  if a.modules != b.modules then
+    return false;
+  end;
+  r.modules := a.modules & b.modules;
   if a.f_raw & b.f_raw then
     r.fmt := F_RAW;
   elsif a.f_latspare & b.f_latspare then
@@ -208,14 +218,16 @@ end;
 function spec_can(a : cap_t; b : cap_t) : boolean;
 begin
   return (exists f : fmt_t do both_fmt(a, b, f) end) &
-         ((a.stack0 & b.stack0) | (a.stack1 & b.stack1));
+         ((a.stack0 & b.stack0) | (a.stack1 & b.stack1)) &
+         a.modules = b.modules;
 end;
 
 function spec_obeys(a : cap_t; b : cap_t; r : result_t) : boolean;
   var two : boolean;
 begin
   two := a.stack0 & b.stack0 & a.stack1 & b.stack1 & r.fmt != F_RAW;
-  return both_fmt(a, b, r.fmt) &
+  return r.modules = a.modules & r.modules = b.modules &
+         both_fmt(a, b, r.fmt) &
          (forall f : fmt_t do both_fmt(a, b, f) -> rank(r.fmt) <= rank(f) end) &
          r.retry = (a.retry & b.retry & r.fmt != F_RAW) &
          (r.mux = M_DYNAMIC) = (two & a.mux_dynamic & b.mux_dynamic) &
@@ -341,13 +353,13 @@ begin
 end;
 
 procedure init_side(i : side_t; n : word_n_t; dp : boolean; streaming : boolean;
-                    hold : boolean);
+                    hold : boolean; two : boolean);
 begin
   undefine ad[i];
   ad[i].dp := dp;
   ad[i].streaming := streaming;
   ad[i].hold := hold;
-  ad[i].caps := make_caps(n, dp, streaming);
+  ad[i].caps := make_caps(n, dp, streaming, two);
   ad[i].phase := P_IDLE;
   ad[i].pend := false;
   ad[i].cause := C_NONE;
@@ -365,7 +377,8 @@ begin
   end;
 end;
 
--- Wide scenario: every pair of enable words, DP against UP, no hold, no ticks, no drops
+-- Wide scenario: every pair of enable words, DP against UP, one module each, no hold, no
+-- ticks, no drops
 ruleset n0 : wide_n_t; n1 : wide_n_t do
   startstate "wide"
     deep := false;
@@ -373,22 +386,22 @@ ruleset n0 : wide_n_t; n1 : wide_n_t do
     reset_done := false;
     undefine new_word;
     init_link();
-    init_side(0, n0, true, false, false);
-    init_side(1, n1, false, false, false);
+    init_side(0, n0, true, false, false, false);
+    init_side(1, n1, false, false, false, false);
   end;
 end;
 
 -- Deep scenario: every strap and hold setting over a few words, with a dropped message
 ruleset k0 : deep_n_t; k1 : deep_n_t; dp0 : boolean; dp1 : boolean; st0 : boolean;
-        st1 : boolean; h0 : boolean; h1 : boolean do
+        st1 : boolean; h0 : boolean; h1 : boolean; two0 : boolean; two1 : boolean do
   startstate "deep"
     deep := true;
     restart := false;
     reset_done := false;
     undefine new_word;
     init_link();
-    init_side(0, deep_word(k0), dp0, st0, h0);
-    init_side(1, deep_word(k1), dp1, st1, h1);
+    init_side(0, deep_word(k0), dp0, st0, h0, two0);
+    init_side(1, deep_word(k1), dp1, st1, h1, two1);
   end;
 end;
 
@@ -396,15 +409,16 @@ end;
 -- word. Side 1 is then reset and returns with another word, and side 0 enters ACTIVE only
 -- after side 1's CAP_RESTART messages have arrived or been lost, because a sideband message
 -- takes far less time than the training that brings the link back.
-ruleset k0 : deep_n_t; k1 : deep_n_t; k2 : deep_n_t; st : boolean do
+ruleset k0 : deep_n_t; k1 : deep_n_t; k2 : deep_n_t; st : boolean; two0 : boolean;
+        two1 : boolean do
   startstate "restart"
     deep := true;
     restart := true;
     reset_done := false;
     new_word := k2;
     init_link();
-    init_side(0, deep_word(k0), false, st, false);
-    init_side(1, deep_word(k1), true, st, false);
+    init_side(0, deep_word(k0), false, st, false, two0);
+    init_side(1, deep_word(k1), true, st, false, two1);
   end;
 end;
 
@@ -414,10 +428,12 @@ rule "reset side 1"
 ==>
 var dp : boolean;
 var streaming : boolean;
+var two : boolean;
 begin
   dp := ad[1].dp;
   streaming := ad[1].streaming;
-  init_side(1, deep_word(new_word), dp, streaming, false);
+  two := ad[1].caps.modules;
+  init_side(1, deep_word(new_word), dp, streaming, false, two);
   ad[1].restarts := RESTART_COPIES;
   reset_done := true;
   skew := 0;
@@ -504,6 +520,9 @@ ruleset i : side_t do
     undefine m;
     m.kind := MSG_FIN;
     m.res := ad[i].res;
+    if !FIN_MODULES then
+      m.res.modules := false;
+    end;
     m.age := 0;
     push(i, m);
     finish(i, ad[i].res);
