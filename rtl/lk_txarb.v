@@ -1,6 +1,8 @@
 // Transmit arbiter
 
-module lk_txarb (
+module lk_txarb #(
+    parameter MODULES = 1
+) (
     clk,
     rst,
     s_flit0_valid,
@@ -53,12 +55,13 @@ module lk_txarb (
 
   `include "lk_defs.vh"
 
-  localparam LANES = `LK_LANES;
+  localparam LANES = `LK_LANES * MODULES;
+  localparam DATA_W = `LK_DATA_W * MODULES;
   localparam LANE_W = `LK_LANE_W;
-  localparam LANE_COUNT_W = 3;
-  localparam KIND_BITS = `LK_LANES * `LK_KIND_W;
-  localparam CHARGE_W = 5;
-  localparam COUNTS = `LK_LANES + 1;
+  localparam LANE_COUNT_W = $clog2(LANES + 1);
+  localparam KIND_BITS = LANES * `LK_KIND_W;
+  localparam CHARGE_W = 4 + MODULES;
+  localparam COUNTS = LANES + 1;
   localparam SLICES = `LK_TXARB_SLICES;
   localparam SLICE_W = `LK_LANE_W / `LK_TXARB_SLICES;
   localparam SELECT_W = LANES * (LANES + 1) / 2;
@@ -68,12 +71,12 @@ module lk_txarb (
   input wire rst;
   input wire s_flit0_valid;
   output wire s_flit0_ready;
-  input wire [`LK_DATA_W-1:0] s_flit0_data;
-  input wire [`LK_LANES-1:0] s_flit0_lane_valid;
+  input wire [DATA_W-1:0] s_flit0_data;
+  input wire [LANES-1:0] s_flit0_lane_valid;
   input wire s_flit1_valid;
   output wire s_flit1_ready;
-  input wire [`LK_DATA_W-1:0] s_flit1_data;
-  input wire [`LK_LANES-1:0] s_flit1_lane_valid;
+  input wire [DATA_W-1:0] s_flit1_data;
+  input wire [LANES-1:0] s_flit1_lane_valid;
   input wire [`LK_FMT_W-1:0] cfg_fmt;
   input wire [`LK_MUX_W-1:0] cfg_mux;
   input wire [1:0] cfg_stack_en;
@@ -100,12 +103,12 @@ module lk_txarb (
   input wire t3_valid;
   input wire charge_valid;
   input wire [CHARGE_W-1:0] charge_chunks;
-  input wire rx_credit_valid;
-  input wire [2:0] rx_credit_low;
-  input wire rx_credit_full_valid;
-  input wire [`LK_NOP_CREDIT_W-1:0] rx_credit_full;
+  input wire [MODULES-1:0] rx_credit_valid;
+  input wire [3*MODULES-1:0] rx_credit_low;
+  input wire [MODULES-1:0] rx_credit_full_valid;
+  input wire [`LK_NOP_CREDIT_W*MODULES-1:0] rx_credit_full;
   output wire t1_valid;
-  output wire [`LK_DATA_W-1:0] t1_data;
+  output wire [DATA_W-1:0] t1_data;
   output wire [KIND_BITS-1:0] t1_kind;
   output wire [LANES-1:0] t1_stack;
   output wire [1:0] t1_unit_stack;
@@ -115,8 +118,8 @@ module lk_txarb (
 
   wire fmt_68b;
   wire port_pause;
-  wire [`LK_DATA_W-1:0] head_data0;
-  wire [`LK_DATA_W-1:0] head_data1;
+  wire [DATA_W-1:0] head_data0;
+  wire [DATA_W-1:0] head_data1;
   wire [LANE_COUNT_W-1:0] head_count0;
   wire [LANE_COUNT_W-1:0] head_count1;
   wire [COUNTS-1:0] head_onehot0;
@@ -131,7 +134,9 @@ module lk_txarb (
   wire word_aligned;
 
   // Queue each stack's lanes
-  lk_txqueue u_queue0 (
+  lk_txqueue #(
+      .MODULES(MODULES)
+  ) u_queue0 (
       .clk              (clk),
       .rst              (rst),
       .fmt_68b          (fmt_68b),
@@ -150,7 +155,9 @@ module lk_txarb (
       .empty            (queue_empty[0])
   );
 
-  lk_txqueue u_queue1 (
+  lk_txqueue #(
+      .MODULES(MODULES)
+  ) u_queue1 (
       .clk              (clk),
       .rst              (rst),
       .fmt_68b          (fmt_68b),
@@ -170,7 +177,9 @@ module lk_txarb (
   );
 
   // Decide what T1 issues
-  lk_txarb_ctl u_ctl (
+  lk_txarb_ctl #(
+      .MODULES(MODULES)
+  ) u_ctl (
       .clk              (clk),
       .rst              (rst),
       .cfg_fmt          (cfg_fmt),
@@ -234,7 +243,9 @@ module lk_txarb (
         assign t1_data[lane*LANE_W+slice*SLICE_W+:SLICE_W] = slice_data[lane*SLICE_W+:SLICE_W];
       end
 
-      lk_txarb_slice u_slice (
+      lk_txarb_slice #(
+          .MODULES(MODULES)
+      ) u_slice (
           .clk         (clk),
           .hold        (hold),
           .payload_gate(payload_gate),
@@ -249,7 +260,9 @@ module lk_txarb (
   endgenerate
 
   // Count retimer credits
-  lk_txcredit u_credit (
+  lk_txcredit #(
+      .MODULES(MODULES)
+  ) u_credit (
       .clk                 (clk),
       .rst                 (rst),
       .cfg_valid           (cfg_valid),

@@ -1,6 +1,8 @@
 // Transmit arbiter control
 
-module lk_txarb_ctl (
+module lk_txarb_ctl #(
+    parameter MODULES = 1
+) (
     clk,
     rst,
     cfg_fmt,
@@ -50,16 +52,16 @@ module lk_txarb_ctl (
 
   `include "lk_defs.vh"
 
-  localparam LANES = `LK_LANES;
-  localparam LANE_COUNT_W = 3;
-  localparam KIND_BITS = `LK_LANES * `LK_KIND_W;
+  localparam LANES = `LK_LANES * MODULES;
+  localparam LANE_COUNT_W = $clog2(LANES + 1);
+  localparam KIND_BITS = LANES * `LK_KIND_W;
   localparam [`LK_WIN_W-1:0] WIN_FULL = `LK_WIN_UNITS;
   localparam [`LK_WIN_W-1:0] WIN_LAST = `LK_WIN_UNITS - 1;
   localparam PHASE_W = `LK_PHASE_W;
   localparam CHARGE_W = 5;
   localparam [CHARGE_W-1:0] FLIT_CHUNKS = `LK_CHUNKS;
   localparam [CHARGE_W-1:0] GROUP_CHUNKS = `LK_68B_GROUP_CHUNKS;
-  localparam COUNTS = `LK_LANES + 1;
+  localparam COUNTS = LANES + 1;
   localparam KINDS = 4;
   localparam [COUNTS-1:0] POP_NONE = 1;
 
@@ -224,8 +226,6 @@ module lk_txarb_ctl (
   wire issue_payload;
   wire issue_acknop;
   wire issue_fill;
-  wire blocked0;
-  wire blocked1;
   wire separator_due;
   wire fill_due;
   wire [CHARGE_W-1:0] word_step;
@@ -380,7 +380,9 @@ module lk_txarb_ctl (
   // The head counts of an empty queue follow the flit port's valid late in the cycle, so every
   // outcome is placed ahead of them and the counts only pick one. The data slices pick their own
   // selects from the same table.
-  lk_txarb_place u_place (
+  lk_txarb_place #(
+      .MODULES(MODULES)
+  ) u_place (
       .mode_onehot  (mode_onehot_reg),
       .first_none   (first_none_reg),
       .first_stack0 (first_stack0_reg),
@@ -406,12 +408,24 @@ module lk_txarb_ctl (
 
   // Separate a flit that only the adjacency rule holds back
   // In 256-byte formats a blocked stack needs one NOP slot before it can go again, so a FILL word
-  // is issued for it. A 68B group places its own FILL lanes instead.
-  assign blocked0 = allow0 && (head_count0 != {LANE_COUNT_W{1'b0}}) && restrict0 &&
-      prev_payload_reg && !prev_stack_reg;
-  assign blocked1 = allow1 && (head_count1 != {LANE_COUNT_W{1'b0}}) && restrict1 &&
-      prev_payload_reg && prev_stack_reg;
-  assign separator_due = !fmt_68b && (blocked0 || blocked1) && credit_ok;
+  // is issued for it. A 68B group places its own FILL lanes instead, and so does a unit of two
+  // modules, whose second slot follows a NOP slot in the first.
+  generate
+    if (MODULES == 1) begin : g_separator
+      wire blocked0;
+      wire blocked1;
+
+      assign blocked0 = allow0 && (head_count0 != {LANE_COUNT_W{1'b0}}) && restrict0 &&
+          prev_payload_reg && !prev_stack_reg;
+      assign blocked1 = allow1 && (head_count1 != {LANE_COUNT_W{1'b0}}) && restrict1 &&
+          prev_payload_reg && prev_stack_reg;
+      assign separator_due = !fmt_68b && (blocked0 || blocked1) && credit_ok;
+    end else begin : g_no_separator
+      wire unused_head_counts = |{head_count0, head_count1, allow0, allow1, restrict0, restrict1};
+
+      assign separator_due = 1'b0;
+    end
+  endgenerate
 
   // Keep payload groups clear of parity blocks
   // In 68B format with parity a group placed with a block can need a third beat. With fewer than

@@ -1,6 +1,8 @@
 // Transmit arbiter placement table
 
-module lk_txarb_place (
+module lk_txarb_place #(
+    parameter MODULES = 1
+) (
     mode_onehot,
     first_none,
     first_stack0,
@@ -20,11 +22,11 @@ module lk_txarb_place (
 
   `include "lk_defs.vh"
 
-  localparam LANES = `LK_LANES;
-  localparam LANE_COUNT_W = 3;
-  localparam LANE_SEL_W = 2;
-  localparam [LANE_COUNT_W-1:0] BEAT_LANES = `LK_LANES;
-  localparam COUNTS = `LK_LANES + 1;
+  localparam LANES = `LK_LANES * MODULES;
+  localparam LANE_COUNT_W = $clog2(LANES + 1);
+  localparam LANE_SEL_W = $clog2(LANES);
+  localparam [LANE_COUNT_W-1:0] FLIT_LANES = `LK_LANES;
+  localparam COUNTS = LANES + 1;
   localparam KINDS = 4;
 
   // Modes of the placement: bit 0 68B format, bits 1 and 2 stacks allowed, bits 3 and 4 stacks
@@ -32,7 +34,7 @@ module lk_txarb_place (
   localparam MODE_W = 5;
   localparam MODES = 1 << MODE_W;
 
-  // First slot of a word
+  // First slot of a unit
   localparam FIRST_W = 2;
   localparam [FIRST_W-1:0] FIRST_NONE = 0;
   localparam [FIRST_W-1:0] FIRST_STACK0 = 1;
@@ -84,11 +86,12 @@ module lk_txarb_place (
   wire [COUNTS-1:0] onehot1;
 
   // Place lanes slot by slot
-  // The first slot of the word is decided outside, from the slot state, and given as first.
+  // The first slot of the unit is decided outside, from the slot state, and given as first.
   // After it the placement depends only on the mode and the head counts. The round robin is not
   // needed there, because when the first slot stays empty, the rules block at most one stack, and
   // a stack that has lanes left takes the next slot alone. A 256-byte flit is one slot, so the
-  // other lanes follow the first.
+  // other lanes of a module follow its first lane, and the module's slot takes the next flit of
+  // its stack.
   function [PLACE_W-1:0] place_word;
     input [LANE_COUNT_W-1:0] lanes0;
     input [LANE_COUNT_W-1:0] lanes1;
@@ -103,6 +106,8 @@ module lk_txarb_place (
     reg chain_grant_word;
     reg [LANE_COUNT_W-1:0] used0;
     reg [LANE_COUNT_W-1:0] used1;
+    reg [LANE_SEL_W-1:0] slot_base;
+    reg [LANE_COUNT_W-1:0] slot_step;
     reg eligible0;
     reg eligible1;
     reg pick0;
@@ -113,6 +118,7 @@ module lk_txarb_place (
     reg [SELECT_W-1:0] select0_word;
     reg [SELECT_W-1:0] select1_word;
     integer lane;
+    integer slot_lane;
     integer source_lane;
     integer lane_base;
     begin
@@ -121,14 +127,17 @@ module lk_txarb_place (
       chain_grant_word = 1'b0;
       used0 = {LANE_COUNT_W{1'b0}};
       used1 = {LANE_COUNT_W{1'b0}};
+      slot_base = {LANE_SEL_W{1'b0}};
+      slot_step = fmt_68b_word ? 1 : FLIT_LANES;
       take0_word = {LANES{1'b0}};
       take1_word = {LANES{1'b0}};
       select0_word = {SELECT_W{1'b0}};
       select1_word = {SELECT_W{1'b0}};
       lane_base = 0;
       for (lane = 0; lane < LANES; lane = lane + 1) begin
+        slot_lane  = lane % `LK_LANES;
         take_index = lane[LANE_SEL_W-1:0];
-        if (lane == 0 || fmt_68b_word) begin
+        if (slot_lane == 0 || fmt_68b_word) begin
           eligible0 = allow0_word && (lanes0 > used0) &&
               !(restrict0_word && chain_payload_word && !chain_stack_word);
           eligible1 = allow1_word && (lanes1 > used1) &&
@@ -142,24 +151,26 @@ module lk_txarb_place (
           end
           if (pick0) begin
             take0_word[lane] = 1'b1;
-            take_index = used0[LANE_SEL_W-1:0];
-            used0 = used0 + 3'd1;
+            slot_base = used0[LANE_SEL_W-1:0];
+            used0 = used0 + slot_step;
             chain_payload_word = 1'b1;
             chain_stack_word = 1'b0;
             chain_grant_word = 1'b0;
           end else if (pick1) begin
             take1_word[lane] = 1'b1;
-            take_index = used1[LANE_SEL_W-1:0];
-            used1 = used1 + 3'd1;
+            slot_base = used1[LANE_SEL_W-1:0];
+            used1 = used1 + slot_step;
             chain_payload_word = 1'b1;
             chain_stack_word = 1'b1;
             chain_grant_word = 1'b1;
           end else begin
             chain_payload_word = 1'b0;
           end
+          take_index = slot_base;
         end else begin
-          take0_word[lane] = take0_word[0];
-          take1_word[lane] = take1_word[0];
+          take0_word[lane] = take0_word[lane-slot_lane];
+          take1_word[lane] = take1_word[lane-slot_lane];
+          take_index = slot_base + slot_lane[LANE_SEL_W-1:0];
         end
         for (source_lane = 0; source_lane <= lane; source_lane = source_lane + 1) begin
           if (take_index == source_lane[LANE_SEL_W-1:0]) begin
@@ -171,11 +182,6 @@ module lk_txarb_place (
       end
 
       // Pop what was placed
-      if (!fmt_68b_word) begin
-        used0 = take0_word[0] ? BEAT_LANES : {LANE_COUNT_W{1'b0}};
-        used1 = take1_word[0] ? BEAT_LANES : {LANE_COUNT_W{1'b0}};
-      end
-
       place_word = {
         select1_word,
         select0_word,

@@ -1,6 +1,8 @@
 // Transmit arbiter data slice
 
-module lk_txarb_slice (
+module lk_txarb_slice #(
+    parameter MODULES = 1
+) (
     clk,
     hold,
     payload_gate,
@@ -14,8 +16,8 @@ module lk_txarb_slice (
 
   `include "lk_defs.vh"
 
-  localparam LANES = `LK_LANES;
-  localparam COUNTS = `LK_LANES + 1;
+  localparam LANES = `LK_LANES * MODULES;
+  localparam COUNTS = LANES + 1;
   localparam SLICE_W = `LK_LANE_W / `LK_TXARB_SLICES;
   localparam SELECT_W = LANES * (LANES + 1) / 2;
   localparam ENTRY_W = 2 * SELECT_W;

@@ -1,6 +1,8 @@
 // Retimer credit counter
 
-module lk_txcredit (
+module lk_txcredit #(
+    parameter MODULES = 1
+) (
     clk,
     rst,
     cfg_valid,
@@ -27,11 +29,15 @@ module lk_txcredit (
   localparam SUM_W = UNIT_W + 3;
   localparam FULL_W = `LK_NOP_CREDIT_W;
   localparam LOW_W = 3;
-  localparam CHARGE_W = 5;
+  localparam CHARGE_W = 4 + MODULES;
   localparam CHUNK_SHIFT_W = 4;
   localparam AHEAD_W = 2;
-  localparam [SUM_W-1:0] FLIT_COST = `LK_CHUNKS;
-  localparam [SUM_W-1:0] GROUP_COST = `LK_68B_GROUP_CHUNKS;
+  localparam RETURN_W = `LK_CREDIT_W + MODULES - 1;
+  localparam RETURN_UNITS_W = RETURN_W + CHUNK_SHIFT_W;
+  localparam FLIT_COST_COUNT = `LK_CHUNKS * MODULES;
+  localparam GROUP_COST_COUNT = `LK_68B_GROUP_CHUNKS * MODULES;
+  localparam [SUM_W-1:0] FLIT_COST = FLIT_COST_COUNT[SUM_W-1:0];
+  localparam [SUM_W-1:0] GROUP_COST = GROUP_COST_COUNT[SUM_W-1:0];
   localparam STEPS = 5;
   localparam [UNIT_W-1:0] UNIT_MAX = {UNIT_W{1'b1}};
 
@@ -47,22 +53,23 @@ module lk_txcredit (
   input wire word_aligned;
   input wire charge_valid;
   input wire [CHARGE_W-1:0] charge_chunks;
-  input wire rx_credit_valid;
-  input wire [LOW_W-1:0] rx_credit_low;
-  input wire rx_credit_full_valid;
-  input wire [FULL_W-1:0] rx_credit_full;
+  input wire [MODULES-1:0] rx_credit_valid;
+  input wire [LOW_W*MODULES-1:0] rx_credit_low;
+  input wire [MODULES-1:0] rx_credit_full_valid;
+  input wire [FULL_W*MODULES-1:0] rx_credit_full;
   output wire credit_ok;
   output wire fill_ok;
 
   reg config_seen_reg;
-  reg low_valid_reg;
-  reg [LOW_W-1:0] low_reg;
-  reg full_valid_reg;
-  reg [FULL_W-1:0] full_reg;
-  reg [FULL_W-1:0] returned_reg;
-  reg [FULL_W-1:0] returned_next;
-  reg [`LK_CREDIT_W-1:0] return_delta;
-  reg [UNIT_W-1:0] return_units_reg;
+  reg [MODULES-1:0] low_valid_reg;
+  reg [LOW_W*MODULES-1:0] low_reg;
+  reg [MODULES-1:0] full_valid_reg;
+  reg [FULL_W*MODULES-1:0] full_reg;
+  reg [FULL_W*MODULES-1:0] returned_reg;
+  reg [FULL_W*MODULES-1:0] returned_next;
+  reg [`LK_CREDIT_W*MODULES-1:0] module_delta;
+  reg [RETURN_W-1:0] return_delta;
+  reg [RETURN_UNITS_W-1:0] return_units_reg;
   reg [UNIT_W-1:0] units_reg;
   reg [UNIT_W-1:0] units_next;
   reg credit_ok_reg;
@@ -76,9 +83,9 @@ module lk_txcredit (
 
   wire config_load;
   wire reload;
-  wire [LOW_W-1:0] low_delta;
-  wire [FULL_W-1:0] full_delta;
-  wire full_ok;
+  wire [LOW_W*MODULES-1:0] low_delta;
+  wire [FULL_W*MODULES-1:0] full_delta;
+  wire [MODULES-1:0] full_ok;
   wire [SUM_W-1:0] cost;
   wire [SUM_W-1:0] base;
   wire [SUM_W-1:0] sum;
@@ -96,11 +103,13 @@ module lk_txcredit (
   assign initial_units = {cfg_credits, {CHUNK_SHIFT_W{1'b0}}};
 
   // Register the partner's credit reports
-  // The reports come late from the receive side, and a cycle more only delays the return.
+  // The reports come late from the receive side, and a cycle more only delays the return. Every
+  // module's headers carry a running count of the credits returned on that module, so each
+  // module keeps its own returned count.
   always @(posedge clk) begin
     if (rst || !cfg_valid || !raw_active) begin
-      low_valid_reg  <= 1'b0;
-      full_valid_reg <= 1'b0;
+      low_valid_reg  <= {MODULES{1'b0}};
+      full_valid_reg <= {MODULES{1'b0}};
     end else begin
       low_valid_reg  <= rx_credit_valid;
       full_valid_reg <= rx_credit_full_valid;
@@ -116,28 +125,59 @@ module lk_txcredit (
   // A full count that is behind the returned count, or ahead of it by more than the largest
   // advertised count, cannot come from a partner that counts what it frees, so it is ignored.
   // Taking it would add up to 511 credits that the retimer never freed.
-  assign low_delta = low_reg - returned_reg[LOW_W-1:0];
-  assign full_delta = full_reg - returned_reg;
-  assign full_ok = !(|full_delta[FULL_W-1:`LK_CREDIT_W]);
+  genvar module_index;
+  generate
+    for (module_index = 0; module_index < MODULES; module_index = module_index + 1) begin : g_module
+      localparam LOW_LSB = LOW_W * module_index;
+      localparam FULL_LSB = FULL_W * module_index;
+      localparam DELTA_LSB = `LK_CREDIT_W * module_index;
 
-  always @* begin
-    return_delta  = {`LK_CREDIT_W{1'b0}};
-    returned_next = returned_reg;
-    if (full_valid_reg && full_ok) begin
-      return_delta  = full_delta[`LK_CREDIT_W-1:0];
-      returned_next = full_reg;
-    end else if (low_valid_reg) begin
-      return_delta  = {{(`LK_CREDIT_W - LOW_W) {1'b0}}, low_delta};
-      returned_next = returned_reg + {{(FULL_W - LOW_W) {1'b0}}, low_delta};
+      assign low_delta[LOW_LSB+:LOW_W] = low_reg[LOW_LSB+:LOW_W] - returned_reg[FULL_LSB+:LOW_W];
+      assign full_delta[FULL_LSB+:FULL_W] = full_reg[FULL_LSB+:FULL_W] -
+          returned_reg[FULL_LSB+:FULL_W];
+      assign full_ok[module_index] = !(|full_delta[FULL_LSB+`LK_CREDIT_W+:FULL_W-`LK_CREDIT_W]);
+
+      always @* begin
+        module_delta[DELTA_LSB+:`LK_CREDIT_W] = {`LK_CREDIT_W{1'b0}};
+        returned_next[FULL_LSB+:FULL_W] = returned_reg[FULL_LSB+:FULL_W];
+        if (full_valid_reg[module_index] && full_ok[module_index]) begin
+          module_delta[DELTA_LSB+:`LK_CREDIT_W] = full_delta[FULL_LSB+:`LK_CREDIT_W];
+          returned_next[FULL_LSB+:FULL_W] = full_reg[FULL_LSB+:FULL_W];
+        end else if (low_valid_reg[module_index]) begin
+          module_delta[DELTA_LSB+:`LK_CREDIT_W] = {
+            {(`LK_CREDIT_W - LOW_W) {1'b0}}, low_delta[LOW_LSB+:LOW_W]
+          };
+          returned_next[FULL_LSB+:FULL_W] = returned_reg[FULL_LSB+:FULL_W] +
+              {{(FULL_W - LOW_W) {1'b0}}, low_delta[LOW_LSB+:LOW_W]};
+        end
+      end
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst || !cfg_valid || !raw_active) begin
-      returned_reg     <= {FULL_W{1'b0}};
-      return_units_reg <= {UNIT_W{1'b0}};
+      returned_reg <= {(FULL_W * MODULES) {1'b0}};
     end else begin
-      returned_reg     <= returned_next;
+      returned_reg <= returned_next;
+    end
+  end
+
+  // Add the modules' returns
+  generate
+    if (MODULES == 1) begin : g_one_return
+      always @* return_delta = module_delta;
+    end else begin : g_two_returns
+      always @* begin
+        return_delta = {1'b0, module_delta[0+:`LK_CREDIT_W]} +
+            {1'b0, module_delta[`LK_CREDIT_W+:`LK_CREDIT_W]};
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst || !cfg_valid || !raw_active) begin
+      return_units_reg <= {RETURN_UNITS_W{1'b0}};
+    end else begin
       return_units_reg <= {return_delta, {CHUNK_SHIFT_W{1'b0}}};
     end
   end
@@ -145,7 +185,7 @@ module lk_txcredit (
   // Add returns, subtract the charge
   // The count cannot go negative, because every word issues only against credit_ok or fill_ok.
   assign cost = fmt_68b ? GROUP_COST : FLIT_COST;
-  assign base = {3'b000, units_reg} + {3'b000, return_units_reg};
+  assign base = {3'b000, units_reg} + {{(SUM_W - RETURN_UNITS_W) {1'b0}}, return_units_reg};
   assign sum = charge_valid ? base - {{(SUM_W - CHARGE_W) {1'b0}}, charge_chunks} : base;
   assign sum_over = !sum[SUM_W-1] && (|sum[SUM_W-2:UNIT_W]);
 

@@ -1,6 +1,8 @@
 // Transmit lane queue
 
-module lk_txqueue (
+module lk_txqueue #(
+    parameter MODULES = 1
+) (
     clk,
     rst,
     fmt_68b,
@@ -21,15 +23,20 @@ module lk_txqueue (
 
   `include "lk_defs.vh"
 
-  localparam SLOTS = 8;
-  localparam PTR_W = 3;
-  localparam COUNT_W = 4;
-  localparam LANE_COUNT_W = 3;
-  localparam LANE_SEL_W = 2;
+  localparam LANES = `LK_LANES * MODULES;
+  localparam DATA_W = `LK_DATA_W * MODULES;
+  localparam SLOTS = 2 * LANES;
+  localparam PTR_W = $clog2(SLOTS);
+  localparam COUNT_W = PTR_W + 1;
+  localparam LANE_COUNT_W = $clog2(LANES + 1);
+  localparam LANE_SEL_W = $clog2(LANES);
   localparam LANE_BITS = 9;
-  localparam [COUNT_W-1:0] READY_LIMIT = SLOTS - `LK_LANES;
-  localparam [LANE_COUNT_W-1:0] BEAT_LANES = `LK_LANES;
-  localparam ONEHOT_W = `LK_LANES + 1;
+  localparam READY_LIMIT_COUNT = SLOTS - LANES;
+  localparam [COUNT_W-1:0] READY_LIMIT = READY_LIMIT_COUNT[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] BEAT_COUNT = LANES[COUNT_W-1:0];
+  localparam [LANE_COUNT_W-1:0] BEAT_LANES = LANES[LANE_COUNT_W-1:0];
+  localparam [LANE_COUNT_W-1:0] FLIT_LANES = `LK_LANES;
+  localparam ONEHOT_W = LANES + 1;
   localparam [ONEHOT_W-1:0] ONEHOT_NONE = 1;
 
   input wire clk;
@@ -41,10 +48,10 @@ module lk_txqueue (
   input wire pause;
   input wire s_valid;
   output wire s_ready;
-  input wire [`LK_DATA_W-1:0] s_data;
-  input wire [`LK_LANES-1:0] s_lane_valid;
+  input wire [DATA_W-1:0] s_data;
+  input wire [LANES-1:0] s_lane_valid;
   input wire [ONEHOT_W-1:0] pop_onehot;
-  output wire [`LK_DATA_W-1:0] head_data;
+  output wire [DATA_W-1:0] head_data;
   output wire [LANE_COUNT_W-1:0] head_count;
   output wire [ONEHOT_W-1:0] head_count_onehot;
   output wire empty;
@@ -59,6 +66,10 @@ module lk_txqueue (
   reg open_reg;
   reg ready_next;
   reg [LANE_COUNT_W-1:0] beat_lanes;
+  reg [LANE_COUNT_W-1:0] flit_lanes;
+  reg [LANE_COUNT_W-1:0] group_lanes;
+  reg [ONEHOT_W-1:0] flit_onehot;
+  reg [ONEHOT_W-1:0] group_onehot;
 
   wire accept;
   wire send_open;
@@ -66,7 +77,7 @@ module lk_txqueue (
   wire queue_empty;
   wire [LANE_COUNT_W-1:0] queued_head;
   wire [SLOTS*`LK_LANE_W-1:0] slot_data;
-  wire [`LK_DATA_W-1:0] queue_head;
+  wire [DATA_W-1:0] queue_head;
   wire [ONEHOT_W-1:0] port_onehot;
   wire [ONEHOT_W-1:0] queued_onehot;
   wire port_take;
@@ -77,24 +88,27 @@ module lk_txqueue (
   reg [COUNT_W-1:0] count_selected;
   reg [PTR_W-1:0] ptr_selected;
   integer pop_index;
+  integer port_lane;
 
   assign accept = s_valid && s_ready;
 
   // Count the lanes of the offered beat
+  // In the 256-byte formats the first flit is always there, and every further flit is marked by
+  // the valid of its first lane. In 68B format the lanes are packed from lane 0.
   always @* begin
-    if (!fmt_68b) begin
-      beat_lanes = BEAT_LANES;
-    end else if (s_lane_valid[3]) begin
-      beat_lanes = 3'd4;
-    end else if (s_lane_valid[2]) begin
-      beat_lanes = 3'd3;
-    end else if (s_lane_valid[1]) begin
-      beat_lanes = 3'd2;
-    end else if (s_lane_valid[0]) begin
-      beat_lanes = 3'd1;
-    end else begin
-      beat_lanes = 3'd0;
+    flit_lanes = FLIT_LANES;
+    for (port_lane = `LK_LANES; port_lane < LANES; port_lane = port_lane + `LK_LANES) begin
+      if (s_lane_valid[port_lane]) begin
+        flit_lanes = port_lane[LANE_COUNT_W-1:0] + FLIT_LANES;
+      end
     end
+    group_lanes = {LANE_COUNT_W{1'b0}};
+    for (port_lane = 0; port_lane < LANES; port_lane = port_lane + 1) begin
+      if (s_lane_valid[port_lane]) begin
+        group_lanes = port_lane[LANE_COUNT_W-1:0] + 1'b1;
+      end
+    end
+    beat_lanes = fmt_68b ? group_lanes : flit_lanes;
   end
 
   assign push_count = accept ? beat_lanes : {LANE_COUNT_W{1'b0}};
@@ -123,10 +137,10 @@ module lk_txqueue (
     end
   endgenerate
 
-  // Read four lanes from the read pointer on
+  // Read a beat of lanes from the read pointer on
   genvar lane;
   generate
-    for (lane = 0; lane < `LK_LANES; lane = lane + 1) begin : g_head
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_head
       localparam [PTR_W-1:0] LANE_OFFSET = lane;
       wire [PTR_W-1:0] slot_index;
 
@@ -141,7 +155,7 @@ module lk_txqueue (
   // A stack that closed its port for a power request still sends the lanes it queued.
   assign send_open = stack_open || drain;
   assign queue_empty = (count_reg == {COUNT_W{1'b0}});
-  assign queued_head = (count_reg >= `LK_LANES) ? BEAT_LANES : count_reg[LANE_COUNT_W-1:0];
+  assign queued_head = (count_reg >= BEAT_COUNT) ? BEAT_LANES : count_reg[LANE_COUNT_W-1:0];
   assign head_data = queue_empty ? s_data : queue_head;
   assign head_count = (!send_open || flush) ? {LANE_COUNT_W{1'b0}} :
       queue_empty ? push_count : queued_head;
@@ -152,11 +166,23 @@ module lk_txqueue (
   // one-hot follows the open flag of the last cycle and ignores a flush, which keeps both late
   // inputs out of the placement. The arbiter issues no payload in a cycle that flushes a queue
   // or closes a stack, where the one-hot can differ from head_count.
-  assign port_onehot[0] = !fmt_68b ? 1'b0 : !(|s_lane_valid);
-  assign port_onehot[1] = fmt_68b && s_lane_valid[0] && !(|s_lane_valid[3:1]);
-  assign port_onehot[2] = fmt_68b && s_lane_valid[1] && !(|s_lane_valid[3:2]);
-  assign port_onehot[3] = fmt_68b && s_lane_valid[2] && !s_lane_valid[3];
-  assign port_onehot[4] = !fmt_68b || s_lane_valid[3];
+  always @* begin
+    flit_onehot = {ONEHOT_W{1'b0}};
+    group_onehot = ONEHOT_NONE;
+    flit_onehot[`LK_LANES] = 1'b1;
+    for (port_lane = `LK_LANES; port_lane < LANES; port_lane = port_lane + `LK_LANES) begin
+      if (s_lane_valid[port_lane]) begin
+        flit_onehot = ONEHOT_NONE << (port_lane + `LK_LANES);
+      end
+    end
+    for (port_lane = 0; port_lane < LANES; port_lane = port_lane + 1) begin
+      if (s_lane_valid[port_lane]) begin
+        group_onehot = ONEHOT_NONE << (port_lane + 1);
+      end
+    end
+  end
+
+  assign port_onehot = fmt_68b ? group_onehot : flit_onehot;
   assign queued_onehot = queue_empty ? ONEHOT_NONE : (ONEHOT_NONE << queued_head);
   assign port_take = queue_empty && s_valid && ready_reg && !rst;
   assign head_count_onehot = port_take ? port_onehot :
@@ -169,7 +195,7 @@ module lk_txqueue (
 
   genvar pops;
   generate
-    for (pops = 0; pops <= `LK_LANES; pops = pops + 1) begin : g_pops
+    for (pops = 0; pops <= LANES; pops = pops + 1) begin : g_pops
       localparam [COUNT_W-1:0] POPS = pops;
       localparam [PTR_W-1:0] POP_STEP = pops;
       assign count_popped[pops*COUNT_W+:COUNT_W] =
@@ -183,7 +209,7 @@ module lk_txqueue (
   always @* begin
     count_selected = {COUNT_W{1'b0}};
     ptr_selected   = {PTR_W{1'b0}};
-    for (pop_index = 0; pop_index <= `LK_LANES; pop_index = pop_index + 1) begin
+    for (pop_index = 0; pop_index <= LANES; pop_index = pop_index + 1) begin
       count_selected = count_selected | count_popped[pop_index*COUNT_W+:COUNT_W];
       ptr_selected   = ptr_selected | ptr_popped[pop_index*PTR_W+:PTR_W];
     end

@@ -1,6 +1,8 @@
 // Transmit arbiter checker
 
-module lk_txarb_chk (
+module lk_txarb_chk #(
+    parameter int MODULES = 1
+) (
     input logic clk,
     input logic rst,
     input logic [2:0] cfg_fmt,
@@ -20,25 +22,25 @@ module lk_txarb_chk (
     input logic t2_valid,
     input logic t3_valid,
     input logic charge_valid,
-    input logic [4:0] charge_chunks,
+    input logic [4+MODULES-1:0] charge_chunks,
     input logic [1:0] stack_tx_open,
     input logic [1:0] stack_flush,
     input logic s_flit0_valid,
     input logic s_flit0_ready,
-    input logic [3:0] s_flit0_lane_valid,
+    input logic [4*MODULES-1:0] s_flit0_lane_valid,
     input logic s_flit1_valid,
     input logic s_flit1_ready,
-    input logic [3:0] s_flit1_lane_valid,
-    input logic [3:0] queue_count0,
-    input logic [3:0] queue_count1,
-    input logic [2:0] head_count0,
-    input logic [2:0] head_count1,
-    input logic [4:0] pop_onehot0,
-    input logic [4:0] pop_onehot1,
+    input logic [4*MODULES-1:0] s_flit1_lane_valid,
+    input logic [$clog2(8*MODULES):0] queue_count0,
+    input logic [$clog2(8*MODULES):0] queue_count1,
+    input logic [$clog2(4*MODULES+1)-1:0] head_count0,
+    input logic [$clog2(4*MODULES+1)-1:0] head_count1,
+    input logic [4*MODULES:0] pop_onehot0,
+    input logic [4*MODULES:0] pop_onehot1,
     input logic t1_valid,
-    input logic [2047:0] t1_data,
-    input logic [7:0] t1_kind,
-    input logic [3:0] t1_stack,
+    input logic [2048*MODULES-1:0] t1_data,
+    input logic [8*MODULES-1:0] t1_kind,
+    input logic [4*MODULES-1:0] t1_stack,
     input logic t1_payload,
     input logic [1:0] t1_unit_stack,
     input logic issue_payload,
@@ -55,15 +57,15 @@ module lk_txarb_chk (
     input logic [1:0] stack_tx_drain,
     input logic port_pause,
     input logic port_change,
-    input logic [2047:0] s_flit0_data,
-    input logic [2047:0] s_flit1_data,
-    input logic [2047:0] head_data0,
-    input logic [2047:0] head_data1,
-    input logic [4:0] head_onehot0,
-    input logic [4:0] head_onehot1,
+    input logic [2048*MODULES-1:0] s_flit0_data,
+    input logic [2048*MODULES-1:0] s_flit1_data,
+    input logic [2048*MODULES-1:0] head_data0,
+    input logic [2048*MODULES-1:0] head_data1,
+    input logic [4*MODULES:0] head_onehot0,
+    input logic [4*MODULES:0] head_onehot1,
     input logic [12:0] credit_units,
-    input logic credit_full_valid,
-    input logic credit_full_ok,
+    input logic [MODULES-1:0] credit_full_valid,
+    input logic [MODULES-1:0] credit_full_ok,
     input logic [3:0] first_none,
     input logic [3:0] first_stack0,
     input logic [3:0] first_stack1,
@@ -76,6 +78,12 @@ module lk_txarb_chk (
     input logic slot_grant
 );
 
+  localparam int LANES = 4 * MODULES;
+  localparam int FLIT_LANES = 4;
+  localparam int QUEUE_LANES = 2 * LANES;
+  localparam int COUNT_W = $clog2(QUEUE_LANES) + 1;
+  localparam int LANE_COUNT_W = $clog2(LANES + 1);
+  localparam int KIND_W = 2 * LANES;
   localparam logic [2:0] FMT_RAW = 3'd0;
   localparam logic [2:0] FMT_68B = 3'd4;
   localparam logic [1:0] MUX_STATIC = 2'd1;
@@ -103,8 +111,8 @@ module lk_txarb_chk (
   logic chain_stack;
   logic rule_break;
   logic single_break;
-  logic [2:0] beat_lanes0;
-  logic [2:0] beat_lanes1;
+  logic [LANE_COUNT_W-1:0] beat_lanes0;
+  logic [LANE_COUNT_W-1:0] beat_lanes1;
   logic view_payload_q;
   logic view_stack_q;
   logic unit_payload_q;
@@ -118,17 +126,17 @@ module lk_txarb_chk (
   logic unit_stack;
   logic issued;
   logic t1_valid_q;
-  logic [2047:0] t1_data_q;
-  logic [7:0] t1_kind_q;
-  logic [3:0] t1_stack_q;
+  logic [2048*MODULES-1:0] t1_data_q;
+  logic [KIND_W-1:0] t1_kind_q;
+  logic [LANES-1:0] t1_stack_q;
   logic t1_same;
   logic [1:0] issue_count;
   logic [1:0] open_q;
   logic [1:0] flush_q;
-  logic [3:0] push0;
-  logic [3:0] push1;
-  logic [3:0] count0_expect_q;
-  logic [3:0] count1_expect_q;
+  logic [COUNT_W-1:0] push0;
+  logic [COUNT_W-1:0] push1;
+  logic [COUNT_W-1:0] count0_expect_q;
+  logic [COUNT_W-1:0] count1_expect_q;
   logic moved_q;
   logic must_q;
   logic word_must;
@@ -154,15 +162,15 @@ module lk_txarb_chk (
   logic tail_due;
 
   // Read the pop counts from their one-hot form
-  logic [2:0] pop_count0;
-  logic [2:0] pop_count1;
+  logic [LANE_COUNT_W-1:0] pop_count0;
+  logic [LANE_COUNT_W-1:0] pop_count1;
 
   always_comb begin
-    pop_count0 = 3'd0;
-    pop_count1 = 3'd0;
-    for (int i = 1; i < 5; i++) begin
-      if (pop_onehot0[i]) pop_count0 = 3'(i);
-      if (pop_onehot1[i]) pop_count1 = 3'(i);
+    pop_count0 = '0;
+    pop_count1 = '0;
+    for (int i = 1; i <= LANES; i++) begin
+      if (pop_onehot0[i]) pop_count0 = LANE_COUNT_W'(i);
+      if (pop_onehot1[i]) pop_count1 = LANE_COUNT_W'(i);
     end
   end
 
@@ -177,15 +185,18 @@ module lk_txarb_chk (
   assign allowed[1] = mode_single ? !cfg_stack_en[0] : cfg_stack_en[1];
 
   // Count lanes of an offered beat
-  function automatic logic [2:0] lanes_of(input logic [3:0] lane_valid, input logic is_68b);
-    if (!is_68b) return 3'd4;
-    case (lane_valid)
-      4'b0001: return 3'd1;
-      4'b0011: return 3'd2;
-      4'b0111: return 3'd3;
-      4'b1111: return 3'd4;
-      default: return 3'd0;
-    endcase
+  // A beat that is not packed from lane 0 counts as none. In the 256-byte formats the lanes go
+  // by whole flits, and the one-module port carries exactly one.
+  function automatic logic [LANE_COUNT_W-1:0] lanes_of(input logic [LANES-1:0] lane_valid,
+                                                       input logic is_68b);
+    if (!is_68b && MODULES == 1) return LANE_COUNT_W'(FLIT_LANES);
+    for (int lanes = 1; lanes <= LANES; lanes++) begin
+      if ((is_68b || lanes % FLIT_LANES == 0) &&
+          (lane_valid == LANES'((1 << lanes) - 1))) begin
+        return LANE_COUNT_W'(lanes);
+      end
+    end
+    return '0;
   endfunction
 
   assign issue_count = {1'b0, issue_payload} + {1'b0, issue_acknop} + {1'b0, issue_fill};
@@ -199,8 +210,13 @@ module lk_txarb_chk (
   end
 
   assign new_word = t1_valid && !hold_q && !rst_q;
-  assign word_payload = (t1_kind[1:0] == KIND_PAYLOAD) || (t1_kind[3:2] == KIND_PAYLOAD) ||
-      (t1_kind[5:4] == KIND_PAYLOAD) || (t1_kind[7:6] == KIND_PAYLOAD);
+  always_comb begin
+    word_payload = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (t1_kind[2*lane+:2] == KIND_PAYLOAD) word_payload = 1'b1;
+    end
+  end
+
   assign word_nop = !word_payload;
 
   always_comb begin
@@ -208,8 +224,8 @@ module lk_txarb_chk (
     chain_stack = stream_stack_q;
     rule_break = 1'b0;
     single_break = 1'b0;
-    for (int lane = 0; lane < 4; lane++) begin
-      if (lane == 0 || fmt_68b) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane % FLIT_LANES == 0 || fmt_68b) begin
         if (t1_kind[2*lane+:2] == KIND_PAYLOAD) begin
           if (chain_payload && (chain_stack == t1_stack[lane]) && restricted[t1_stack[lane]]) begin
             rule_break = 1'b1;
@@ -237,8 +253,10 @@ module lk_txarb_chk (
   end
 
   // Follow adjacency as the arbiter sees it, falling back to the last unit when raw drops
-  assign end_payload = fmt_68b ? (t1_kind[7:6] == KIND_PAYLOAD) : word_payload;
-  assign end_stack = fmt_68b ? t1_stack[3] : t1_stack[0];
+  // The last slot of a word is its last lane in 68B format and the last module's flit otherwise
+  assign end_payload = fmt_68b ? (t1_kind[2*(LANES-1)+:2] == KIND_PAYLOAD) :
+      (t1_kind[2*(LANES-FLIT_LANES)+:2] == KIND_PAYLOAD);
+  assign end_stack = fmt_68b ? t1_stack[LANES-1] : t1_stack[LANES-FLIT_LANES];
   assign view_payload = new_word ? end_payload : view_payload_q;
   assign view_stack = new_word ? end_stack : view_stack_q;
   assign unit_payload = (new_word && word_payload) ? end_payload : unit_payload_q;
@@ -259,8 +277,9 @@ module lk_txarb_chk (
     end
   end
 
-  assign separator_due = !fmt_68b && !fmt_raw && view_payload && restricted[view_stack] &&
-      ((view_stack ? head_count1 : head_count0) != 3'd0);
+  // A unit of two modules places its own NOP slot in front of a blocked flit
+  assign separator_due = (MODULES == 1) && !fmt_68b && !fmt_raw && view_payload &&
+      restricted[view_stack] && ((view_stack ? head_count1 : head_count0) != '0);
 
   // Follow the stream phase and whether it ends in an open tail
   // The stream is rebuilt from the charges at T2, with a parity block of block_size chunks after
@@ -285,16 +304,17 @@ module lk_txarb_chk (
     return (phase + chunks + (passes_block(count, chunks) ? block_size : 0)) % 16;
   endfunction
 
-  assign word_must = word_payload || (t1_kind == {4{KIND_ACKNOP}});
+  assign word_must = word_payload || (t1_kind == {LANES{KIND_ACKNOP}});
   assign replayed = charge_valid && !moved_q;
   assign must_now = (new_word ? word_must : must_q) && !replayed;
 
+  // The stream of every module moves by one slot per word, so the phase is counted per module
   assign word_chunks = fmt_68b ? 17 : 16;
   assign charge_live = raw_active && charge_valid;
-  assign charged_count = charge_live ? count_after(charged_count_q, int'(charge_chunks)) :
+  assign charged_count = charge_live ? count_after(charged_count_q, int'(charge_chunks) / MODULES) :
       charged_count_q;
   assign charged_phase = charge_live ? phase_after(charged_count_q, charged_phase_q,
-                                                   int'(charge_chunks)) : charged_phase_q;
+                                                   int'(charge_chunks) / MODULES) : charged_phase_q;
   assign end_count = !raw_active ? 0 : t1_valid ? count_after(charged_count, word_chunks) :
       charged_count;
   assign end_phase = !raw_active ? 0 : t1_valid ? phase_after(charged_count, charged_phase,
@@ -348,8 +368,8 @@ module lk_txarb_chk (
   // Word contents
   a_nop_word :
   assert property (@(posedge clk) disable iff (rst) new_word && word_nop |->
-      (t1_stack == 4'b0) && (t1_data == '0) &&
-      ((t1_kind == {4{KIND_FILL}}) || (t1_kind == {4{KIND_ACKNOP}})))
+      (t1_stack == '0) && (t1_data == '0) &&
+      ((t1_kind == {LANES{KIND_FILL}}) || (t1_kind == {LANES{KIND_ACKNOP}})))
   else begin
     failures++;
     $error("lk_txarb: NOP word with data, stack or mixed kinds");
@@ -362,12 +382,30 @@ module lk_txarb_chk (
     $error("lk_txarb: T1 data not zero while T1 is empty");
   end
 
+  logic fill_data;
+  logic slot_mixed;
+  logic raw_partial;
+
+  always_comb begin
+    fill_data = 1'b0;
+    slot_mixed = 1'b0;
+    raw_partial = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int first;
+      first = lane - lane % FLIT_LANES;
+      if (t1_kind[2*lane+:2] != KIND_PAYLOAD) begin
+        if (t1_data[512*lane+:512] != '0) fill_data = 1'b1;
+        if (t1_stack[lane]) slot_mixed = 1'b1;
+        raw_partial = 1'b1;
+      end
+      if ((t1_kind[2*lane+:2] != t1_kind[2*first+:2]) || (t1_stack[lane] != t1_stack[first])) begin
+        slot_mixed = 1'b1;
+      end
+    end
+  end
+
   a_fill_lanes_zero :
-  assert property (@(posedge clk) disable iff (rst) new_word && word_payload |->
-      ((t1_kind[1:0] == KIND_PAYLOAD || t1_data[511:0] == '0) &&
-       (t1_kind[3:2] == KIND_PAYLOAD || t1_data[1023:512] == '0) &&
-       (t1_kind[5:4] == KIND_PAYLOAD || t1_data[1535:1024] == '0) &&
-       (t1_kind[7:6] == KIND_PAYLOAD || t1_data[2047:1536] == '0)))
+  assert property (@(posedge clk) disable iff (rst) new_word && word_payload |-> !fill_data)
   else begin
     failures++;
     $error("lk_txarb: fill lane carries data");
@@ -380,9 +418,10 @@ module lk_txarb_chk (
     $error("lk_txarb: NOP in raw format");
   end
 
+  // Each module's slot holds one whole flit or a FILL slot, and a raw word is whole
   a_whole_flit :
   assert property (@(posedge clk) disable iff (rst) new_word && !fmt_68b && word_payload |->
-      (t1_kind == {4{KIND_PAYLOAD}}) && ((t1_stack == 4'h0) || (t1_stack == 4'hF)))
+      !slot_mixed && !(fmt_raw && raw_partial))
   else begin
     failures++;
     $error("lk_txarb: 256-byte word mixes lanes");
@@ -411,7 +450,7 @@ module lk_txarb_chk (
 
   always_comb begin
     t1_lane_stacks = 2'b00;
-    for (int lane = 0; lane < 4; lane++)
+    for (int lane = 0; lane < LANES; lane++)
       if (t1_valid && (t1_kind[2*lane+:2] == 2'd2)) t1_lane_stacks[t1_stack[lane]] = 1'b1;
   end
 
@@ -441,7 +480,7 @@ module lk_txarb_chk (
 
   a_charge_size :
   assert property (@(posedge clk) disable iff (rst) charge_valid && !fmt_raw |->
-      charge_chunks == (fmt_68b ? 5'd17 : 5'd16))
+      int'(charge_chunks) == (fmt_68b ? 17 : 16) * MODULES)
   else begin
     failures++;
     $error("lk_txarb: charge differs from the word size of the format");
@@ -528,14 +567,14 @@ module lk_txarb_chk (
 
   // Queue occupancy
   a_queue0_bound :
-  assert property (@(posedge clk) disable iff (rst) queue_count0 <= 4'd8)
+  assert property (@(posedge clk) disable iff (rst) int'(queue_count0) <= QUEUE_LANES)
   else begin
     failures++;
     $error("lk_txarb: stack 0 queue overflow");
   end
 
   a_queue1_bound :
-  assert property (@(posedge clk) disable iff (rst) queue_count1 <= 4'd8)
+  assert property (@(posedge clk) disable iff (rst) int'(queue_count1) <= QUEUE_LANES)
   else begin
     failures++;
     $error("lk_txarb: stack 1 queue overflow");
@@ -579,7 +618,7 @@ module lk_txarb_chk (
 
   a_ready0_room :
   assert property (@(posedge clk) disable iff (rst) s_flit0_ready |->
-      (queue_count0 <= 4'd4) && open_q[0])
+      (int'(queue_count0) <= LANES) && open_q[0])
   else begin
     failures++;
     $error("lk_txarb: stack 0 ready without room for a beat or while closed");
@@ -587,7 +626,7 @@ module lk_txarb_chk (
 
   a_ready1_room :
   assert property (@(posedge clk) disable iff (rst) s_flit1_ready |->
-      (queue_count1 <= 4'd4) && open_q[1])
+      (int'(queue_count1) <= LANES) && open_q[1])
   else begin
     failures++;
     $error("lk_txarb: stack 1 ready without room for a beat or while closed");
@@ -597,16 +636,16 @@ module lk_txarb_chk (
   always_ff @(posedge clk) begin
     open_q <= stack_tx_open;
     flush_q <= stack_flush;
-    count0_expect_q <= queue_count0 + push0 - {1'b0, pop_count0};
-    count1_expect_q <= queue_count1 + push1 - {1'b0, pop_count1};
+    count0_expect_q <= queue_count0 + push0 - COUNT_W'(pop_count0);
+    count1_expect_q <= queue_count1 + push1 - COUNT_W'(pop_count1);
   end
 
-  assign push0 = (s_flit0_valid && s_flit0_ready) ? {1'b0, beat_lanes0} : 4'd0;
-  assign push1 = (s_flit1_valid && s_flit1_ready) ? {1'b0, beat_lanes1} : 4'd0;
+  assign push0 = (s_flit0_valid && s_flit0_ready) ? COUNT_W'(beat_lanes0) : '0;
+  assign push1 = (s_flit1_valid && s_flit1_ready) ? COUNT_W'(beat_lanes1) : '0;
 
   a_beat0_kept :
   assert property (@(posedge clk) disable iff (rst) !rst_q |->
-      (queue_count0 == (flush_q[0] ? 4'd0 : count0_expect_q)))
+      (queue_count0 == (flush_q[0] ? '0 : count0_expect_q)))
   else begin
     failures++;
     $error("lk_txarb: stack 0 beat lost or duplicated, or flush left lanes");
@@ -614,21 +653,21 @@ module lk_txarb_chk (
 
   a_beat1_kept :
   assert property (@(posedge clk) disable iff (rst) !rst_q |->
-      (queue_count1 == (flush_q[1] ? 4'd0 : count1_expect_q)))
+      (queue_count1 == (flush_q[1] ? '0 : count1_expect_q)))
   else begin
     failures++;
     $error("lk_txarb: stack 1 beat lost or duplicated, or flush left lanes");
   end
 
   a_flush0 :
-  assert property (@(posedge clk) disable iff (rst) stack_flush[0] |-> pop_count0 == 3'd0)
+  assert property (@(posedge clk) disable iff (rst) stack_flush[0] |-> pop_count0 == '0)
   else begin
     failures++;
     $error("lk_txarb: stack 0 lanes issued in a flush cycle");
   end
 
   a_flush1 :
-  assert property (@(posedge clk) disable iff (rst) stack_flush[1] |-> pop_count1 == 3'd0)
+  assert property (@(posedge clk) disable iff (rst) stack_flush[1] |-> pop_count1 == '0)
   else begin
     failures++;
     $error("lk_txarb: stack 1 lanes issued in a flush cycle");
@@ -637,7 +676,7 @@ module lk_txarb_chk (
   // Flit port lane valids
   a_lanes0 :
   assert property (@(posedge clk) disable iff (rst) s_flit0_valid && s_flit0_ready |->
-      beat_lanes0 != 3'd0)
+      beat_lanes0 != '0)
   else begin
     failures++;
     $error("lk_txarb: stack 0 beat with lanes not packed from lane 0");
@@ -645,10 +684,38 @@ module lk_txarb_chk (
 
   a_lanes1 :
   assert property (@(posedge clk) disable iff (rst) s_flit1_valid && s_flit1_ready |->
-      beat_lanes1 != 3'd0)
+      beat_lanes1 != '0)
   else begin
     failures++;
     $error("lk_txarb: stack 1 beat with lanes not packed from lane 0");
+  end
+
+  // A stack that can use only part of a unit offers at most that part per beat
+  // In static mode, or for a stack whose partner allows it 50% in dynamic mode, that is one flit
+  // in the 256-byte formats and two 68B flits of each module's group.
+  logic [1:0] partial_break;
+
+  always_comb begin
+    int part;
+    part = fmt_68b ? 2 * MODULES : FLIT_LANES;
+    partial_break[0] = restricted[0] && ((s_flit0_lane_valid >> part) != '0);
+    partial_break[1] = restricted[1] && ((s_flit1_lane_valid >> part) != '0);
+  end
+
+  a_partial0 :
+  assert property (@(posedge clk) disable iff (rst) s_flit0_valid && s_flit0_ready |->
+      !partial_break[0])
+  else begin
+    failures++;
+    $error("lk_txarb: stack 0 beat %b offers more than its part of a unit", s_flit0_lane_valid);
+  end
+
+  a_partial1 :
+  assert property (@(posedge clk) disable iff (rst) s_flit1_valid && s_flit1_ready |->
+      !partial_break[1])
+  else begin
+    failures++;
+    $error("lk_txarb: stack 1 beat %b offers more than its part of a unit", s_flit1_lane_valid);
   end
 
   // Retimer credit count
@@ -657,7 +724,8 @@ module lk_txarb_chk (
       !credit_sum[15] && (credit_sum <= {3'b0, credit_limit}))
   else begin
     failures++;
-    $error("lk_txarb: retimer credit count went negative or past its limit");
+    $error("lk_txarb: retimer credit count %0h went negative or past its limit %0d", credit_sum,
+           credit_limit);
   end
 
   a_credit_free :
@@ -671,14 +739,14 @@ module lk_txarb_chk (
   // Follow every queued lane in a reference queue
   // The head offers the queued lanes first and then the port beat, and a flush empties the queue.
   logic [1:0] port_accept;
-  logic [2:0] port_lanes[2];
-  logic [2:0] lane_pops[2];
+  logic [LANE_COUNT_W-1:0] port_lanes[2];
+  logic [LANE_COUNT_W-1:0] lane_pops[2];
   logic [1:0] send_open;
   logic [1:0] send_open_q;
   logic [1:0] drain_q;
   logic pause_q;
-  logic [3:0] ref_count[2];
-  logic [2:0] head_expect[2];
+  logic [COUNT_W-1:0] ref_count[2];
+  logic [LANE_COUNT_W-1:0] head_expect[2];
   logic [1:0] order_break;
 
   assign port_accept = {s_flit1_valid && s_flit1_ready, s_flit0_valid && s_flit0_ready};
@@ -697,45 +765,45 @@ module lk_txarb_chk (
   genvar stack;
   generate
     for (stack = 0; stack < 2; stack++) begin : g_order
-      logic [511:0] ref_q[8];
-      logic [3:0] ref_count_q;
-      logic [511:0] line[12];
-      logic [3:0] line_count;
-      logic [2047:0] port_data;
-      logic [2047:0] head_data;
+      logic [511:0] ref_q[QUEUE_LANES];
+      logic [COUNT_W-1:0] ref_count_q;
+      logic [511:0] line[QUEUE_LANES+LANES];
+      logic [COUNT_W-1:0] line_count;
+      logic [2048*MODULES-1:0] port_data;
+      logic [2048*MODULES-1:0] head_data;
 
       assign port_data = (stack == 0) ? s_flit0_data : s_flit1_data;
       assign head_data = (stack == 0) ? head_data0 : head_data1;
 
       always_comb begin
-        for (int i = 0; i < 12; i++) line[i] = (i < 8) ? ref_q[i] : '0;
+        for (int i = 0; i < QUEUE_LANES + LANES; i++) line[i] = (i < QUEUE_LANES) ? ref_q[i] : '0;
         line_count = ref_count_q;
         if (port_accept[stack]) begin
-          for (int i = 0; i < 4; i++) begin
-            if (3'(i) < port_lanes[stack]) line[int'(ref_count_q)+i] = port_data[512*i+:512];
+          for (int i = 0; i < LANES; i++) begin
+            if (i < int'(port_lanes[stack])) line[int'(ref_count_q)+i] = port_data[512*i+:512];
           end
-          line_count = ref_count_q + {1'b0, port_lanes[stack]};
+          line_count = ref_count_q + COUNT_W'(port_lanes[stack]);
         end
         order_break[stack] = 1'b0;
-        for (int i = 0; i < 4; i++) begin
-          if ((3'(i) < lane_pops[stack]) && (head_data[512*i+:512] != line[i])) begin
+        for (int i = 0; i < LANES; i++) begin
+          if ((i < int'(lane_pops[stack])) && (head_data[512*i+:512] != line[i])) begin
             order_break[stack] = 1'b1;
           end
         end
-        if (!send_open[stack] || stack_flush[stack]) head_expect[stack] = 3'd0;
-        else if (ref_count_q == 4'd0)
-          head_expect[stack] = port_accept[stack] ? port_lanes[stack] : 3'd0;
-        else if (ref_count_q >= 4'd4) head_expect[stack] = 3'd4;
-        else head_expect[stack] = ref_count_q[2:0];
+        if (!send_open[stack] || stack_flush[stack]) head_expect[stack] = '0;
+        else if (ref_count_q == '0)
+          head_expect[stack] = port_accept[stack] ? port_lanes[stack] : '0;
+        else if (int'(ref_count_q) >= LANES) head_expect[stack] = LANE_COUNT_W'(LANES);
+        else head_expect[stack] = LANE_COUNT_W'(ref_count_q);
         ref_count[stack] = ref_count_q;
       end
 
       always_ff @(posedge clk) begin
         if (rst || stack_flush[stack]) begin
-          ref_count_q <= 4'd0;
+          ref_count_q <= '0;
         end else begin
-          ref_count_q <= line_count - {1'b0, lane_pops[stack]};
-          for (int i = 0; i < 8; i++) ref_q[i] <= line[i+int'(lane_pops[stack])];
+          ref_count_q <= line_count - COUNT_W'(lane_pops[stack]);
+          for (int i = 0; i < QUEUE_LANES; i++) ref_q[i] <= line[i+int'(lane_pops[stack])];
         end
       end
     end
@@ -759,9 +827,9 @@ module lk_txarb_chk (
   // Every payload lane of a new word carries the head lane that control placed there
   // The head lanes of the cycle that issued the word are taken in lane order, stack by stack, so
   // the data slices are checked against the kinds and stacks of the word.
-  logic [2047:0] head_data0_q;
-  logic [2047:0] head_data1_q;
-  logic [2047:0] word_expect;
+  logic [2048*MODULES-1:0] head_data0_q;
+  logic [2048*MODULES-1:0] head_data1_q;
+  logic [2048*MODULES-1:0] word_expect;
   int word_taken0;
   int word_taken1;
 
@@ -774,7 +842,7 @@ module lk_txarb_chk (
     word_taken0 = 0;
     word_taken1 = 0;
     word_expect = '0;
-    for (int lane = 0; lane < 4; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       if (t1_kind[2*lane+:2] == KIND_PAYLOAD) begin
         if (t1_stack[lane]) begin
           word_expect[512*lane+:512] = head_data1_q[512*word_taken1+:512];
@@ -815,7 +883,7 @@ module lk_txarb_chk (
   a_head_onehot0 :
   assert property (@(posedge clk) disable iff (rst)
       !stack_flush[0] && (stack_tx_open[0] == open_q[0]) && (send_open[0] == send_open_q[0]) |->
-      (head_onehot0 == (5'd1 << head_count0)))
+      (head_onehot0 == ((LANES + 1)'(1) << head_count0)))
   else begin
     failures++;
     $error("lk_txarb: stack 0 one-hot head count differs from the head count");
@@ -824,21 +892,21 @@ module lk_txarb_chk (
   a_head_onehot1 :
   assert property (@(posedge clk) disable iff (rst)
       !stack_flush[1] && (stack_tx_open[1] == open_q[1]) && (send_open[1] == send_open_q[1]) |->
-      (head_onehot1 == (5'd1 << head_count1)))
+      (head_onehot1 == ((LANES + 1)'(1) << head_count1)))
   else begin
     failures++;
     $error("lk_txarb: stack 1 one-hot head count differs from the head count");
   end
 
   a_head_closed0 :
-  assert property (@(posedge clk) disable iff (rst) !send_open_q[0] |-> (head_onehot0 == 5'd1))
+  assert property (@(posedge clk) disable iff (rst) !send_open_q[0] |-> (head_onehot0 == (LANES + 1)'(1)))
   else begin
     failures++;
     $error("lk_txarb: stack 0 one-hot head count not zero after a closed cycle");
   end
 
   a_head_closed1 :
-  assert property (@(posedge clk) disable iff (rst) !send_open_q[1] |-> (head_onehot1 == 5'd1))
+  assert property (@(posedge clk) disable iff (rst) !send_open_q[1] |-> (head_onehot1 == (LANES + 1)'(1)))
   else begin
     failures++;
     $error("lk_txarb: stack 1 one-hot head count not zero after a closed cycle");
@@ -846,7 +914,7 @@ module lk_txarb_chk (
 
   a_ready0_exact :
   assert property (@(posedge clk) disable iff (rst) !rst_q |->
-      (s_flit0_ready == (open_q[0] && stack_tx_open[0] && !pause_q && (ref_count[0] <= 4'd4))))
+      (s_flit0_ready == (open_q[0] && stack_tx_open[0] && !pause_q && (int'(ref_count[0]) <= LANES))))
   else begin
     failures++;
     $error("lk_txarb: stack 0 ready differs from room, open and pause");
@@ -854,7 +922,7 @@ module lk_txarb_chk (
 
   a_ready1_exact :
   assert property (@(posedge clk) disable iff (rst) !rst_q |->
-      (s_flit1_ready == (open_q[1] && stack_tx_open[1] && !pause_q && (ref_count[1] <= 4'd4))))
+      (s_flit1_ready == (open_q[1] && stack_tx_open[1] && !pause_q && (int'(ref_count[1]) <= LANES))))
   else begin
     failures++;
     $error("lk_txarb: stack 1 ready differs from room, open and pause");
@@ -872,8 +940,8 @@ module lk_txarb_chk (
   always_comb begin
     grant_seen  = grant_seen_q;
     grant_stack = grant_stack_q;
-    for (int lane = 0; lane < 4; lane++) begin
-      if (((lane == 0) || fmt_68b) && (t1_kind[2*lane+:2] == KIND_PAYLOAD)) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (((lane % FLIT_LANES == 0) || fmt_68b) && (t1_kind[2*lane+:2] == KIND_PAYLOAD)) begin
         grant_seen  = 1'b1;
         grant_stack = t1_stack[lane];
       end
@@ -881,7 +949,8 @@ module lk_txarb_chk (
   end
 
   always_ff @(posedge clk) begin
-    both_offer_q <= (head_onehot0 != 5'd1) && (head_onehot1 != 5'd1) && !port_change;
+    both_offer_q <= (head_onehot0 != (LANES + 1)'(1)) && (head_onehot1 != (LANES + 1)'(1)) &&
+        !port_change;
     if (rst) begin
       grant_seen_q  <= 1'b0;
       grant_stack_q <= 1'b0;
@@ -907,7 +976,7 @@ module lk_txarb_chk (
     credit_quiet_q <= !rst && cfg_valid && credit_loaded && cfg_retimer && raw_active &&
         (credit_units == credit_limit) && !t1_valid && !charge_valid && !replay_busy &&
         !issue_payload && !issue_acknop && !issue_fill &&
-        (credit_limit >= (fmt_68b ? 13'd34 : 13'd33));
+        (int'(credit_limit) >= (fmt_68b ? 34 : 33) * MODULES);
   end
 
   a_credit_quiet :
@@ -927,7 +996,7 @@ module lk_txarb_chk (
 
   a_credit_report :
   assert property (@(posedge clk) disable iff (rst)
-      cfg_retimer && cfg_valid && credit_loaded && credit_full_valid |-> credit_full_ok)
+      cfg_retimer && cfg_valid && credit_loaded |-> (credit_full_valid & ~credit_full_ok) == '0)
   else begin
     failures++;
     $error("lk_txarb: partner's full credit count out of range");
@@ -961,7 +1030,9 @@ module lk_txarb_chk (
 
 endmodule
 
-bind lk_txarb lk_txarb_chk u_lk_txarb_chk (
+bind lk_txarb lk_txarb_chk #(
+    .MODULES(MODULES)
+) u_lk_txarb_chk (
     .clk               (clk),
     .rst               (rst),
     .cfg_fmt           (cfg_fmt),

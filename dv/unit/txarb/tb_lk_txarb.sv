@@ -14,8 +14,11 @@ module tb_lk_txarb;
   localparam logic [1:0] KIND_FILL = 2'd0;
   localparam logic [1:0] KIND_ACKNOP = 2'd1;
   localparam logic [1:0] KIND_PAYLOAD = 2'd2;
+  localparam int MODULES = `ifdef TB_MODULES `TB_MODULES `else 1 `endif;
+  localparam int LANES = 4 * MODULES;
+  localparam int FLIT_LANES = 4;
   localparam int LANE_W = 512;
-  localparam int DATA_W = 2048;
+  localparam int DATA_W = 2048 * MODULES;
   localparam int WINDOW = 64;
   localparam int CREDIT_DELAY = 6;
   localparam int DRAIN_LIMIT = 5000;
@@ -89,8 +92,8 @@ module tb_lk_txarb;
   logic s_flit1_valid;
   logic [DATA_W-1:0] s_flit0_data;
   logic [DATA_W-1:0] s_flit1_data;
-  logic [3:0] s_flit0_lane_valid;
-  logic [3:0] s_flit1_lane_valid;
+  logic [LANES-1:0] s_flit0_lane_valid;
+  logic [LANES-1:0] s_flit1_lane_valid;
   logic [2:0] cfg_fmt;
   logic [1:0] cfg_mux;
   logic [1:0] cfg_stack_en;
@@ -116,23 +119,25 @@ module tb_lk_txarb;
   logic t2_valid;
   logic t3_valid;
   logic charge_valid;
-  logic [4:0] charge_chunks;
-  logic rx_credit_valid;
-  logic [2:0] rx_credit_low;
-  logic rx_credit_full_valid;
-  logic [15:0] rx_credit_full;
+  logic [4+MODULES-1:0] charge_chunks;
+  logic [MODULES-1:0] rx_credit_valid;
+  logic [3*MODULES-1:0] rx_credit_low;
+  logic [MODULES-1:0] rx_credit_full_valid;
+  logic [16*MODULES-1:0] rx_credit_full;
   wire s_flit0_ready;
   wire s_flit1_ready;
   wire t1_valid;
   wire [DATA_W-1:0] t1_data;
-  wire [7:0] t1_kind;
-  wire [3:0] t1_stack;
+  wire [2*LANES-1:0] t1_kind;
+  wire [LANES-1:0] t1_stack;
   wire [1:0] t1_unit_stack;
   wire credit_ok;
   wire fill_ok;
   wire [1:0] stack_queue_empty;
 
-  lk_txarb dut (
+  lk_txarb #(
+      .MODULES(MODULES)
+  ) dut (
       .clk                 (clk),
       .rst                 (rst),
       .s_flit0_valid       (s_flit0_valid),
@@ -246,8 +251,8 @@ module tb_lk_txarb;
   bit [1:0] drain_close;
   int occupancy;
   int capacity;
-  longint drained_units;
-  int unsigned credit_history[CREDIT_DELAY];
+  int unsigned credit_history[CREDIT_DELAY][MODULES];
+  int unsigned module_returned[MODULES];
   bit fill_model;
   int link_phase;
   int link_count;
@@ -352,14 +357,30 @@ module tb_lk_txarb;
     return (stack == 0) ? expect0.size() : expect1.size();
   endfunction
 
-  function automatic int lanes_of(input logic [3:0] lane_valid);
-    if (!is_68b()) return 4;
-    case (lane_valid)
-      4'b0001: return 1;
-      4'b0011: return 2;
-      4'b0111: return 3;
-      default: return 4;
-    endcase
+  // Lanes of a beat: packed from lane 0 in 68B format, whole flits otherwise
+  function automatic int lanes_of(input logic [LANES-1:0] lane_valid);
+    int lanes;
+    if (!is_68b()) begin
+      lanes = FLIT_LANES;
+      for (int flit = 1; flit < MODULES; flit++) begin
+        if (lane_valid[flit*FLIT_LANES]) lanes = (flit + 1) * FLIT_LANES;
+      end
+      return lanes;
+    end
+    lanes = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_valid[lane]) lanes = lane + 1;
+    end
+    return lanes;
+  endfunction
+
+  // Largest beat a stack may offer
+  // A stack that can use only part of a unit offers at most that part: one flit in the
+  // 256-byte formats and two 68B flits per module's group.
+  function automatic int beat_limit(input int stack);
+    if (is_raw()) return LANES;
+    if (!restricted(stack)) return LANES;
+    return is_68b() ? 2 * MODULES : FLIT_LANES;
   endfunction
 
   // Parity block spacing and size in 16-byte chunks, from the N code
@@ -390,10 +411,17 @@ module tb_lk_txarb;
   // Build a new beat with numbered lanes
   task automatic offer_beat(input int stack);
     logic [DATA_W-1:0] data;
-    logic [3:0] lane_valid;
+    logic [LANES-1:0] lane_valid;
     int lanes;
-    lanes = (is_68b() && ph.lane_random) ? 1 + int'(rnd() % 4) : 4;
-    lane_valid = 4'((5'd1 << lanes) - 5'd1);
+    int limit;
+    limit = beat_limit(stack);
+    if (is_68b()) begin
+      lanes = ph.lane_random ? 1 + int'(rnd() % limit) : limit;
+    end else begin
+      lanes = (ph.lane_random && !is_raw()) ? FLIT_LANES * (1 + int'(rnd() % (limit / FLIT_LANES))) :
+          limit;
+    end
+    lane_valid = LANES'((1 << lanes) - 1);
     for (int word = 0; word < DATA_W / 32; word++) begin
       data[word*32+:32] = rnd();
     end
@@ -415,7 +443,7 @@ module tb_lk_txarb;
 
   // Record the lanes of an accepted beat
   task automatic push_beat(input int stack, input logic [DATA_W-1:0] data,
-                           input logic [3:0] lane_valid);
+                           input logic [LANES-1:0] lane_valid);
     lane_t entry;
     for (int lane = 0; lane < lanes_of(lane_valid); lane++) begin
       entry.data   = data[lane*LANE_W+:LANE_W];
@@ -449,14 +477,14 @@ module tb_lk_txarb;
     if (latency > st_lat_max) st_lat_max = latency;
   endtask
 
-  function automatic word_e classify(input logic [7:0] kind);
+  function automatic word_e classify(input logic [2*LANES-1:0] kind);
     bit any_payload = 0;
-    for (int lane = 0; lane < 4; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       if (kind[2*lane+:2] == KIND_PAYLOAD) any_payload = 1;
     end
     if (any_payload) return WORD_PAYLOAD;
-    if (kind == {4{KIND_ACKNOP}}) return WORD_ACKNOP;
-    if (kind == {4{KIND_FILL}}) return WORD_FILL;
+    if (kind == {LANES{KIND_ACKNOP}}) return WORD_ACKNOP;
+    if (kind == {LANES{KIND_FILL}}) return WORD_FILL;
     return WORD_NONE;
   endfunction
 
@@ -476,11 +504,13 @@ module tb_lk_txarb;
     end
     tail_owed = kind != WORD_FILL;
     found_bypass = 0;
-    lanes_in_word = is_68b() ? 4 : 1;
+    lanes_in_word = is_68b() ? LANES : MODULES;
     st_slots += longint'(lanes_in_word);
     if (kind == WORD_PAYLOAD && round_robin_q) begin
-      for (int lane = 0; lane < (is_68b() ? 4 : 1); lane++) begin
-        if (t1_kind[2*lane+:2] != KIND_PAYLOAD || t1_stack[lane] != (!last_grant ^ lane[0])) begin
+      for (int slot = 0; slot < lanes_in_word; slot++) begin
+        int lane;
+        lane = is_68b() ? slot : slot * FLIT_LANES;
+        if (t1_kind[2*lane+:2] != KIND_PAYLOAD || t1_stack[lane] != (!last_grant ^ slot[0])) begin
           fail($sformatf(
                "round robin broken: word stacks %b kinds %h after a stack %0d grant",
                t1_stack,
@@ -493,11 +523,17 @@ module tb_lk_txarb;
     end
     if (kind == WORD_PAYLOAD) begin
       st_payload_words++;
-      for (int lane = 0; lane < 4; lane++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
         int stack;
+        int first;
         stack = int'(t1_stack[lane]);
+        first = lane - lane % FLIT_LANES;
+        if (!is_68b() && (t1_kind[2*lane+:2] != t1_kind[2*first+:2] ||
+                          t1_stack[lane] != t1_stack[first])) begin
+          fail("256-byte slot mixes lanes");
+        end
         if (t1_kind[2*lane+:2] == KIND_PAYLOAD) begin
-          if (is_68b() || lane == 0) begin
+          if (is_68b() || lane % FLIT_LANES == 0) begin
             st_payload_slots++;
             if (stream_payload && stream_stack == stack[0] && restricted(stack)) begin
               fail($sformatf("stack %0d got two adjacent slots", stack));
@@ -512,13 +548,14 @@ module tb_lk_txarb;
           end
           pop_lane(stack, t1_data[lane*LANE_W+:LANE_W]);
         end else begin
-          if (!is_68b()) fail("256-byte word with a NOP lane");
+          if (!is_68b() && MODULES == 1) fail("256-byte word with a NOP lane");
+          if (is_raw()) fail("raw word with a NOP lane");
           if (t1_data[lane*LANE_W+:LANE_W] != '0) fail("FILL lane carries data");
           if (t1_stack[lane]) fail("FILL lane names stack 1");
           stream_payload = 0;
         end
       end
-      if (!is_68b() && t1_stack != 4'h0 && t1_stack != 4'hF) fail("256-byte word mixes stacks");
+
       view_payload = stream_payload;
       view_stack   = stream_stack;
       unit_payload = stream_payload;
@@ -527,7 +564,7 @@ module tb_lk_txarb;
       if (kind == WORD_ACKNOP) st_acknop_words++;
       else st_fill_words++;
       if (t1_data != '0) fail("NOP word carries data");
-      if (t1_stack != 4'h0) fail("NOP word names stack 1");
+      if (t1_stack != '0) fail("NOP word names stack 1");
       stream_payload = 0;
       view_payload = 0;
     end
@@ -560,8 +597,14 @@ module tb_lk_txarb;
     close_left[1] = 0;
     drain_close = 2'b00;
     occupancy = 0;
-    drained_units = 0;
-    for (int index = 0; index < CREDIT_DELAY; index++) credit_history[index] = 0;
+    for (int index = 0; index < CREDIT_DELAY; index++) begin
+      for (int module_index = 0; module_index < MODULES; module_index++) begin
+        credit_history[index][module_index] = 0;
+      end
+    end
+    for (int module_index = 0; module_index < MODULES; module_index++) begin
+      module_returned[module_index] = 0;
+    end
     fill_model = 0;
     link_phase = 0;
     link_count = 0;
@@ -607,7 +650,6 @@ module tb_lk_txarb;
     int window_next;
     bit unit_enter;
     int chunks;
-    int unsigned returned;
     int end_phase;
     int end_count;
     bit end_gap;
@@ -727,8 +769,9 @@ module tb_lk_txarb;
           restricted(0) && view_payload && !view_stack;
       blocked1 = allowed(1) && send_open[1] && !stack_flush[1] && (queued(1) > 0 || accept1) &&
           restricted(1) && view_payload && view_stack;
-      eligible0 = avail0 && (is_68b() || !blocked0);
-      eligible1 = avail1 && (is_68b() || !blocked1);
+      // A unit of two modules puts a blocked flit behind a NOP slot in its first module
+      eligible0 = avail0 && (is_68b() || MODULES > 1 || !blocked0);
+      eligible1 = avail1 && (is_68b() || MODULES > 1 || !blocked1);
       window_ok = is_raw() || (window + int'(t1_payload) < WINDOW);
 
       // Stream position after every word in T1 to T3 and the gearbox
@@ -743,7 +786,7 @@ module tb_lk_txarb;
       end
       tail_due = tail_owed && end_gap && fill_ok;
       backstop_due = gb_need_fill && !t1_valid && !t2_valid && !t3_valid && fill_ok;
-      separator_due = !is_68b() && (blocked0 || blocked1) && credit_ok;
+      separator_due = MODULES == 1 && !is_68b() && (blocked0 || blocked1) && credit_ok;
 
       // Room before the next parity block in 68B format
       // A payload group needs 17 data chunks before the block. Below 34 a NOP group goes
@@ -828,8 +871,8 @@ module tb_lk_txarb;
 
       // Both stacks at 100% with data must alternate slot by slot
       round_robin_q = expect_word == WORD_PAYLOAD && mode_dynamic() && !cfg_partner_limit[0] &&
-          !cfg_partner_limit[1] && (is_68b() ? (avail0 && avail1 && queued(0) >= 4 &&
-          queued(1) >= 4) : (eligible0 && eligible1));
+          !cfg_partner_limit[1] && (is_68b() ? (avail0 && avail1 && queued(0) >= LANES &&
+          queued(1) >= LANES) : (eligible0 && eligible1));
       if (round_robin_q) st_round_robin++;
 
       // Accepted beats and flushes
@@ -860,8 +903,7 @@ module tb_lk_txarb;
       if (!raw_active) begin
         // The retrain empties the retimer buffer, and its count restarts at zero
         occupancy = 0;
-        drained_units = 0;
-        stage3 = EMPTY_STAGE;
+            stage3 = EMPTY_STAGE;
         stage2 = EMPTY_STAGE;
         link_phase = 0;
         link_count = 0;
@@ -900,8 +942,9 @@ module tb_lk_txarb;
       end
 
       // Retimer buffer
+      // The retimer keeps one pool for the link, and every word costs its size on each module.
       if (leaving.valid) begin
-        occupancy += leaving.chunks;
+        occupancy += leaving.chunks * MODULES;
         if (occupancy > st_max_occupancy) st_max_occupancy = occupancy;
         if (cfg_retimer && occupancy > capacity) begin
           fail($sformatf("retimer buffer overrun: %0d of %0d units", occupancy, capacity));
@@ -909,15 +952,27 @@ module tb_lk_txarb;
       end
       // The retimer forwards whole beats only, so the part of a beat that is charged but still
       // waits in the gearbox stays here until a retrain empties the buffer.
-      if (occupancy >= 16 && chance(ph.drain_pm)) begin
-        occupancy -= 16;
-        drained_units += 16;
+      // Each credit returns on a module picked at random, whose own count carries it.
+      if (occupancy >= 16 * MODULES && chance(ph.drain_pm)) begin
+        occupancy -= 16 * MODULES;
+        for (int credit = 0; credit < MODULES; credit++) begin
+          module_returned[(MODULES > 1) ? int'(rnd() % MODULES) : 0]++;
+        end
       end
-      returned = int'(drained_units / 16);
+      if (!raw_active) begin
+        for (int module_index = 0; module_index < MODULES; module_index++) begin
+          module_returned[module_index] = 0;
+        end
+      end
       for (int index = CREDIT_DELAY - 1; index > 0; index--) begin
-        credit_history[index] = raw_active ? credit_history[index-1] : 0;
+        credit_history[index] = credit_history[index-1];
+        if (!raw_active) begin
+          for (int module_index = 0; module_index < MODULES; module_index++) begin
+            credit_history[index][module_index] = 0;
+          end
+        end
       end
-      credit_history[0] = returned;
+      credit_history[0] = module_returned;
 
       // Window of unacknowledged units
       acks = 0;
@@ -946,26 +1001,28 @@ module tb_lk_txarb;
       t2_valid <= stage2.valid;
       t3_valid <= stage3.valid;
       charge_valid <= entering.valid;
-      charge_chunks <= 5'(chunks);
+      charge_chunks <= (4 + MODULES)'(chunks * MODULES);
       if (!raw_active) replay_tail <= 1'b0;
       else if (!hold && entering.valid) replay_tail <= charge_replay && entering.kind == WORD_PAYLOAD;
       win_used <= 7'(window);
       if (ph.gearbox) gb_need_fill <= link_must && link_gap;
       else gb_need_fill <= draining ? 1'b0 : fill_model;
       tx_ack_done <= (leaving.valid && leaving.kind == WORD_ACKNOP) || chance(20);
-      if (cfg_retimer && !raw_active) begin
-        rx_credit_valid <= 1'b0;
-        rx_credit_full_valid <= 1'b0;
-      end else if (cfg_retimer) begin
-        rx_credit_valid <= chance(ph.header_pm);
-        rx_credit_low <= 3'(credit_history[CREDIT_DELAY-1]);
-        rx_credit_full_valid <= force_full || chance(ph.full_pm);
-        rx_credit_full <= 16'(credit_history[CREDIT_DELAY-1]);
-      end else begin
-        rx_credit_valid <= chance(100);
-        rx_credit_low <= 3'(rnd());
-        rx_credit_full_valid <= chance(100);
-        rx_credit_full <= 16'(rnd());
+      for (int module_index = 0; module_index < MODULES; module_index++) begin
+        if (cfg_retimer && !raw_active) begin
+          rx_credit_valid[module_index] <= 1'b0;
+          rx_credit_full_valid[module_index] <= 1'b0;
+        end else if (cfg_retimer) begin
+          rx_credit_valid[module_index] <= chance(ph.header_pm);
+          rx_credit_low[3*module_index+:3] <= 3'(credit_history[CREDIT_DELAY-1][module_index]);
+          rx_credit_full_valid[module_index] <= force_full || chance(ph.full_pm);
+          rx_credit_full[16*module_index+:16] <= 16'(credit_history[CREDIT_DELAY-1][module_index]);
+        end else begin
+          rx_credit_valid[module_index] <= chance(100);
+          rx_credit_low[3*module_index+:3] <= 3'(rnd());
+          rx_credit_full_valid[module_index] <= chance(100);
+          rx_credit_full[16*module_index+:16] <= 16'(rnd());
+        end
       end
     end
 
@@ -1053,8 +1110,8 @@ module tb_lk_txarb;
     if (cycle == 1) begin
       s_flit0_valid <= 1'b0;
       s_flit1_valid <= 1'b0;
-      s_flit0_lane_valid <= 4'hF;
-      s_flit1_lane_valid <= 4'hF;
+      s_flit0_lane_valid <= '1;
+      s_flit1_lane_valid <= '1;
     end
     if (reoffer) begin
       reoffer = 0;
@@ -1090,7 +1147,7 @@ module tb_lk_txarb;
       bit t1_holds;
       bit lanes_left;
       t1_holds = 0;
-      for (int lane = 0; lane < 4; lane++)
+      for (int lane = 0; lane < LANES; lane++)
         if (t1_valid && t1_kind[2*lane+:2] == KIND_PAYLOAD && t1_stack[lane] == stack[0]) t1_holds = 1;
       lanes_left = (stack == 0) ? (dut.u_queue0.count_reg != 0) : (dut.u_queue1.count_reg != 0);
       if (!rst && !rst_q && stack_queue_empty[stack] !== (!lanes_left && !t1_holds))
@@ -1182,7 +1239,7 @@ module tb_lk_txarb;
     int expected;
     int actual;
     settle = 0;
-    while ((occupancy >= 16 || t1_valid || stage2.valid || stage3.valid) && settle < DRAIN_LIMIT) begin
+    while ((occupancy >= 16 * MODULES || t1_valid || stage2.valid || stage3.valid) && settle < DRAIN_LIMIT) begin
       @(posedge clk);
       settle++;
     end
@@ -1442,11 +1499,11 @@ module tb_lk_txarb;
     t2_valid = 1'b0;
     t3_valid = 1'b0;
     charge_valid = 1'b0;
-    charge_chunks = 5'd16;
-    rx_credit_valid = 1'b0;
-    rx_credit_low = 3'd0;
-    rx_credit_full_valid = 1'b0;
-    rx_credit_full = 16'd0;
+    charge_chunks = (4 + MODULES)'(16 * MODULES);
+    rx_credit_valid = '0;
+    rx_credit_low = '0;
+    rx_credit_full_valid = '0;
+    rx_credit_full = '0;
     next_serial[0] = 0;
     next_serial[1] = 32'h4000_0000;
     ph = quiet(FMT_STD, MUX_SINGLE, 2'b01, 2'b00);
@@ -1654,15 +1711,19 @@ module tb_lk_txarb;
     p = quiet(FMT_68B, MUX_DYNAMIC, 2'b11, 2'b00);
     p.hold_gearbox = 1;
     measure_phase("68b dynamic 100/100", p, fraction, lanes_per_cycle);
-    if (lanes_per_cycle < 3.70) fail("68b full load below 3.70 payload flits per beat");
+    if (lanes_per_cycle < 3.70 * MODULES) fail("68b full load below 3.70 payload flits per beat per module");
     p = quiet(FMT_68B, MUX_STATIC, 2'b11, 2'b00);
     p.hold_gearbox = 1;
     measure_phase("68b static", p, fraction, lanes_per_cycle);
-    if (lanes_per_cycle < 3.70) fail("68b static full load below 3.70 payload flits per beat");
+    if (lanes_per_cycle < 3.70 * MODULES) begin
+      fail("68b static full load below 3.70 payload flits per beat per module");
+    end
     p = quiet(FMT_68B, MUX_DYNAMIC, 2'b11, 2'b01);
     p.hold_gearbox = 1;
     measure_phase("68b dynamic 50/100", p, fraction, lanes_per_cycle);
-    if (lanes_per_cycle < 3.70) fail("68b 50/100 full load below 3.70 payload flits per beat");
+    if (lanes_per_cycle < 3.70 * MODULES) begin
+      fail("68b 50/100 full load below 3.70 payload flits per beat per module");
+    end
     p = quiet(FMT_68B, MUX_DYNAMIC, 2'b11, 2'b00);
     p.hold_gearbox = 1;
     p.lane_random = 1;
