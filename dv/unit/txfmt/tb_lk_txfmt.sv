@@ -14,6 +14,9 @@ module tb_lk_txfmt;
     input int len
   );
 
+  localparam int MODULES = `ifdef TB_MODULES `TB_MODULES `else 1 `endif;
+  localparam int DataW = MODULES * `LK_DATA_W;
+  localparam int Lanes = MODULES * `LK_LANES;
   localparam int BeatBytes = `LK_BEAT_BYTES;
   localparam int Watchdog = 800000;
   // Non-hold cycles a must-complete tail may wait for the unit behind it
@@ -23,9 +26,9 @@ module tb_lk_txfmt;
   localparam int LateLastLatency = 7;
 
   typedef struct {
-    logic [`LK_DATA_W-1:0] data;
-    logic [7:0] kind;
-    logic [3:0] stack;
+    logic [DataW-1:0] data;
+    logic [Lanes*2-1:0] kind;
+    logic [Lanes-1:0] stack;
     logic [7:0] seq;
     logic expl;
     logic unit;
@@ -97,9 +100,9 @@ module tb_lk_txfmt;
   int arb_left = 0;
 
   // DUT ports
-  logic [511:0] t2_crc_part;
+  logic [MODULES*512-1:0] t2_crc_part;
   logic m_raw_valid;
-  logic [`LK_DATA_W-1:0] m_raw_data;
+  logic [DataW-1:0] m_raw_data;
   logic hold;
   logic t3_valid;
   logic gb_need_fill;
@@ -109,6 +112,8 @@ module tb_lk_txfmt;
 
   // Scoreboard state
   word_t t3_q[$];
+  // Expected stream bytes, the modules' bytes of one stream position side by
+  // side
   byte unsigned exp_q[$];
   // Set for the bytes of a parity block
   bit exp_par_q[$];
@@ -136,6 +141,12 @@ module tb_lk_txfmt;
   int stat_acknop_groups = 0;
   int stat_nak_headers = 0;
   int stat_churn_units = 0;
+  // Two-module 256B units: module 0 NOP in a numbered unit, module 1 NOP in
+  // one, and units of NOPs
+  int stat_m0_nop_units = 0;
+  int stat_m1_nop_units = 0;
+  int stat_nop_units = 0;
+  int stat_nak_nop_units = 0;
   bit seen_group_phase[`LK_CHUNKS];
   int stat_flushes = 0;
   int stat_holds = 0;
@@ -148,7 +159,7 @@ module tb_lk_txfmt;
   // Data bytes since the raw interface entered ACTIVE or since the last
   // block, and the XOR of each byte's bits by block offset modulo 64N.
   int par_data = 0;
-  bit par_acc[256];
+  bit par_acc[MODULES*256];
   // Bytes of the current unit pushed so far, for the cut position
   int unit_pushed = 0;
   bit unit_block = 1'b0;
@@ -168,15 +179,20 @@ module tb_lk_txfmt;
   int max_block_first = 0;
   int max_block_last = 0;
 
-  lk_crc_s1 #(
-      .COVER_RESERVED(0)
-  ) u_crc_s1 (
-      .data(t2_word.data),
-      .fmt (cfg_fmt),
-      .part(t2_crc_part)
-  );
+  // Form each module's stage-1 CRC partials as the retry stage does
+  for (genvar module_index = 0; module_index < MODULES; module_index++) begin : g_crc
+    lk_crc_s1 #(
+        .COVER_RESERVED(0)
+    ) u_crc_s1 (
+        .data(t2_word.data[module_index*`LK_DATA_W+:`LK_DATA_W]),
+        .fmt (cfg_fmt),
+        .part(t2_crc_part[module_index*512+:512])
+    );
+  end
 
-  lk_txfmt dut (
+  lk_txfmt #(
+      .MODULES(MODULES)
+  ) dut (
       .clk            (clk),
       .rst            (rst),
       .t2_valid       (t2_valid),
@@ -232,18 +248,20 @@ module tb_lk_txfmt;
     return 256 * 256 * par_size();
   endfunction
 
-  // Append one stream byte to the expected stream
-  function automatic void push_stream(input byte unsigned value, input bit parity);
-    exp_q.push_back(value);
+  // Append one stream position, one byte per module, to the expected stream
+  function automatic void push_stream(input byte unsigned values[MODULES], input bit parity);
+    for (int m = 0; m < MODULES; m++) exp_q.push_back(values[m]);
     exp_par_q.push_back(parity);
     stream_bytes++;
   endfunction
 
-  // Append one data byte, with the parity block in front of it when due
+  // Append one data position, with the parity blocks in front of it when due
   // The block goes in front of the first data byte after the gap, so a unit
-  // that ends on the gap leaves the block to the unit behind it.
-  task automatic push_data(input byte unsigned value);
+  // that ends on the gap leaves the block to the unit behind it. Each module
+  // gets a block of its own bytes at the same position.
+  task automatic push_data(input byte unsigned values[MODULES]);
     int size;
+    byte unsigned block[MODULES];
     size = 64 * par_size();
     if (par_live() && par_data == par_gap()) begin
       blocks_made++;
@@ -253,8 +271,11 @@ module tb_lk_txfmt;
       if (stream_bytes % size != 0 || (stream_bytes % 256) + size > 256)
         fail($sformatf("model block at stream byte %0d is not aligned", stream_bytes));
       for (int k = 0; k < size; k++) begin
-        push_stream({7'd0, par_acc[k]}, 1'b1);
-        par_acc[k] = 1'b0;
+        for (int m = 0; m < MODULES; m++) begin
+          block[m] = {7'd0, par_acc[m*256+k]};
+          par_acc[m*256+k] = 1'b0;
+        end
+        push_stream(block, 1'b1);
       end
       par_data = 0;
     end
@@ -262,8 +283,10 @@ module tb_lk_txfmt;
       unit_start   = stream_bytes;
       unit_started = 1'b1;
     end
-    push_stream(value, 1'b0);
-    if (par_live()) par_acc[par_data%size] ^= ^value;
+    push_stream(values, 1'b0);
+    if (par_live()) begin
+      for (int m = 0; m < MODULES; m++) par_acc[m*256+par_data%size] ^= ^values[m];
+    end
     par_data++;
     unit_pushed++;
   endtask
@@ -272,14 +295,62 @@ module tb_lk_txfmt;
     return word.kind[lane*2+:2];
   endfunction
 
-  // Random 2048-bit value
-  function automatic logic [`LK_DATA_W-1:0] random_beat();
-    logic [`LK_DATA_W-1:0] value;
-    for (int i = 0; i < `LK_DATA_W / 32; i++) value[i*32+:32] = $urandom();
+  // Kind of a module's 256B slot
+  function automatic logic [1:0] slot_kind(input word_t word, input int m);
+    return word.kind[m*8+:2];
+  endfunction
+
+  // Random value of one beat on every module
+  function automatic logic [DataW-1:0] random_beat();
+    logic [DataW-1:0] value;
+    for (int i = 0; i < DataW / 32; i++) value[i*32+:32] = $urandom();
     return value;
   endfunction
 
   // Build words the way the arbiter and the retry stage hand them over
+  // Fill the slots of a two-module unit
+  // A 256B unit gets payload on either module or both, and a NOP slot is a
+  // fill or an ack NOP. A 68B unit gets payload on any lanes of both groups.
+  // The retry stage marks every numbered unit explicit.
+  function automatic word_t make_unit_slots(input word_t slots);
+    word_t word;
+    int pattern;
+    logic [1:0] nop_kind;
+    word = slots;
+    word.expl = 1'b1;
+    if (cfg_fmt == `LK_FMT_RAW) begin
+      word.kind  = {Lanes{`LK_KIND_PAYLOAD}};
+      word.stack = '0;
+    end else if (is_68b()) begin
+      pattern = 0;
+      while (pattern == 0) pattern = $urandom_range((1 << Lanes) - 1, 0);
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (pattern[lane]) begin
+          word.kind[lane*2+:2] = `LK_KIND_PAYLOAD;
+          word.stack[lane] = 1'($urandom_range(1, 0));
+        end else begin
+          word.kind[lane*2+:2] = `LK_KIND_FILL;
+          word.data[lane*`LK_LANE_W+:`LK_LANE_W] = '0;
+        end
+      end
+    end else begin
+      pattern = $urandom_range(3, 0);
+      if (pattern == 0) pattern = 3;
+      for (int m = 0; m < MODULES; m++) begin
+        if (pattern[m]) begin
+          word.kind[m*8+:8] = {4{`LK_KIND_PAYLOAD}};
+          word.stack[m*4+:4] = {4{1'($urandom_range(1, 0))}};
+        end else begin
+          nop_kind = $urandom_range(1, 0) ? `LK_KIND_ACKNOP : `LK_KIND_FILL;
+          word.kind[m*8+:8] = {4{nop_kind}};
+          word.stack[m*4+:4] = '0;
+          word.data[m*`LK_DATA_W+:`LK_DATA_W] = '0;
+        end
+      end
+    end
+    return word;
+  endfunction
+
   function automatic word_t make_payload();
     word_t word;
     int lanes;
@@ -291,7 +362,9 @@ module tb_lk_txfmt;
     word.unit = 1'b1;
     word.t1_cycle = cycle + 1;
     word.measure = measure_latency;
-    if (is_68b()) begin
+    if (MODULES > 1) begin
+      word = make_unit_slots(word);
+    end else if (is_68b()) begin
       lanes = $urandom_range(4, 1);
       for (int lane = 0; lane < `LK_LANES; lane++) begin
         if (lane < lanes) begin
@@ -314,7 +387,7 @@ module tb_lk_txfmt;
     word_t word;
     word.data = '0;
     word.stack = '0;
-    word.kind = {4{kind}};
+    word.kind = {Lanes{kind}};
     word.seq = next_seq;
     word.expl = 1'b0;
     word.unit = 1'b0;
@@ -324,17 +397,34 @@ module tb_lk_txfmt;
   endfunction
 
   function automatic bit word_must(input word_t word);
-    if (is_68b()) return word.kind != {4{`LK_KIND_FILL}};
-    return lane_kind(word, 0) != `LK_KIND_FILL;
+    if (is_68b()) return word.kind != {Lanes{`LK_KIND_FILL}};
+    for (int m = 0; m < MODULES; m++) begin
+      if (slot_kind(word, m) != `LK_KIND_FILL) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The unit carries an ack header
+  // With two modules every 256B unit carries one on module 1.
+  function automatic bit word_acks(input word_t word);
+    if (cfg_fmt == `LK_FMT_RAW) return 1'b0;
+    if (is_68b() || MODULES > 1) return 1'b1;
+    return !(lane_kind(word, 0) == `LK_KIND_PAYLOAD && word.expl);
   endfunction
 
   // Header of one 256B flit or one 68B flit of a group
+  // Lane counts over the whole unit, so lane 4m starts module m's slot. With
+  // two modules module 0's flit of a numbered unit carries the number and
+  // module 1's the ack, whatever their kinds, and both flits of a unit of NOPs
+  // carry the ack.
   function automatic logic [15:0] make_header(input word_t word, input int lane);
     logic [15:0] hdr;
     bit payload;
     bit ack;
     payload = lane_kind(word, lane) == `LK_KIND_PAYLOAD;
-    ack = is_68b() ? (lane % 2 == 1) : !(payload && word.expl);
+    if (is_68b()) ack = (lane % 2 == 1);
+    else if (MODULES > 1) ack = (lane / `LK_LANES != 0) || !word.unit;
+    else ack = !(payload && word.expl);
     hdr = '0;
     hdr[1:0] = payload ? 2'd1 : 2'd0;
     hdr[2] = payload ? word.stack[lane] : 1'b0;
@@ -344,19 +434,19 @@ module tb_lk_txfmt;
     return hdr;
   endfunction
 
-  // Expected bytes of one unit
-  task automatic build_unit(input word_t word, output byte unsigned unit_bytes[$]);
+  // Expected bytes of one module's slot of a unit
+  task automatic build_unit(input word_t word, input int m, output byte unsigned unit_bytes[$]);
     bit [`LK_DATA_W-1:0] image;
     logic [15:0] hdr;
     logic [31:0] crc;
     logic [15:0] crc16;
     unit_bytes = {};
     if (cfg_fmt == `LK_FMT_RAW) begin
-      for (int i = 0; i < BeatBytes; i++) unit_bytes.push_back(word.data[i*8+:8]);
+      for (int i = 0; i < BeatBytes; i++) unit_bytes.push_back(word.data[m*`LK_DATA_W+i*8+:8]);
       return;
     end
     if (is_68b()) begin
-      for (int lane = 0; lane < `LK_LANES; lane++) begin
+      for (int lane = m * `LK_LANES; lane < (m + 1) * `LK_LANES; lane++) begin
         image = '0;
         hdr = make_header(word, lane);
         image[15:0] = hdr;
@@ -369,16 +459,16 @@ module tb_lk_txfmt;
       return;
     end
     image = '0;
-    hdr = make_header(word, 0);
+    hdr = make_header(word, m * `LK_LANES);
     image[15:0] = hdr;
     if (cfg_fmt == `LK_FMT_STD) begin
-      for (int i = 2; i < 252; i++) image[i*8+:8] = word.data[i*8+:8];
+      for (int i = 2; i < 252; i++) image[i*8+:8] = word.data[m*`LK_DATA_W+i*8+:8];
       crc = tb_crc32(image, 0, 252);
       image[252*8+:32] = crc;
     end else begin
-      for (int i = 2; i < 124; i++) image[i*8+:8] = word.data[i*8+:8];
+      for (int i = 2; i < 124; i++) image[i*8+:8] = word.data[m*`LK_DATA_W+i*8+:8];
       for (int i = 128; i < 252; i++) begin
-        if (i < 250 || cfg_fmt == `LK_FMT_LATSPARE) image[i*8+:8] = word.data[i*8+:8];
+        if (i < 250 || cfg_fmt == `LK_FMT_LATSPARE) image[i*8+:8] = word.data[m*`LK_DATA_W+i*8+:8];
       end
       crc = tb_crc32(image, 0, 124);
       image[124*8+:32] = crc;
@@ -477,6 +567,9 @@ module tb_lk_txfmt;
   // Scoreboard
   always @(posedge clk) begin
     byte unsigned unit_bytes[$];
+    byte unsigned module_bytes[MODULES][`LK_68B_GROUP_BYTES];
+    byte unsigned position[MODULES];
+    int unit_len;
     word_t word;
     latency_t rec;
     int due;
@@ -550,24 +643,27 @@ module tb_lk_txfmt;
       end
       if (m_raw_valid && m_raw_ready) begin
         par_bytes = 0;
-        if (exp_q.size() < BeatBytes) begin
-          fail($sformatf("beat sent with only %0d expected bytes", exp_q.size()));
+        if (exp_par_q.size() < BeatBytes) begin
+          fail($sformatf("beat sent with only %0d expected bytes", exp_par_q.size()));
           exp_q.delete();
           exp_par_q.delete();
         end else begin
           beat_ok = 1'b1;
           for (int i = 0; i < BeatBytes; i++) begin
             if (exp_par_q[i]) par_bytes++;
-            if (beat_ok && m_raw_data[i*8+:8] !== exp_q[i]) begin
-              fail($sformatf(
-                   "beat %0d byte %0d is %h, expected %s byte %h",
-                   sent_beats,
-                   i,
-                   m_raw_data[i*8+:8],
-                   exp_par_q[i] ? "parity" : "data",
-                   exp_q[i]
-                   ));
-              beat_ok = 1'b0;
+            for (int m = 0; m < MODULES; m++) begin
+              if (beat_ok && m_raw_data[m*`LK_DATA_W+i*8+:8] !== exp_q[i*MODULES+m]) begin
+                fail($sformatf(
+                     "beat %0d module %0d byte %0d is %h, expected %s byte %h",
+                     sent_beats,
+                     m,
+                     i,
+                     m_raw_data[m*`LK_DATA_W+i*8+:8],
+                     exp_par_q[i] ? "parity" : "data",
+                     exp_q[i*MODULES+m]
+                     ));
+                beat_ok = 1'b0;
+              end
             end
           end
           if (par_bytes != 0 && beat_ok) begin
@@ -575,7 +671,7 @@ module tb_lk_txfmt;
             stat_blocks++;
           end
           for (int i = 0; i < BeatBytes; i++) begin
-            void'(exp_q.pop_front());
+            for (int m = 0; m < MODULES; m++) void'(exp_q.pop_front());
             void'(exp_par_q.pop_front());
           end
         end
@@ -604,7 +700,11 @@ module tb_lk_txfmt;
           fail("T3 holds a word the testbench never sent");
         end else begin
           word = t3_q.pop_front();
-          build_unit(word, unit_bytes);
+          for (int m = 0; m < MODULES; m++) begin
+            build_unit(word, m, unit_bytes);
+            foreach (unit_bytes[i]) module_bytes[m][i] = unit_bytes[i];
+            unit_len = unit_bytes.size();
+          end
           unit_pushed  = 0;
           unit_started = 1'b0;
           unit_block   = 1'b0;
@@ -614,17 +714,26 @@ module tb_lk_txfmt;
             if (lane_kind(word, 0) == `LK_KIND_ACKNOP) stat_acknop_groups++;
           end
           if (p_ack_change >= 100) stat_churn_units++;
-          foreach (unit_bytes[i]) push_data(unit_bytes[i]);
+          for (int i = 0; i < unit_len; i++) begin
+            for (int m = 0; m < MODULES; m++) position[m] = module_bytes[m][i];
+            push_data(position);
+          end
+          if (MODULES > 1 && cfg_fmt != `LK_FMT_RAW && !is_68b()) begin
+            if (word.unit && slot_kind(word, 0) != `LK_KIND_PAYLOAD) stat_m0_nop_units++;
+            if (word.unit && slot_kind(word, 1) != `LK_KIND_PAYLOAD) stat_m1_nop_units++;
+            if (!word.unit) begin
+              stat_nop_units++;
+              if (cur_nak) stat_nak_nop_units++;
+            end
+          end
           unit_end = stream_bytes;
           stat_units++;
           if (is_68b()) stat_groups++;
-          for (int lane = 0; lane < `LK_LANES; lane++) begin
-            if (lane_kind(word, lane) == `LK_KIND_PAYLOAD && (is_68b() || lane == 0))
+          for (int lane = 0; lane < Lanes; lane++) begin
+            if (lane_kind(word, lane) == `LK_KIND_PAYLOAD && (is_68b() || lane % `LK_LANES == 0))
               stat_payload_flits++;
           end
-          if (cfg_fmt != `LK_FMT_RAW && (is_68b() || !(lane_kind(
-                  word, 0
-              ) == `LK_KIND_PAYLOAD && word.expl))) begin
+          if (word_acks(word)) begin
             ack_q.push_back('{unit_end, ack_num, cur_nak});
             if (cur_nak) begin
               stat_nak_headers++;
@@ -1009,6 +1118,14 @@ module tb_lk_txfmt;
       if (!seen_group_phase[i]) fail($sformatf("no 68B group placed at phase %0d", i * 16));
     end
     if (stat_acknop_groups == 0) fail("no ack-carrying NOP group was sent");
+    if (MODULES > 1) begin
+      $display("two modules: %0d numbered units with a NOP on module 0, %0d on module 1, %0d units of NOPs, %0d of them with a NAK",
+               stat_m0_nop_units, stat_m1_nop_units, stat_nop_units, stat_nak_nop_units);
+      if (stat_m0_nop_units == 0) fail("no numbered 256B unit had a NOP on module 0");
+      if (stat_m1_nop_units == 0) fail("no numbered 256B unit had a NOP on module 1");
+      if (stat_nop_units == 0) fail("no 256B unit of NOPs was sent");
+      if (stat_nak_nop_units == 0) fail("no 256B unit of NOPs carried a NAK");
+    end
     if (stat_nak_headers == 0) fail("no header carried a NAK");
     if (stat_churn_units == 0) fail("no unit was placed while the ack number moved every cycle");
     $display("fills %0d, hold cycles %0d, flushes %0d, latency samples %0d", stat_fills,
