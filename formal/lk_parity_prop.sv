@@ -675,9 +675,9 @@ module lk_parity_prop (
   always_comb begin
     logic [4:0] chunks;
     chunks = (code_q == PAR_N1) ? 5'd4 : ((code_q == PAR_N2) ? 5'd8 : 5'd16);
-    if (!u_dut.beat_valid_reg) acc_next = u_dut.acc_reg;
-    else if (u_dut.beat_block_reg) acc_next = fold(u_dut.sum_after, code);
-    else acc_next = u_dut.acc_before;
+    if (!u_dut.beat_valid_reg) acc_next = u_dut.g_module[0].acc_reg;
+    else if (u_dut.beat_block_reg) acc_next = fold(u_dut.g_module[0].sum_after, code);
+    else acc_next = u_dut.g_module[0].acc_before;
     for (int c = 0; c < CHUNKS; c++) begin
       before_mask[c] = !block_q || (c[4:0] < {1'b0, chunk_q});
       in_mask[c] = valid_q && block_q && (c[4:0] >= {1'b0, chunk_q}) &&
@@ -704,14 +704,14 @@ module lk_parity_prop (
       end
       if (valid_q) begin
         assert (par_rx_n == code_q);
-        assert (u_dut.acc_before == acc_before_q);
-        if (block_q) assert (fold(u_dut.sum_after, code) == acc_after_q);
-        assert (u_dut.beat_sum_reg == wire_sums);
-        assert (u_dut.beat_low_reg == wire_lows);
-        assert (u_dut.beat_high_reg == wire_highs);
+        assert (u_dut.g_module[0].acc_before == acc_before_q);
+        if (block_q) assert (fold(u_dut.g_module[0].sum_after, code) == acc_after_q);
+        assert (u_dut.g_module[0].beat_sum_reg == wire_sums);
+        assert (u_dut.g_module[0].beat_low_reg == wire_lows);
+        assert (u_dut.g_module[0].beat_high_reg == wire_highs);
       end
-      assert ((|u_dut.bad_chunk) == expect_q1);
-      assert ((|u_dut.bad_chunk_reg) == expect_q2);
+      assert ((|u_dut.g_module[0].bad_chunk) == expect_q1);
+      assert ((|u_dut.g_module[0].bad_chunk_reg) == expect_q2);
     end
   end
 `else

@@ -1,6 +1,8 @@
 // Parity negotiation and receive check
 
-module lk_parity (
+module lk_parity #(
+    parameter MODULES = 1
+) (
     clk,
     rst,
     tick,
@@ -37,6 +39,7 @@ module lk_parity (
 
   // One accumulator bit per beat byte covers the largest block (N=4)
   localparam BYTE_W = 8;
+  localparam DATA_W = `LK_DATA_W * MODULES;
   localparam ACC_W = `LK_BEAT_BYTES;
   localparam HALF_W = ACC_W / 2;
   localparam QUARTER_W = ACC_W / 4;
@@ -89,10 +92,10 @@ module lk_parity (
 
   // Received beats
   input wire rx_par_beat_valid;
-  input wire [`LK_DATA_W-1:0] rx_par_beat;
+  input wire [DATA_W-1:0] rx_par_beat;
   input wire rx_par_block;
   input wire [`LK_PHASE_W-1:0] rx_par_block_chunk;
-  output wire ce_parity;
+  output wire [MODULES-1:0] ce_parity;
 
   // Fold byte parities onto the 64N accumulator positions
   function [ACC_W-1:0] fold;
@@ -349,21 +352,7 @@ module lk_parity (
     end
   end
 
-  // Receive check, stage 1: reduce every byte
-  wire [ACC_W-1:0] byte_sum;
-  wire [ACC_W-1:0] byte_low;
-  wire [ACC_W-1:0] byte_high;
-
-  genvar b;
-  generate
-    for (b = 0; b < ACC_W; b = b + 1) begin : g_byte
-      assign byte_sum[b]  = ^rx_par_beat[b*BYTE_W+:BYTE_W];
-      assign byte_low[b]  = rx_par_beat[b*BYTE_W];
-      assign byte_high[b] = |rx_par_beat[b*BYTE_W+1+:BYTE_W-1];
-    end
-  endgenerate
-
-  // Mark the chunks before, in and after the block
+  // Receive check, stage 1: mark the chunks before, in and after the block
   reg  [CHUNK_IDX_W-1:0] block_chunks;
   wire [CHUNK_IDX_W-1:0] block_first = {1'b0, rx_par_block_chunk};
   wire [CHUNK_IDX_W-1:0] block_end = block_first + block_chunks;
@@ -395,9 +384,6 @@ module lk_parity (
   reg [`LK_CHUNKS-1:0] beat_before_reg;
   reg [`LK_CHUNKS-1:0] beat_in_block_reg;
   reg [`LK_CHUNKS-1:0] beat_after_reg;
-  reg [ACC_W-1:0] beat_sum_reg;
-  reg [ACC_W-1:0] beat_low_reg;
-  reg [ACC_W-1:0] beat_high_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -415,66 +401,90 @@ module lk_parity (
     end
   end
 
-  always @(posedge clk) begin
-    if (rx_par_beat_valid) begin
-      beat_sum_reg  <= byte_sum;
-      beat_low_reg  <= byte_low;
-      beat_high_reg <= byte_high;
-    end
-  end
-
-  // Stage 2: split the beat around the block
-  wire [ACC_W-1:0] sum_before;
-  wire [ACC_W-1:0] sum_after;
-  wire [ACC_W-1:0] in_block;
-
+  // Check each module's blocks against its own bytes
+  // The modules share the block position, so only the byte sums, the
+  // accumulator and the log are kept per module.
+  genvar module_index;
   generate
-    for (c = 0; c < `LK_CHUNKS; c = c + 1) begin : g_split
-      assign sum_before[c*`LK_CHUNK_BYTES+:`LK_CHUNK_BYTES] =
-          beat_sum_reg[c*`LK_CHUNK_BYTES+:`LK_CHUNK_BYTES] & {`LK_CHUNK_BYTES{beat_before_reg[c]}};
-      assign sum_after[c*`LK_CHUNK_BYTES+:`LK_CHUNK_BYTES] =
-          beat_sum_reg[c*`LK_CHUNK_BYTES+:`LK_CHUNK_BYTES] & {`LK_CHUNK_BYTES{beat_after_reg[c]}};
-      assign in_block[c*`LK_CHUNK_BYTES+:`LK_CHUNK_BYTES] = {`LK_CHUNK_BYTES{beat_in_block_reg[c]}};
+    for (module_index = 0; module_index < MODULES; module_index = module_index + 1) begin : g_module
+      wire [`LK_DATA_W-1:0] module_beat = rx_par_beat[module_index*`LK_DATA_W+:`LK_DATA_W];
+
+      // Reduce every byte
+      wire [ACC_W-1:0] byte_sum;
+      wire [ACC_W-1:0] byte_low;
+      wire [ACC_W-1:0] byte_high;
+
+      genvar b;
+      for (b = 0; b < ACC_W; b = b + 1) begin : g_byte
+        assign byte_sum[b]  = ^module_beat[b*BYTE_W+:BYTE_W];
+        assign byte_low[b]  = module_beat[b*BYTE_W];
+        assign byte_high[b] = |module_beat[b*BYTE_W+1+:BYTE_W-1];
+      end
+
+      reg [ACC_W-1:0] beat_sum_reg;
+      reg [ACC_W-1:0] beat_low_reg;
+      reg [ACC_W-1:0] beat_high_reg;
+
+      always @(posedge clk) begin
+        if (rx_par_beat_valid) begin
+          beat_sum_reg  <= byte_sum;
+          beat_low_reg  <= byte_low;
+          beat_high_reg <= byte_high;
+        end
+      end
+
+      // Stage 2: split the beat around the block
+      wire [ACC_W-1:0] sum_before;
+      wire [ACC_W-1:0] sum_after;
+      wire [ACC_W-1:0] in_block;
+
+      for (c = 0; c < `LK_CHUNKS; c = c + 1) begin : g_split
+        assign sum_before[c*`LK_CHUNK_BYTES+:`LK_CHUNK_BYTES] =
+            beat_sum_reg[c*`LK_CHUNK_BYTES+:`LK_CHUNK_BYTES] & {`LK_CHUNK_BYTES{beat_before_reg[c]}};
+        assign sum_after[c*`LK_CHUNK_BYTES+:`LK_CHUNK_BYTES] =
+            beat_sum_reg[c*`LK_CHUNK_BYTES+:`LK_CHUNK_BYTES] & {`LK_CHUNK_BYTES{beat_after_reg[c]}};
+        assign in_block[c*`LK_CHUNK_BYTES+:`LK_CHUNK_BYTES] = {`LK_CHUNK_BYTES{beat_in_block_reg[c]}};
+      end
+
+      // Accumulate data bytes and compare parity bytes
+      reg [ACC_W-1:0] acc_reg;
+
+      wire [ACC_W-1:0] acc_before = acc_reg ^ fold(sum_before, rx_n_reg);
+      wire [ACC_W-1:0] expected = spread(acc_before, rx_n_reg);
+      wire [ACC_W-1:0] bad_byte = in_block & ((beat_low_reg ^ expected) | beat_high_reg);
+      wire [`LK_CHUNKS-1:0] bad_chunk;
+
+      for (c = 0; c < `LK_CHUNKS; c = c + 1) begin : g_bad
+        assign bad_chunk[c] = |bad_byte[c*`LK_CHUNK_BYTES+:`LK_CHUNK_BYTES];
+      end
+
+      // The accumulator restarts with every Active, so it clears whenever the raw
+      // interface is elsewhere. A block already in stage 2 is still compared.
+      always @(posedge clk) begin
+        if (rst || !raw_active) begin
+          acc_reg <= {ACC_W{1'b0}};
+        end else if (beat_valid_reg) begin
+          acc_reg <= beat_block_reg ? fold(sum_after, rx_n_reg) : acc_before;
+        end
+      end
+
+      // Stage 3: log a mismatch
+      reg [`LK_CHUNKS-1:0] bad_chunk_reg;
+      reg                  ce_parity_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          bad_chunk_reg <= {`LK_CHUNKS{1'b0}};
+          ce_parity_reg <= 1'b0;
+        end else begin
+          bad_chunk_reg <= bad_chunk;
+          ce_parity_reg <= |bad_chunk_reg;
+        end
+      end
+
+      assign ce_parity[module_index] = ce_parity_reg;
     end
   endgenerate
-
-  // Accumulate data bytes and compare parity bytes
-  reg [ACC_W-1:0] acc_reg;
-
-  wire [ACC_W-1:0] acc_before = acc_reg ^ fold(sum_before, rx_n_reg);
-  wire [ACC_W-1:0] expected = spread(acc_before, rx_n_reg);
-  wire [ACC_W-1:0] bad_byte = in_block & ((beat_low_reg ^ expected) | beat_high_reg);
-  wire [`LK_CHUNKS-1:0] bad_chunk;
-
-  generate
-    for (c = 0; c < `LK_CHUNKS; c = c + 1) begin : g_bad
-      assign bad_chunk[c] = |bad_byte[c*`LK_CHUNK_BYTES+:`LK_CHUNK_BYTES];
-    end
-  endgenerate
-
-  // The accumulator restarts with every Active, so it clears whenever the raw
-  // interface is elsewhere. A block already in stage 2 is still compared.
-  always @(posedge clk) begin
-    if (rst || !raw_active) begin
-      acc_reg <= {ACC_W{1'b0}};
-    end else if (beat_valid_reg) begin
-      acc_reg <= beat_block_reg ? fold(sum_after, rx_n_reg) : acc_before;
-    end
-  end
-
-  // Stage 3: log a mismatch
-  reg [`LK_CHUNKS-1:0] bad_chunk_reg;
-  reg                  ce_parity_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      bad_chunk_reg <= {`LK_CHUNKS{1'b0}};
-      ce_parity_reg <= 1'b0;
-    end else begin
-      bad_chunk_reg <= bad_chunk;
-      ce_parity_reg <= |bad_chunk_reg;
-    end
-  end
 
   // Outputs
   assign par_tx_valid = out_valid_reg;
@@ -487,6 +497,5 @@ module lk_parity (
   assign par_tx_n     = tx_n_reg;
   assign par_rx_en    = rx_en_reg;
   assign par_rx_n     = rx_n_reg;
-  assign ce_parity    = ce_parity_reg;
 
 endmodule

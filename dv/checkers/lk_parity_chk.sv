@@ -1,6 +1,8 @@
 // Parity unit checker
 
-module lk_parity_chk (
+module lk_parity_chk #(
+    parameter int MODULES = 1
+) (
     clk,
     rst,
     tick,
@@ -65,10 +67,10 @@ module lk_parity_chk (
   input logic par_rx_en;
   input logic [`LK_PAR_N_W-1:0] par_rx_n;
   input logic rx_par_beat_valid;
-  input logic [`LK_DATA_W-1:0] rx_par_beat;
+  input logic [`LK_DATA_W*MODULES-1:0] rx_par_beat;
   input logic rx_par_block;
   input logic [`LK_PHASE_W-1:0] rx_par_block_chunk;
-  input logic ce_parity;
+  input logic [MODULES-1:0] ce_parity;
 
   // Own requests per retrain: the first and three resends
   localparam int REQUESTS_MAX = 4;
@@ -114,14 +116,14 @@ module lk_parity_chk (
   // Count requests and timeouts per retrain, answers owed and ticks waited
   always_ff @(posedge clk) begin
     if (rst) begin
-      was_retrain_q        <= 1'b0;
-      tx_stuck_q           <= 1'b0;
-      unanswered_q         <= 1'b0;
-      req_sent_q           <= 1'b0;
-      req_loads_q          <= '0;
-      timeouts_q           <= '0;
-      answers_owed_q       <= '0;
-      wait_ticks_q         <= '0;
+      was_retrain_q  <= 1'b0;
+      tx_stuck_q     <= 1'b0;
+      unanswered_q   <= 1'b0;
+      req_sent_q     <= 1'b0;
+      req_loads_q    <= '0;
+      timeouts_q     <= '0;
+      answers_owed_q <= '0;
+      wait_ticks_q   <= '0;
     end else begin
       was_retrain_q <= retrain;
       tx_stuck_q    <= par_tx_valid && !par_tx_ready;
@@ -197,7 +199,9 @@ module lk_parity_chk (
   // An answer without the number of a sent request of this retrain changes nothing
   a_stale_dropped :
   assert property (@(posedge clk) disable iff (rst)
-      (retrain && !par_done && stale_answer) |=> (!par_done && !$rose(par_tx_en)));
+      (retrain && !par_done && stale_answer) |=> (!par_done && !$rose(
+      par_tx_en
+  )));
 
   a_tx_en_tag :
   assert property (@(posedge clk) disable iff (rst) $rose(par_tx_en) |-> $past(answer_counts));
@@ -310,8 +314,13 @@ module lk_parity_chk (
   end
 
   a_tx_en_ack_asked :
-  assert property (@(posedge clk) disable iff (rst)
-      ($rose(par_tx_en) && !$past(wrap_q)) |-> $past(answer_counts && rx_par_ack && asked_q));
+  assert property (@(posedge clk) disable iff (rst) ($rose(
+      par_tx_en
+  ) && !$past(
+      wrap_q
+  )) |-> $past(
+      answer_counts && rx_par_ack && asked_q
+  ));
 
   // The receive state follows the latest answer, which is decided only in Retrain: it rises
   // on a request that asks for parity while the sampled enable is set, and it falls in
@@ -360,12 +369,15 @@ module lk_parity_chk (
   assert property (@(posedge clk) disable iff (rst) decide |=> (par_rx_en == $past(decide_ack)));
 
   a_rx_n_follows_answer :
-  assert property (@(posedge clk) disable iff (rst)
-      (decide && decide_ack) |=> (par_rx_n == $past(decide_n)));
+  assert property (@(posedge clk) disable iff (rst) (decide && decide_ack) |=> (par_rx_n == $past(
+      decide_n
+  )));
 
   a_rx_stable_in_retrain :
   assert property (@(posedge clk) disable iff (rst)
-      (retrain && !retrain_entry && !decide) |=> $stable(par_rx_en));
+      (retrain && !retrain_entry && !decide) |=> $stable(
+      par_rx_en
+  ));
 
   // A partner reset voids every request received before it: after reset, a cycle in Reset or
   // a CAP_RESTART, and until the next PAR_REQ, no answer is decided (answer_decide is the
@@ -383,7 +395,11 @@ module lk_parity_chk (
   a_void_rx_clear :
   assert property (@(posedge clk) disable iff (rst)
       (void_q && !rx_par_req && retrain) |=>
-      (par_rx_en == ($past(retrain_entry) ? 1'b0 : $past(par_rx_en))));
+      (par_rx_en == ($past(
+      retrain_entry
+  ) ? 1'b0 : $past(
+      par_rx_en
+  ))));
 
   a_rx_n_active :
   assert property (@(posedge clk) disable iff (rst) (active && $past(
@@ -406,15 +422,14 @@ module lk_parity_chk (
   // Receive beats follow the gearbox contract. A beat reported now was taken
   // in the previous cycle, whose raw status is the registered one here.
   a_beat_enabled :
-  assert property (@(posedge clk) disable iff (rst)
-      rx_par_beat_valid |-> (par_rx_en && active));
+  assert property (@(posedge clk) disable iff (rst) rx_par_beat_valid |-> (par_rx_en && active));
 
   a_block_aligned :
   assert property (@(posedge clk) disable iff (rst)
       (rx_par_beat_valid && rx_par_block) |-> chunk_aligned);
 
   a_log_after_block :
-  assert property (@(posedge clk) disable iff (rst) ce_parity |-> $past(
+  assert property (@(posedge clk) disable iff (rst) |ce_parity |-> $past(
       rx_par_beat_valid && rx_par_block, LOG_DELAY
   ));
 
@@ -422,60 +437,70 @@ module lk_parity_chk (
   // Bit 0 of block byte k is the XOR of every data bit at a block offset congruent to k
   // modulo 64N, and bits 7 to 1 are zero. The model takes a beat one cycle after the unit
   // sees it, with the registered raw status of that cycle, as the unit's own accumulator does.
+  // Each module's blocks cover that module's bytes only, at the common block position.
   logic beat_valid_q;
   logic beat_block_q;
   logic [`LK_PHASE_W-1:0] beat_chunk_q;
-  logic [`LK_DATA_W-1:0] beat_q;
-  logic [ACC_W-1:0] model_acc_q;
-  logic [ACC_W-1:0] model_before;
-  logic [ACC_W-1:0] model_after;
-  logic block_mismatch;
-  logic block_mismatch_q;
-  logic block_mismatch_qq;
   int block_bytes;
+  int block_first;
+  int block_last;
 
   always_ff @(posedge clk) begin
     beat_valid_q <= !rst && rx_par_beat_valid;
     beat_block_q <= rx_par_block;
     beat_chunk_q <= rx_par_block_chunk;
-    if (rx_par_beat_valid) beat_q <= rx_par_beat;
   end
 
   always_comb begin
-    int first;
-    int last;
     block_bytes = 64 * ((par_rx_n == `LK_PAR_N1) ? 1 : ((par_rx_n == `LK_PAR_N2) ? 2 : 4));
-    first = beat_block_q ? int'(beat_chunk_q) * `LK_CHUNK_BYTES : ACC_W;
-    last = beat_block_q ? first + block_bytes : ACC_W;
-    model_before = model_acc_q;
-    model_after = '0;
-    block_mismatch = 1'b0;
-    for (int b = 0; b < ACC_W; b++) begin
-      if (b < first) model_before[b%block_bytes] ^= ^beat_q[b*BYTE_W+:BYTE_W];
-      if (b >= last) model_after[b%block_bytes] ^= ^beat_q[b*BYTE_W+:BYTE_W];
-    end
-    for (int b = 0; b < ACC_W; b++) begin
-      if ((b >= first) && (b < last) &&
-          (beat_q[b*BYTE_W+:BYTE_W] != {7'd0, model_before[b%block_bytes]}))
-        block_mismatch = 1'b1;
-    end
-    block_mismatch = block_mismatch && beat_valid_q && beat_block_q;
+    block_first = beat_block_q ? int'(beat_chunk_q) * `LK_CHUNK_BYTES : ACC_W;
+    block_last  = beat_block_q ? block_first + block_bytes : ACC_W;
   end
 
-  always_ff @(posedge clk) begin
-    if (rst || !raw_active) model_acc_q <= '0;
-    else if (beat_valid_q) model_acc_q <= beat_block_q ? model_after : model_before;
-    block_mismatch_q  <= !rst && block_mismatch;
-    block_mismatch_qq <= !rst && block_mismatch_q;
-  end
+  for (genvar m = 0; m < MODULES; m++) begin : g_module
+    logic [`LK_DATA_W-1:0] beat_q;
+    logic [ACC_W-1:0] model_acc_q;
+    logic [ACC_W-1:0] model_before;
+    logic [ACC_W-1:0] model_after;
+    logic block_mismatch;
+    logic block_mismatch_q;
+    logic block_mismatch_qq;
 
-  a_rx_log_exact :
-  assert property (@(posedge clk) disable iff (rst) ce_parity == block_mismatch_qq);
+    always_ff @(posedge clk) begin
+      if (rx_par_beat_valid) beat_q <= rx_par_beat[m*`LK_DATA_W+:`LK_DATA_W];
+    end
+
+    always_comb begin
+      model_before = model_acc_q;
+      model_after = '0;
+      block_mismatch = 1'b0;
+      for (int b = 0; b < ACC_W; b++) begin
+        if (b < block_first) model_before[b%block_bytes] ^= ^beat_q[b*BYTE_W+:BYTE_W];
+        if (b >= block_last) model_after[b%block_bytes] ^= ^beat_q[b*BYTE_W+:BYTE_W];
+      end
+      for (int b = 0; b < ACC_W; b++) begin
+        if ((b >= block_first) && (b < block_last) &&
+            (beat_q[b*BYTE_W+:BYTE_W] != {7'd0, model_before[b%block_bytes]}))
+          block_mismatch = 1'b1;
+      end
+      block_mismatch = block_mismatch && beat_valid_q && beat_block_q;
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst || !raw_active) model_acc_q <= '0;
+      else if (beat_valid_q) model_acc_q <= beat_block_q ? model_after : model_before;
+      block_mismatch_q  <= !rst && block_mismatch;
+      block_mismatch_qq <= !rst && block_mismatch_q;
+    end
+
+    a_rx_log_exact :
+    assert property (@(posedge clk) disable iff (rst) ce_parity[m] == block_mismatch_qq);
+  end
 
   // Quiet outputs after reset
   a_reset_quiet :
   assert property (@(posedge clk)
-      rst |=> (!par_tx_valid && par_done && !par_timeout && !par_tx_en && !par_rx_en && !ce_parity));
+      rst |=> (!par_tx_valid && par_done && !par_timeout && !par_tx_en && !par_rx_en && !(|ce_parity)));
 
   c_acked :
   cover property (@(posedge clk) disable iff (rst) $rose(par_tx_en));
@@ -513,7 +538,15 @@ module lk_parity_chk (
   cover property (@(posedge clk) disable iff (rst) par_tx_valid && !par_tx_ready);
 
   c_mismatch :
-  cover property (@(posedge clk) disable iff (rst) ce_parity);
+  cover property (@(posedge clk) disable iff (rst) |ce_parity);
+
+  // Mismatches on one module alone and on every module at once
+  if (MODULES > 1) begin : g_modules_cover
+    c_mismatch_one :
+    cover property (@(posedge clk) disable iff (rst) $onehot(ce_parity));
+    c_mismatch_all :
+    cover property (@(posedge clk) disable iff (rst) &ce_parity);
+  end
 
   c_held_dropped :
   cover property (@(posedge clk) disable iff (rst) held_q && rx_cap_restart);
@@ -523,7 +556,9 @@ module lk_parity_chk (
 
 endmodule
 
-bind lk_parity lk_parity_chk u_lk_parity_chk (
+bind lk_parity lk_parity_chk #(
+    .MODULES(MODULES)
+) u_lk_parity_chk (
     .clk(clk),
     .rst(rst),
     .tick(tick),

@@ -8,6 +8,11 @@ module tb_lk_parity;
 
   `include "lk_defs.vh"
 
+`ifdef TB_MODULES
+  localparam int MODULES = `TB_MODULES;
+`else
+  localparam int MODULES = 1;
+`endif
   localparam int TICK_DIV = 2;
   localparam int BEAT_BYTES = 256;
   localparam int CHUNK_BYTES = 16;
@@ -72,10 +77,10 @@ module tb_lk_parity;
   logic [`LK_PAR_N_W-1:0] par_rx_n;
   logic [`LK_FMT_W-1:0] cfg_fmt = `LK_FMT_STD;
   logic rx_par_beat_valid;
-  logic [`LK_DATA_W-1:0] rx_par_beat;
+  logic [`LK_DATA_W*MODULES-1:0] rx_par_beat;
   logic rx_par_block;
   logic [`LK_PHASE_W-1:0] rx_par_block_chunk;
-  logic ce_parity;
+  logic [MODULES-1:0] ce_parity;
 
   logic m_sb_valid;
   logic m_sb_ready;
@@ -86,7 +91,9 @@ module tb_lk_parity;
   logic lm_tx_ready;
   logic [`LK_OPC_W-1:0] lm_tx_opc;
 
-  lk_parity u_dut (
+  lk_parity #(
+      .MODULES(MODULES)
+  ) u_dut (
       .clk(clk),
       .rst(rst),
       .tick(tick),
@@ -258,7 +265,8 @@ module tb_lk_parity;
         end else begin
           check(payload[1:0] == '0, $sformatf("%s carries an N code", opc_name(opc)));
         end
-        sent_q.push_back('{opc: opc, code: payload[1:0], tag: payload[9:2], at_tick: tick_count});
+        sent_q.push_back('{opc: opc, code: payload[1:0], tag: payload[9:2], at_tick: tick_count
+                         });
       end
     end
   end
@@ -637,8 +645,8 @@ module tb_lk_parity;
     ready_pct = 100;
     quick_ack("stale, first retrain");
     old_tag = cur_req_tag;
-    par_en = 1'b1;
-    par_n  = `LK_PAR_N2;
+    par_en  = 1'b1;
+    par_n   = `LK_PAR_N2;
     enter_retrain();
     take_requests(0, 0, `LK_PAR_N2, 24, "stale, second retrain");
     check(cur_req_tag == old_tag + 1'b1, "stale: request number did not advance");
@@ -776,7 +784,8 @@ module tb_lk_parity;
     enter_retrain();
     check(par_rx_en && (par_rx_n == `LK_PAR_N4), "request after CAP_RESTART: not acked on entry");
     take_msg(`LK_OPC_PAR_ACK, code, found);
-    if (found) check(taken_tag == partner_tag, "request after CAP_RESTART: answer with another number");
+    if (found)
+      check(taken_tag == partner_tag, "request after CAP_RESTART: answer with another number");
     take_requests(0, 0, `LK_PAR_N1, 24, "request after CAP_RESTART");
     partner_send(`LK_OPC_PAR_ACK, 2'd0);
     finish_retrain(1'b1, 1'b1, "request after CAP_RESTART");
@@ -843,8 +852,8 @@ module tb_lk_parity;
 
     $display("[%0d] case: raw format, enable set, a request for no parity, partner refused", cycle);
     cfg_fmt = `LK_FMT_RAW;
-    par_en = 1'b1;
-    par_n = `LK_PAR_N1;
+    par_en  = 1'b1;
+    par_n   = `LK_PAR_N1;
     enter_retrain();
     take_requests(0, 0, `LK_PAR_OFF, 24, "raw format");
     partner_send(`LK_OPC_PAR_REQ, `LK_PAR_N1);
@@ -1041,7 +1050,8 @@ module tb_lk_parity;
     raw_state_sts = `LK_ST_ACTIVE;
     step(4);
 
-    $display("[%0d] case: request held through L1 and answered when the wake enters Retrain", cycle);
+    $display("[%0d] case: request held through L1 and answered when the wake enters Retrain",
+             cycle);
     par_en = 1'b1;
     par_n  = `LK_PAR_N1;
     new_partner_request();
@@ -1165,49 +1175,54 @@ module tb_lk_parity;
   // ---------------------------------------------------------------------
 
   // Stream model: data bytes since the last block, folded by offset in the block
+  // Every module carries its own bytes and blocks, at the same block positions.
   int n_blocks;
   int block_bytes;
-  bit [BEAT_BYTES-1:0] model_acc;
+  bit [BEAT_BYTES-1:0] model_acc[MODULES];
   longint block_offset;
-  bit block_corrupt;
+  bit [MODULES-1:0] block_corrupt;
 
   // Beat under construction
-  logic [7:0] beat_bytes[BEAT_BYTES];
+  logic [7:0] beat_bytes[MODULES][BEAT_BYTES];
   int beat_fill;
   bit beat_has_block;
   int beat_block_chunk;
-  bit beat_block_bad;
+  bit [MODULES-1:0] beat_block_bad;
 
   // Expected log per beat, by the cycle in which the beat is offered
-  bit expect_bad[longint];
+  bit [MODULES-1:0] expect_bad[longint];
   int blocks_sent;
   int blocks_bad;
   int log_latency;
   int logs_seen;
   bit checking_logs;
 
+  // Bad blocks by the modules they hit: one module alone, or every module
+  int bad_alone[MODULES];
+  int bad_all;
+
   // Check every log pulse against the blocks, once the latency is known
   always @(posedge clk) begin
     if (!rst && checking_logs) begin
       if (log_latency == 0) begin
-        if (ce_parity) begin
+        if (ce_parity != 0) begin
           for (int l = LOG_LATENCY_MAX; l >= 1; l--) begin
-            if (expect_bad.exists(cycle - l) && expect_bad[cycle-l]) log_latency = l;
+            if (expect_bad.exists(cycle - l) && expect_bad[cycle-l] == ce_parity) log_latency = l;
           end
           check(log_latency != 0, "parity log with no bad block before it");
           if (log_latency != 0) $display("[%0d] parity log latency %0d cycles", cycle, log_latency);
-          logs_seen++;
+          logs_seen += $countones(ce_parity);
         end
       end else begin
-        bit want;
-        want = expect_bad.exists(cycle - log_latency) && expect_bad[cycle-log_latency];
+        bit [MODULES-1:0] want;
+        want = expect_bad.exists(cycle - log_latency) ? expect_bad[cycle-log_latency] : '0;
         check(ce_parity == want, $sformatf(
-              "parity log %0b, expected %0b for the beat of cycle %0d",
+              "parity log %b, expected %b for the beat of cycle %0d",
               ce_parity,
               want,
               cycle - log_latency
               ));
-        if (ce_parity) logs_seen++;
+        logs_seen += $countones(ce_parity);
       end
     end
   end
@@ -1219,9 +1234,9 @@ module tb_lk_parity;
   task automatic stream_start(logic [`LK_PAR_N_W-1:0] code);
     n_blocks = n_of(code);
     block_bytes = 64 * n_blocks;
-    model_acc = '0;
+    foreach (model_acc[m]) model_acc[m] = '0;
     block_offset = 0;
-    block_corrupt = 1'b0;
+    block_corrupt = '0;
     beat_fill = 0;
     beat_has_block = 1'b0;
   endtask
@@ -1230,69 +1245,102 @@ module tb_lk_parity;
   task automatic emit_beat(int gap_pct);
     while ($urandom_range(99) < gap_pct) step();
     rx_par_beat_valid = 1'b1;
-    for (int i = 0; i < BEAT_BYTES; i++) rx_par_beat[i*8+:8] = beat_bytes[i];
+    for (int m = 0; m < MODULES; m++) begin
+      for (int i = 0; i < BEAT_BYTES; i++) rx_par_beat[(m*BEAT_BYTES+i)*8+:8] = beat_bytes[m][i];
+    end
     rx_par_block = beat_has_block;
     rx_par_block_chunk = beat_has_block ? beat_block_chunk[3:0] : 4'($urandom_range(15));
-    expect_bad[cycle] = beat_has_block && beat_block_bad;
+    expect_bad[cycle] = beat_has_block ? beat_block_bad : '0;
     step();
     rx_par_beat_valid = 1'b0;
     rx_par_block = 1'b0;
-    rx_par_beat = {64{$urandom}};
+    rx_par_beat = {(64 * MODULES) {$urandom}};
     beat_fill = 0;
     beat_has_block = 1'b0;
   endtask
 
-  task automatic put_byte(logic [7:0] value, int gap_pct);
-    beat_bytes[beat_fill] = value;
+  // Put one byte on every module, in the same place of the beat
+  task automatic put_byte(logic [7:0] value[MODULES], int gap_pct);
+    for (int m = 0; m < MODULES; m++) beat_bytes[m][beat_fill] = value[m];
     beat_fill++;
     if (beat_fill == BEAT_BYTES) emit_beat(gap_pct);
   endtask
 
-  // Send data bytes, one of them corrupted on the wire when asked
-  task automatic put_data(longint count, longint corrupt_at, int gap_pct);
+  // Pick the modules that an error hits: one alone or both
+  function automatic bit [MODULES-1:0] pick_modules();
+    if (MODULES == 1) return '1;
+    case ($urandom_range(
+        2
+    ))
+      0: return MODULES'(1);
+      1: return MODULES'(2);
+      default: return '1;
+    endcase
+  endfunction
+
+  // Send data bytes, one of them corrupted on the wire of the given modules
+  task automatic put_data(longint count, longint corrupt_at, int gap_pct,
+                          bit [MODULES-1:0] victims = '1);
     for (longint i = 0; i < count; i++) begin
-      logic [7:0] value;
-      value = 8'($urandom);
-      model_acc[block_offset%block_bytes] ^= ^value;
-      block_offset++;
-      if (i == corrupt_at) begin
-        value ^= 8'(1 << $urandom_range(7));
-        block_corrupt = 1'b1;
+      logic [7:0] value[MODULES];
+      for (int m = 0; m < MODULES; m++) begin
+        value[m] = 8'($urandom);
+        model_acc[m][block_offset%block_bytes] ^= ^value[m];
+        if (i == corrupt_at && victims[m]) begin
+          value[m] ^= 8'(1 << $urandom_range(7));
+          block_corrupt[m] = 1'b1;
+        end
       end
+      block_offset++;
       put_byte(value, gap_pct);
     end
   endtask
 
   // Send the block that closes the data so far, with one error of the given kind
-  task automatic put_block(int kind, int gap_pct);
-    logic [7:0] parity[];
+  // on the given modules
+  task automatic put_block(int kind, int gap_pct, bit [MODULES-1:0] victims = '1);
+    logic [7:0] parity[MODULES][];
+    logic [7:0] value[MODULES];
     int victim;
     check(beat_fill % block_bytes == 0, "stream model placed a block off its alignment");
-    parity = new[block_bytes];
-    for (int k = 0; k < block_bytes; k++) parity[k] = {7'd0, model_acc[k]};
-    victim = $urandom_range(block_bytes - 1);
-    if (kind == ERR_BIT0) parity[victim][0] = !parity[victim][0];
-    if (kind == ERR_HIGH) parity[victim] |= 8'($urandom_range(127, 1) << 1);
+    for (int m = 0; m < MODULES; m++) begin
+      parity[m] = new[block_bytes];
+      for (int k = 0; k < block_bytes; k++) parity[m][k] = {7'd0, model_acc[m][k]};
+      if (victims[m]) begin
+        victim = $urandom_range(block_bytes - 1);
+        if (kind == ERR_BIT0) parity[m][victim][0] = !parity[m][victim][0];
+        if (kind == ERR_HIGH) parity[m][victim] |= 8'($urandom_range(127, 1) << 1);
+      end
+      beat_block_bad[m] = ((kind != ERR_NONE) && victims[m]) || block_corrupt[m];
+    end
     beat_has_block   = 1'b1;
     beat_block_chunk = beat_fill / CHUNK_BYTES;
-    beat_block_bad   = (kind != ERR_NONE) || block_corrupt;
     blocks_sent++;
-    if (beat_block_bad) blocks_bad++;
-    model_acc = '0;
-    block_offset = 0;
-    block_corrupt = 1'b0;
-    for (int k = 0; k < block_bytes; k++) put_byte(parity[k], gap_pct);
+    blocks_bad += $countones(beat_block_bad);
+    if (MODULES > 1 && beat_block_bad == '1) bad_all++;
+    for (int m = 0; m < MODULES; m++) begin
+      if (beat_block_bad == MODULES'(1 << m)) bad_alone[m]++;
+    end
+    foreach (model_acc[m]) model_acc[m] = '0;
+    block_offset  = 0;
+    block_corrupt = '0;
+    for (int k = 0; k < block_bytes; k++) begin
+      for (int m = 0; m < MODULES; m++) value[m] = parity[m][k];
+      put_byte(value, gap_pct);
+    end
   endtask
 
   // Data up to the next block at a chosen chunk of a later beat, then the block
   task automatic put_unit(int target_chunk, int extra_beats, int kind, int gap_pct);
     longint count;
     longint corrupt_at;
+    bit [MODULES-1:0] victims;
     count = longint'(extra_beats) * BEAT_BYTES +
         ((target_chunk * CHUNK_BYTES - beat_fill + BEAT_BYTES) % BEAT_BYTES);
     corrupt_at = (kind == ERR_DATA) ? longint'($urandom_range(int'(count) - 1)) : -1;
-    put_data(count, corrupt_at, gap_pct);
-    put_block((kind == ERR_DATA) ? ERR_NONE : kind, gap_pct);
+    victims = pick_modules();
+    put_data(count, corrupt_at, gap_pct, victims);
+    put_block((kind == ERR_DATA) ? ERR_NONE : kind, gap_pct, victims);
   endtask
 
   // Negotiate the receive direction for one N code and enter Active
@@ -1357,9 +1405,11 @@ module tb_lk_parity;
       $display("[%0d] case: N code %0d, blocks at the specified spacing", cycle, code);
       for (int i = 0; i < 4; i++) begin
         longint count;
-        count = 65536 * longint'(n_blocks);
-        put_data(count, (i == 2) ? longint'($urandom_range(65535)) : -1, 5);
-        put_block((i == 1) ? ERR_HIGH : ERR_NONE, 5);
+        bit [MODULES-1:0] victims;
+        count   = 65536 * longint'(n_blocks);
+        victims = pick_modules();
+        put_data(count, (i == 2) ? longint'($urandom_range(65535)) : -1, 5, victims);
+        put_block((i == 1) ? ERR_HIGH : ERR_NONE, 5, victims);
       end
       drain_logs();
     end
@@ -1388,6 +1438,13 @@ module tb_lk_parity;
     $display("[%0d] receive check: %0d blocks, %0d bad, %0d logs", cycle, blocks_sent, blocks_bad,
              logs_seen);
     check(logs_seen == blocks_bad, $sformatf("%0d logs for %0d bad blocks", logs_seen, blocks_bad));
+    if (MODULES > 1) begin
+      $display("[%0d] bad blocks on module 0 alone %0d, module 1 alone %0d, both %0d", cycle,
+               bad_alone[0], bad_alone[MODULES-1], bad_all);
+      foreach (bad_alone[m])
+      check(bad_alone[m] > 0, $sformatf("no bad block on module %0d alone", m));
+      check(bad_all > 0, "no bad block on every module at once");
+    end
   endtask
 
   initial begin
@@ -1411,7 +1468,7 @@ module tb_lk_parity;
     $display("[%0d] case: reset in mid-stream", cycle);
     put_data(1000, -1, 0);
     reset_dut();
-    check(!ce_parity, "parity log after reset");
+    check(ce_parity == '0, "parity log after reset");
 
     $display("[%0d] %0d checks", cycle, checks);
     if (errors == 0) begin
