@@ -71,6 +71,11 @@ module lk_txretry #(
   localparam [CHARGE_W-1:0] GROUP_CHUNKS = GROUP_CHUNK_COUNT[CHARGE_W-1:0];
   localparam [TIMER_W-1:0] TIMER_MAX = `LK_TIMER_MAX;
 
+  // Number every unit of two modules explicitly
+  // Module 0's header carries the number and module 1's the ack, so the alternation of one
+  // module does not apply.
+  localparam ALL_EXPLICIT = (MODULES > 1) ? 1'b1 : 1'b0;
+
   // Replay phases
   localparam PHASE_W = 2;
   localparam [PHASE_W-1:0] PH_IDLE = 2'd0;
@@ -378,7 +383,7 @@ module lk_txretry #(
   // Find a NAK for the unit the replay is about to send
   assign rp_ptr_back = rp_ptr_reg - 1'b1;
   assign nak_repeat = ((phase_reg == PH_LEAD) || (phase_reg == PH_UNIT)) &&
-      (rp_ptr_back == rx_ack_num) && explicit_reg;
+      (rp_ptr_back == rx_ack_num) && (explicit_reg || ALL_EXPLICIT);
 
   // Note an expired timer and a number taken at T2
   assign timer_due = retry_on && tx_may_send && (phase_reg != PH_WAIT) &&
@@ -755,6 +760,8 @@ module lk_txretry #(
   endgenerate
 
   // Load T2
+  wire unit_explicit = fmt_68b || ALL_EXPLICIT || explicit_reg;
+
   always @(posedge clk) begin
     if (rst || !raw_active) begin
       t2_valid_reg <= 1'b0;
@@ -775,7 +782,7 @@ module lk_txretry #(
         t2_stack_reg    <= ptr_tag[TAG_STACK_LSB+:LANES];
         t2_unit_reg     <= 1'b1;
         t2_seq_reg      <= rp_ptr_reg;
-        t2_explicit_reg <= fmt_68b || explicit_reg;
+        t2_explicit_reg <= unit_explicit;
       end else if (emit_nop) begin
         t2_kind_reg     <= {LANES{`LK_KIND_FILL}};
         t2_stack_reg    <= {LANES{1'b0}};
@@ -787,7 +794,7 @@ module lk_txretry #(
         t2_stack_reg    <= t1_stack;
         t2_unit_reg     <= t1_is_unit;
         t2_seq_reg      <= retry_on ? next_seq_reg : {SEQ_W{1'b0}};
-        t2_explicit_reg <= retry_on && t1_is_unit && (fmt_68b || explicit_reg);
+        t2_explicit_reg <= retry_on && t1_is_unit && unit_explicit;
       end
     end
   end

@@ -3,7 +3,11 @@
 module tb_lk_txretry;
   `include "lk_defs.vh"
 
-  localparam int MODULES = `ifdef TB_MODULES `TB_MODULES `else 1 `endif;
+`ifdef TB_MODULES
+  localparam int MODULES = `TB_MODULES;
+`else
+  localparam int MODULES = 1;
+`endif
   localparam int ModuleW = `LK_DATA_W;
   localparam int DataW = ModuleW * MODULES;
   localparam int Lanes = `LK_LANES * MODULES;
@@ -186,8 +190,10 @@ module tb_lk_txretry;
   // Stacks of the T1 word's payload lanes, as the arbiter registers them
   always_comb begin
     t1_unit_stack = 2'b00;
-    for (int lane = 0; lane < Lanes; lane++)
-      if (t1_valid && (t1_kind[2*lane+:2] == `LK_KIND_PAYLOAD)) t1_unit_stack[t1_stack[lane]] = 1'b1;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (t1_valid && (t1_kind[2*lane+:2] == `LK_KIND_PAYLOAD))
+        t1_unit_stack[t1_stack[lane]] = 1'b1;
+    end
   end
 
   // Stage-1 CRC partials of each module slot of the T2 word
@@ -243,8 +249,9 @@ module tb_lk_txretry;
   // Module slots of a word that hold a payload flit
   function automatic logic [MODULES-1:0] slot_payload(logic [KindW-1:0] kind);
     logic [MODULES-1:0] slots = '0;
-    for (int lane = 0; lane < Lanes; lane++)
+    for (int lane = 0; lane < Lanes; lane++) begin
       if (kind[2*lane+:2] == `LK_KIND_PAYLOAD) slots[lane/4] = 1'b1;
+    end
     return slots;
   endfunction
 
@@ -408,8 +415,8 @@ module tb_lk_txretry;
           m_sep_sent = 1'b1;
           st_seps++;
         end else begin
-          expect_word("replayed unit", 1'b1, m_ptr, all_explicit() || m_explicit, m_units[offset].data,
-                      m_units[offset].kind, m_units[offset].stack);
+          expect_word("replayed unit", 1'b1, m_ptr, all_explicit() || m_explicit,
+                      m_units[offset].data, m_units[offset].kind, m_units[offset].stack);
           m_ptr = m_ptr + 8'd1;
           m_first = 1'b0;
           m_sep_sent = 1'b0;
@@ -508,8 +515,8 @@ module tb_lk_txretry;
           m_unit_sent = 1'b1;
           if (!loaded) fail("new unit not loaded into T2");
           else
-            expect_word("new unit", 1'b1, m_next, all_explicit() || m_explicit, r.t1_data, r.t1_kind,
-                        r.t1_stack);
+            expect_word("new unit", 1'b1, m_next, all_explicit() || m_explicit, r.t1_data,
+                        r.t1_kind, r.t1_stack);
           m_explicit = !m_explicit;
         end else if (loaded) fail("unit loaded into T2 while the link is down");
         m_next = m_next + 8'd1;
@@ -990,7 +997,12 @@ module tb_lk_txretry;
     if (MODULES > 1)
       $display(
           "  new units: %0d with payload in module 0's slot only, %0d in module 1's only, %0d in both, %0d NOP units; up to %0d payload slots unacknowledged",
-          st_slot_units[1], st_slot_units[2], st_slot_units[3], st_nop_units, st_max_slots);
+          st_slot_units[1],
+          st_slot_units[2],
+          st_slot_units[3],
+          st_nop_units,
+          st_max_slots
+      );
 
     // The scenario must have reached the cases it is there for
     if (s.need_window && st_max_window != Window) fail("window never filled");
