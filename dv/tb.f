@@ -18,7 +18,7 @@ dv/checkers/lk_txfmt_chk.sv
 dv/checkers/lk_txgearbox_chk.sv
 dv/checkers/lk_txretry_chk.sv
 dv/checkers/tb_slot_hits.sv
-dv/tb_side_if.sv
 dv/tb_pkg.sv
+dv/tb_side_if.sv
 dv/tb_slot.sv
 dv/tb_top.sv

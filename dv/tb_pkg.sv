@@ -2,6 +2,10 @@
 
 package tb_pkg;
   `include "lk_defs.vh"
+
+  // Module count of the adapter under test, fixed at compile time
+  localparam int MODULES = `ifdef TB_MODULES `TB_MODULES `else 1 `endif;
+
   `include "tb_base.svh"
   `include "tb_capref.svh"
   `include "tb_phy.svh"
@@ -17,5 +21,6 @@ package tb_pkg;
   `include "tb_tests_link.svh"
   `include "tb_tests_review.svh"
   `include "tb_tests_replay.svh"
+  `include "tb_tests_aggregate.svh"
   `include "tb_test_factory.svh"
 endpackage

@@ -3,6 +3,10 @@
 interface tb_side_if (
     input logic clk
 );
+  localparam int MODULES = tb_pkg::MODULES;
+  localparam int DATA_W = 2048 * MODULES;
+  localparam int LANES = 4 * MODULES;
+
   logic                  rst;
   logic                  use_partner;
   logic                  tick_toggle;
@@ -10,13 +14,13 @@ interface tb_side_if (
   // Flit port transmit
   logic [1:0]            s_flit_valid;
   logic [1:0]            s_flit_ready;
-  logic [1:0][2047:0]    s_flit_data;
-  logic [1:0][3:0]       s_flit_lane_valid;
+  logic [1:0][DATA_W-1:0] s_flit_data;
+  logic [1:0][LANES-1:0] s_flit_lane_valid;
 
   // Flit port receive
   logic [1:0]            m_flit_valid;
-  logic [1:0][2047:0]    m_flit_data;
-  logic [1:0][3:0]       m_flit_lane_valid;
+  logic [1:0][DATA_W-1:0] m_flit_data;
+  logic [1:0][LANES-1:0] m_flit_lane_valid;
 
   // Flit port state
   logic [1:0][3:0]       flit_state_req;
@@ -30,9 +34,9 @@ interface tb_side_if (
   // Raw interface
   logic                  m_raw_valid;
   logic                  m_raw_ready;
-  logic [2047:0]         m_raw_data;
+  logic [DATA_W-1:0]     m_raw_data;
   logic                  s_raw_valid;
-  logic [2047:0]         s_raw_data;
+  logic [DATA_W-1:0]     s_raw_data;
   logic [3:0]            raw_state_req;
   logic                  raw_linkerror_req;
   logic [3:0]            raw_state_sts;

@@ -5,11 +5,15 @@ module tb_slot (
     tb_side_if  env,
     tb_side_if  pt
 );
+  localparam int MODULES = tb_pkg::MODULES;
+  localparam int DATA_W = 2048 * MODULES;
+  localparam int LANES = 4 * MODULES;
+
   logic                use_partner;
   logic                dut_rst;
   logic [1:0]          dut_s_flit_ready;
-  logic [1:0][2047:0]  dut_m_flit_data;
-  logic [1:0][3:0]     dut_m_flit_lane_valid;
+  logic [1:0][DATA_W-1:0] dut_m_flit_data;
+  logic [1:0][LANES-1:0] dut_m_flit_lane_valid;
   logic [1:0]          dut_m_flit_valid;
   logic [1:0][3:0]     dut_flit_state_sts;
   logic [1:0]          dut_flit_rx_active_req;
@@ -17,7 +21,7 @@ module tb_slot (
   logic [1:0][2:0]     dut_flit_fmt;
   logic [1:0][1:0]     dut_flit_mux;
   logic                dut_m_raw_valid;
-  logic [2047:0]       dut_m_raw_data;
+  logic [DATA_W-1:0]     dut_m_raw_data;
   logic [3:0]          dut_raw_state_req;
   logic                dut_raw_linkerror_req;
   logic                dut_m_sb_valid;

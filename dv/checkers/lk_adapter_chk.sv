@@ -1,6 +1,8 @@
 // Adapter cover points
 
-module lk_adapter_chk (
+module lk_adapter_chk #(
+    parameter int MODULES = 1
+) (
     clk,
     rst,
     cfg_valid,
@@ -59,9 +61,9 @@ module lk_adapter_chk (
   input logic [`LK_PAR_N_W-1:0] par_rx_n;
   input logic rx_par_block;
   input logic r3_valid;
-  input logic [`LK_LANES-1:0] r3_lane_deliver;
-  input logic [`LK_LANES-1:0] m_flit0_lane_valid;
-  input logic [`LK_LANES-1:0] m_flit1_lane_valid;
+  input logic [MODULES*`LK_LANES-1:0] r3_lane_deliver;
+  input logic [MODULES*`LK_LANES-1:0] m_flit0_lane_valid;
+  input logic [MODULES*`LK_LANES-1:0] m_flit1_lane_valid;
   input logic trail_repeating;
   input logic trail_replay_start;
 
@@ -119,10 +121,17 @@ module lk_adapter_chk (
   endclocking
   default disable iff (rst);
 
-  // The receive demultiplexer delivers whole flits or halves outside 68B format
-  function automatic logic half_pattern(input logic [`LK_LANES-1:0] lanes);
-    half_pattern = (lanes == 4'b0000) || (lanes == 4'b0011) || (lanes == 4'b1100) ||
-        (lanes == 4'b1111);
+  // The receive demultiplexer delivers whole flits or halves outside 68B format, in each
+  // module slot
+  function automatic logic half_pattern(input logic [MODULES*`LK_LANES-1:0] lanes);
+    logic [`LK_LANES-1:0] slot;
+    half_pattern = 1'b1;
+    for (int m = 0; m < MODULES; m++) begin
+      slot = lanes[m*`LK_LANES+:`LK_LANES];
+      if (!((slot == 4'b0000) || (slot == 4'b0011) || (slot == 4'b1100) || (slot == 4'b1111))) begin
+        half_pattern = 1'b0;
+      end
+    end
   endfunction
 
   a_rxdemux_halves_in :

@@ -1,7 +1,18 @@
 // Common types, log and helpers
 
-typedef bit [2047:0] beat_t;
-typedef bit [63:0]   sbmsg_t;
+// A beat_t holds one module slot: a 256-byte flit image or four 68B lanes. A wide_t holds
+// one raw or flit port beat of every module, module m on bits 2048m and up.
+localparam int SLOT_BITS  = 2048;
+localparam int SLOT_LANES = 4;
+localparam int DATA_W     = SLOT_BITS * MODULES;
+localparam int LANES      = SLOT_LANES * MODULES;
+localparam int BEAT_BYTES = 256 * MODULES;
+
+typedef bit [SLOT_BITS-1:0] beat_t;
+typedef bit [DATA_W-1:0]    wide_t;
+typedef bit [LANES-1:0]     lanes_t;
+typedef bit [63:0]          sbmsg_t;
+typedef bit [24:0]          capword_t;
 
 typedef struct packed {
   bit [2:0] credit;
@@ -87,6 +98,11 @@ function automatic beat_t random_beat();
   return beat;
 endfunction
 
+// One module slot of a wide beat
+function automatic beat_t slot_of(wide_t beat, int m);
+  return beat[m*SLOT_BITS+:SLOT_BITS];
+endfunction
+
 // Encode and decode a sideband message with even parity
 function automatic sbmsg_t sb_encode(bit [5:0] opc, bit stack_id, bit [55:0] payload);
   sbmsg_t msg;
@@ -145,8 +161,8 @@ class tb_link_cfg;
   bit        retry;
   bit [1:0]  mux;
   bit [1:0]  stack_en;
-  bit [23:0] word_dp;
-  bit [23:0] word_up;
+  capword_t  word_dp;
+  capword_t  word_up;
 
   function string show();
     if (!valid) return "none";

@@ -2,8 +2,8 @@
 
 class tb_capref;
   // Local advertisement from register values and the training result
-  static function bit [23:0] local_word(bit [11:0] cap_en, bit dp, bit streaming, bit retry_ok);
-    bit [23:0] word;
+  static function capword_t local_word(bit [11:0] cap_en, bit dp, bit streaming, bit retry_ok);
+    capword_t word;
     word = '0;
     word[11:0] = cap_en;
     word[`LK_CAP_RETRY] = cap_en[`LK_CAP_RETRY] & retry_ok;
@@ -15,20 +15,25 @@ class tb_capref;
     end
     word[`LK_CAP_DP] = dp;
     word[`LK_CAP_STREAMING] = streaming;
+    word[`LK_CAP_MODULES] = 1'(MODULES - 1);
     return word;
   endfunction
 
   // Resolve two advertisements; the result does not depend on the order
-  static function tb_link_cfg resolve(bit [23:0] word_a, bit [23:0] word_b);
+  static function tb_link_cfg resolve(capword_t word_a, capword_t word_b);
     tb_link_cfg res;
-    bit [23:0] common;
+    capword_t common;
     bit both_stacks;
     res = new();
     res.valid = 1'b1;
     common = word_a & word_b;
     both_stacks = common[`LK_CAP_STACK0] & common[`LK_CAP_STACK1];
 
-    // Straps
+    // Straps and module counts
+    if (word_a[`LK_CAP_MODULES] != word_b[`LK_CAP_MODULES]) begin
+      res.fail = 1'b1;
+      return res;
+    end
     if (word_a[`LK_CAP_STREAMING] != word_b[`LK_CAP_STREAMING]) begin
       res.fail = 1'b1;
       return res;
@@ -94,7 +99,7 @@ class tb_capref;
   endfunction
 
   // RESULT register value seen by one side, partner word given
-  static function bit [31:0] result_reg(tb_link_cfg res, bit [23:0] partner_word);
+  static function bit [31:0] result_reg(tb_link_cfg res, capword_t partner_word);
     bit [31:0] value;
     value = '0;
     value[2:0] = res.fmt;

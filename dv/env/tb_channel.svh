@@ -26,10 +26,11 @@ class tb_hit;
   int        byte_pos;  // -1 picks a random byte
   int        bit_lo = 0;
   int        bit_hi = 7;
+  bit [1:0]  modules = 2'b01;  // module slots that get the error, at the same byte of each
 endclass
 
 class tb_beat_rec;
-  beat_t data;
+  wide_t data;
   int    due;
   bit    corrupted;
 endclass
@@ -49,7 +50,7 @@ class tb_channel;
   int                ready_pct = 80;
   int                err_ppm;
   tb_hit             hits[$];
-  beat_t             inject_beat[int];     // beat driven at an edge in place of the line
+  wide_t             inject_beat[int];     // beat driven at an edge in place of the line
 
   // State
   tb_beat_rec        line[$];
@@ -58,6 +59,7 @@ class tb_channel;
   int                taken;
   int                delivered;
   int                corrupted;
+  int                corrupted_slots[MODULES];
   int                lost;
   int                ready_cycles;
   int                held_cycles;
@@ -65,7 +67,7 @@ class tb_channel;
   bit                ready_now;
 
   // Beat taken at the coming edge, for the stream monitor
-  beat_t             obs_beat;
+  wide_t             obs_beat;
   int                obs_edge;
   bit                obs_valid;
 
@@ -78,9 +80,11 @@ class tb_channel;
     this.phy = phy;
   endfunction
 
-  function void add_hit(hit_kind_e kind, int value = 0, int byte_pos = -1, int bit_lo = 0, int bit_hi = 7);
+  function void add_hit(hit_kind_e kind, int value = 0, int byte_pos = -1, int bit_lo = 0, int bit_hi = 7,
+                        bit [1:0] modules = 2'b01);
     tb_hit hit;
     hit = new();
+    hit.modules = modules;
     hit.kind = kind;
     hit.value = value;
     hit.byte_pos = byte_pos;
@@ -136,7 +140,7 @@ class tb_channel;
     end
   endtask
 
-  function bit hit_matches(tb_hit hit, beat_t beat);
+  function bit hit_matches(tb_hit hit, wide_t beat);
     hdr_t hdr;
     hdr = beat[15:0];
     case (hit.kind)
@@ -175,20 +179,25 @@ class tb_channel;
         pos = (hits[i].byte_pos < 0) ? $urandom_range(255) : hits[i].byte_pos;
       if (pos >= 0) begin
         int bit_index;
-        bit_index = pos * 8 + $urandom_range(hits[i].bit_hi, hits[i].bit_lo);
-        rec.data[bit_index] ^= 1'b1;
-        rec.corrupted = 1'b1;
-        tb_log::info(name, $sformatf("corrupt beat %0d byte %0d bit %0d (%s %0d)", beats_since_active, pos,
-                                     bit_index % 8, hits[i].kind.name(), hits[i].value));
+        for (int m = 0; m < MODULES; m++) begin
+          if (!hits[i].modules[m]) continue;
+          bit_index = m * SLOT_BITS + pos * 8 + $urandom_range(hits[i].bit_hi, hits[i].bit_lo);
+          rec.data[bit_index] ^= 1'b1;
+          rec.corrupted = 1'b1;
+          corrupted_slots[m]++;
+          tb_log::info(name, $sformatf("corrupt beat %0d module %0d byte %0d bit %0d (%s %0d)", beats_since_active, m,
+                                       pos, bit_index % 8, hits[i].kind.name(), hits[i].value));
+        end
         hits.delete(i);
         break;
       end
     end
     if (!rec.corrupted && err_ppm > 0 && $urandom_range(999999) < err_ppm) begin
       int bit_index;
-      bit_index = $urandom_range(2047);
+      bit_index = $urandom_range(DATA_W - 1);
       rec.data[bit_index] ^= 1'b1;
       rec.corrupted = 1'b1;
+      corrupted_slots[bit_index / SLOT_BITS]++;
     end
     if (rec.corrupted) corrupted++;
     beats_since_active++;

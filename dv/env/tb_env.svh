@@ -152,6 +152,8 @@ class tb_env;
       for (int k = 0; k < 2; k++) begin
         sb[d][k].fmt = cfg.fmt;
         proto[d][k].fmt = cfg.fmt;
+        proto[d][k].partial = cfg.mux == `LK_MUX_STATIC ||
+                              (cfg.mux == `LK_MUX_DYNAMIC && sbmon.adv[1 - d][`LK_CAP_LIMIT0 + k]);
       end
     end
   endfunction
@@ -293,6 +295,7 @@ class tb_env;
         partner[s].par_enable = scfg[s].par_enable;
         partner[s].par_code = scfg[s].par_code;
         partner[s].replay_threshold = scfg[s].replay_threshold;
+        sbmon.expect_word[s][`LK_CAP_MODULES] = 1'(partner[s].modules - 1);
         if (partner[s].adv_override_en || partner[s].retimer) sbmon.expect_word_en[s] = 1'b0;
       end
     end
@@ -441,8 +444,8 @@ class tb_env;
                                         100.0 * mon[d].m_new_slots / mon[d].m_slots,
                                         mon[d].m_ready_cycles ? 100.0 * mon[d].m_beats / mon[d].m_ready_cycles : 0.0));
       if (mon[d].m_lanes > 0)
-        tb_log::note("measure", $sformatf("%s %s: %0.3f payload 68B flits per accepted beat (target >= 3.70)",
-                                          tag, mon[d].name, real'(mon[d].m_lanes) / mon[d].m_beats));
+        tb_log::note("measure", $sformatf("%s %s: %0.3f payload 68B flits per accepted beat (target >= %0.2f)",
+                                          tag, mon[d].name, real'(mon[d].m_lanes) / mon[d].m_beats, 3.70 * MODULES));
     end
   endfunction
 

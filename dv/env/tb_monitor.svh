@@ -29,6 +29,7 @@ class tb_monitor;
 
   // Stream parse
   bit [7:0]     ub[272];
+  bit [7:0]     ub1[272];        // module 1, in step with module 0
   int           ub_len;
   int           unit_len;
   int           half_edge;
@@ -47,6 +48,8 @@ class tb_monitor;
   longint       par_offset;
   bit [255:0]   par_acc;
   bit [2047:0]  par_rx;
+  bit [255:0]   par_acc1;
+  bit [2047:0]  par_rx1;
   longint       offset;
 
   // Slots
@@ -58,9 +61,9 @@ class tb_monitor;
   bit [7:0]     last_ack_num;
   bit           have_ack;
   int           sent_edge[int];
-  beat_t        store_data[256];
-  bit [7:0]     store_kinds[256];
-  bit [3:0]     store_stacks[256];
+  wide_t        store_data[256];
+  bit [15:0]    store_kinds[256];  // two bits per slot, slots in link order
+  bit [7:0]     store_stacks[256];
   bit           store_sep[256];
   bit           have_prev;
   bit [7:0]     prev_num;
@@ -210,6 +213,7 @@ class tb_monitor;
     offset = 0;
     par_pending = 1'b0;
     par_acc = '0;
+    par_acc1 = '0;
     after_block = 1'b0;
     group_count = 0;
     parity_on = par_on;
@@ -244,6 +248,14 @@ class tb_monitor;
       int   idx;
       hdr = {ub[1], ub[0]};
       idx = tag_index(ub_vec(0, 7), 2);
+      if (idx > queue_out[hdr.stack_id]) queue_out[hdr.stack_id] = idx;
+    end
+    if (MODULES > 1 && cfg.fmt inside {`LK_FMT_STD, `LK_FMT_LAT, `LK_FMT_LATSPARE} && ub_len >= 7 &&
+        ub1[0][1:0] == `LK_TYPE_PAYLOAD) begin
+      hdr_t hdr;
+      int   idx;
+      hdr = {ub1[1], ub1[0]};
+      idx = tag_index(ub1_vec(0, 7), 2);
       if (idx > queue_out[hdr.stack_id]) queue_out[hdr.stack_id] = idx;
     end
     active = 1'b0;
@@ -321,8 +333,8 @@ class tb_monitor;
   endfunction
 
   // Numbering of one payload unit; returns 1 for a new unit
-  function bit number_unit(bit explicit_num, bit [7:0] num_field, beat_t image, bit [7:0] kinds,
-                           bit [3:0] stacks, output bit [7:0] n);
+  function bit number_unit(bit explicit_num, bit [7:0] num_field, wide_t image, bit [15:0] kinds,
+                           bit [7:0] stacks, output bit [7:0] n);
     bit is_new;
     bit replay_start;
     if (explicit_num) n = num_field;
@@ -461,12 +473,25 @@ class tb_monitor;
   // entry gives the boundary. Otherwise a unit that holds a flit the port took after the entry is
   // new, because only units taken before it can have been numbered, and a flit known to have left
   // its lane queue before the entry was numbered then.
-  function int entry_member(bit [7:0] n, beat_t image, bit [7:0] kinds, bit [3:0] stacks);
+  function int entry_member(bit [7:0] n, wide_t image, bit [15:0] kinds, bit [7:0] stacks);
     int idx;
     if (entry_bound_valid) return (8'(n - entry_bound) < 128) ? 0 : 1;
     if (cfg.fmt == `LK_FMT_68B) begin
-      for (int f = 0; f < 4; f++)
+      for (int f = 0; f < LANES; f++)
         if (kinds[f*2+:2] == `LK_KIND_PAYLOAD && accept_edge(stacks[f], image[f*512+8+:32]) > entry_edge) return 0;
+      return -1;
+    end
+    if (MODULES > 1) begin
+      int first;
+      first = -1;
+      for (int m = MODULES - 1; m >= 0; m--)
+        if (kinds[m*2+:2] == `LK_KIND_PAYLOAD) first = m;
+      for (int m = 0; m < MODULES; m++)
+        if (kinds[m*2+:2] == `LK_KIND_PAYLOAD && accept_edge(stacks[m], tag_index(slot_of(image, m), 2)) > entry_edge)
+          return 0;
+      if (first < 0) return -1;
+      idx = tag_index(slot_of(image, first), 2);
+      if (entry_after_retrain && idx <= entry_out[stacks[first]]) return 1;
       return -1;
     end
     idx = tag_index(image, 2);
@@ -590,6 +615,17 @@ class tb_monitor;
     vec = '0;
     for (int i = 0; i < len; i++) vec[i*8+:8] = ub[from+i];
     return vec;
+  endfunction
+
+  function beat_t ub1_vec(int from, int len);
+    beat_t vec;
+    vec = '0;
+    for (int i = 0; i < len; i++) vec[i*8+:8] = ub1[from+i];
+    return vec;
+  endfunction
+
+  function beat_t module_vec(int m, int from, int len);
+    return (m == 0) ? ub_vec(from, len) : ub1_vec(from, len);
   endfunction
 
   // One 256-byte flit
@@ -726,6 +762,170 @@ class tb_monitor;
     if (is_new && measure) m_new_slots += npay;
   endfunction
 
+  // Units of two modules: module 0's slot, then module 1's
+  function bit slot_crc_ok(beat_t flit);
+    if (cfg.fmt == `LK_FMT_STD) return tb_crc32(flit, 0, 252) == crc32_field(flit, 252);
+    return (tb_crc32(flit, 0, 124) == crc32_field(flit, 124)) && (tb_crc32(flit, 128, 124) == crc32_field(flit, 252));
+  endfunction
+
+  // Mark a NOP slot, as the one-module stream does for a NOP flit or group
+  function void nop_seen();
+    if (nops_since_payload == 0) fill_nop = (unit_phase != 0);
+    nop_since_payload = 1'b1;
+    nops_since_payload++;
+  endfunction
+
+  // One unit of two 256-byte flits
+  function void unit_pair_256();
+    beat_t     flit[2];
+    hdr_t      hdr[2];
+    beat_t     body[2];
+    wide_t     image;
+    bit [15:0] kinds;
+    bit [7:0]  stacks;
+    int        npay;
+    bit [7:0]  n;
+    bit        is_new;
+    image = '0;
+    kinds = '0;
+    stacks = '0;
+    npay = 0;
+    for (int m = 0; m < 2; m++) begin
+      flit[m] = module_vec(m, 0, 256);
+      hdr[m] = flit[m][15:0];
+      if (!slot_crc_ok(flit[m])) begin
+        crc_bad++;
+        tb_log::error(name, $sformatf("CRC wrong on module %0d flit with header %h", m, hdr[m]));
+        return;
+      end
+      if (cfg.fmt == `LK_FMT_LAT && flit[m][250*8+:16] != 0)
+        tb_log::error(name, $sformatf("module %0d: reserved bytes 250-251 not zero", m));
+      check_header(hdr[m], $sformatf("module %0d flit", m));
+      body[m] = flit[m] & owned_mask(cfg.fmt);
+      if (hdr[m].typ == `LK_TYPE_PAYLOAD) begin
+        kinds[m*2+:2] = `LK_KIND_PAYLOAD;
+        stacks[m] = hdr[m].stack_id;
+        image[m*SLOT_BITS+:SLOT_BITS] = body[m];
+        npay++;
+      end else begin
+        beat_t nop_body;
+        nop_body = body[m];
+        if (sender_retimer) nop_body[31:16] = '0;
+        if (nop_body != 0) tb_log::error(name, $sformatf("module %0d: NOP body not zero", m));
+      end
+    end
+
+    // Module 0 carries the number of a numbered unit and module 1 the ack; a NOP unit acks in both
+    if (npay != 0 && hdr[0].numkind != `LK_NUMKIND_SEQ)
+      tb_log::error(name, "numbered unit without its explicit number on module 0");
+    if (hdr[1].numkind != `LK_NUMKIND_ACK) tb_log::error(name, "module 1 flit without an ack");
+    if (npay == 0 && hdr[0].numkind != `LK_NUMKIND_ACK) tb_log::error(name, "NOP unit without an ack on module 0");
+    if (rev != null)
+      for (int m = 0; m < 2; m++)
+        if (hdr[m].numkind == `LK_NUMKIND_ACK) rev.ack_in(hdr[m].num, hdr[m].nak, tb_log::cyc);
+    if (npay == 0) begin
+      if (trace) tb_log::note(name, $sformatf("NOP unit ack %0d nak %0d", hdr[1].num, hdr[1].nak));
+      nop_seen();
+      slot(-1);
+      slot(-1);
+      return;
+    end
+    expect_ack_kind = 1'b0;
+    is_new = number_unit(1'b1, hdr[0].num, image, kinds, stacks, n);
+    for (int m = 0; m < 2; m++) begin
+      if (hdr[m].typ != `LK_TYPE_PAYLOAD) begin
+        slot(-1);
+        continue;
+      end
+      slot(hdr[m].stack_id);
+      if (is_new && measure) m_new_slots++;
+      if (unit_phase != 0) split_flits++;
+      note_wire(hdr[m].stack_id, body[m], 2, is_new, half_edge, tb_log::cyc, tb_log::cyc, 0);
+    end
+    expect_ack_kind = 1'b0;
+  endfunction
+
+  // One unit of two 68B groups
+  function void unit_pair_68b();
+    hdr_t      hdr[8];
+    bit [15:0] kinds;
+    bit [7:0]  stacks;
+    bit        ok;
+    wide_t     lanes;
+    int        npay;
+    bit [7:0]  n;
+    bit        is_new;
+    ok = 1'b1;
+    kinds = '0;
+    stacks = '0;
+    lanes = '0;
+    npay = 0;
+    for (int f = 0; f < 8; f++) begin
+      beat_t fl;
+      fl = module_vec(f / 4, (f % 4) * 68, 68);
+      hdr[f] = fl[15:0];
+      if (tb_crc16(fl, 0, 66) != crc16_field(fl, 66)) ok = 1'b0;
+      lanes[f*512+:512] = fl[16+:512];
+    end
+    if (!ok) begin
+      crc_bad++;
+      tb_log::error(name, "CRC-16 wrong in a 68B unit");
+      return;
+    end
+    for (int f = 0; f < 8; f++) begin
+      check_header(hdr[f], $sformatf("module %0d 68B flit %0d", f / 4, f % 4));
+      if (hdr[f].numkind != ((f % 2 == 0) ? `LK_NUMKIND_SEQ : `LK_NUMKIND_ACK))
+        tb_log::error(name, $sformatf("module %0d 68B flit %0d has the wrong number kind", f / 4, f % 4));
+      if (hdr[f].typ == `LK_TYPE_PAYLOAD) begin
+        kinds[f*2+:2] = `LK_KIND_PAYLOAD;
+        stacks[f] = hdr[f].stack_id;
+        npay++;
+      end else begin
+        bit [511:0] body;
+        body = lanes[f*512+:512];
+        if (sender_retimer) body[15:0] = '0;
+        if (body != 0) tb_log::error(name, $sformatf("module %0d 68B NOP flit %0d payload not zero", f / 4, f % 4));
+      end
+    end
+    if (hdr[0].num != hdr[2].num || hdr[4].num != hdr[6].num || hdr[0].num != hdr[4].num)
+      tb_log::error(name, $sformatf("68B unit numbers differ: %0d %0d %0d %0d", hdr[0].num, hdr[2].num, hdr[4].num,
+                                    hdr[6].num));
+    if (rev != null)
+      for (int f = 1; f < 8; f += 2) rev.ack_in(hdr[f].num, hdr[f].nak, tb_log::cyc);
+    if (parity_on && unit_left < `LK_68B_GROUP_BYTES) near_block_groups++;
+    if (npay == 0) begin
+      if (entry_phase && !entry_bound_valid) begin
+        entry_bound_valid = 1'b1;
+        entry_bound = hdr[0].num;
+      end
+      if (hdr[0].num != 8'(newest + 1) && !(entry_phase && 8'(hdr[0].num - newest - 1) < 64))
+        tb_log::error(name, $sformatf("NOP unit numbered %0d, next unassigned is %0d", hdr[0].num, 8'(newest + 1)));
+      for (int f = 0; f < 8; f++) slot(-1);
+      if (in_replay) note_trail_nop();
+      nop_seen();
+      return;
+    end
+    expect_ack_kind = 1'b0;
+    is_new = number_unit(1'b1, hdr[0].num, lanes, kinds, stacks, n);
+    if (is_new && parity_on && unit_left < `LK_68B_GROUP_BYTES)
+      tb_log::error(name, $sformatf("new payload unit %0d placed %0d data bytes before a parity block (data byte %0d)",
+                                    n, unit_left, data_count - `LK_68B_GROUP_BYTES));
+    for (int f = 0; f < 8; f++) begin
+      if (hdr[f].typ == `LK_TYPE_PAYLOAD) begin
+        beat_t img;
+        slot(hdr[f].stack_id);
+        payload_lanes++;
+        if (measure) m_lanes++;
+        if (is_new) new_lanes++;
+        if (is_new && measure) m_new_lanes++;
+        img = '0;
+        img[511:0] = lanes[f*512+:512];
+        note_wire(hdr[f].stack_id, img, 0, is_new, -1, flit_edge[f % 4], tb_log::cyc, f % 4);
+      end else slot(-1);
+    end
+    if (is_new && measure) m_new_slots += npay;
+  endfunction
+
   // Check a parity block against the accumulation. A block in the wrong place shows up here first,
   // so the report gives the stream position of the block.
   function void parity_block();
@@ -738,6 +938,14 @@ class tb_monitor;
         break;
       end
     end
+    for (int k = 0; k < par_block_len && MODULES > 1; k++) begin
+      if (par_rx1[k*8+:8] != {7'b0, par_acc1[k]}) begin
+        tb_log::error(name, $sformatf("module 1 parity block %0d at stream byte %0d (phase %0d): byte %0d is %h, expected %0d",
+                                      parity_blocks, par_offset, par_offset % 256, k, par_rx1[k*8+:8], par_acc1[k]));
+        break;
+      end
+    end
+    par_acc1 = '0;
     if (trace) tb_log::note(name, $sformatf("parity block %0d at stream byte %0d", parity_blocks, par_offset));
     par_acc = '0;
   endfunction
@@ -827,7 +1035,7 @@ class tb_monitor;
   endfunction
 
   // Raw beat taken at this edge
-  function void on_beat(beat_t beat);
+  function void on_beat(wide_t beat);
     beats++;
     if (measure) m_beats++;
     if (!active) begin
@@ -839,16 +1047,20 @@ class tb_monitor;
       return;
     end
     if (cfg.fmt == `LK_FMT_RAW) begin
-      slot(cfg.stack_en[0] ? 0 : 1);
-      if (measure) m_new_slots++;
+      for (int m = 0; m < MODULES; m++) begin
+        slot(cfg.stack_en[0] ? 0 : 1);
+        if (measure) m_new_slots++;
+        note_wire(cfg.stack_en[0] ? 0 : 1, slot_of(beat, m), 0, 1'b1, -1, tb_log::cyc, tb_log::cyc, 0);
+      end
       new_units++;
-      note_wire(cfg.stack_en[0] ? 0 : 1, beat, 0, 1'b1, -1, tb_log::cyc, tb_log::cyc, 0);
       return;
     end
     unit_len = (cfg.fmt == `LK_FMT_68B) ? 272 : 256;
     for (int i = 0; i < 256; i++) begin
       bit [7:0] b;
+      bit [7:0] b1;
       b = beat[i*8+:8];
+      b1 = (MODULES > 1) ? beat[(SLOT_BITS*(MODULES-1))+i*8+:8] : 8'h00;
       offset++;
       if (par_pending) begin
         if (par_got == 0) begin
@@ -858,6 +1070,7 @@ class tb_monitor;
         end
         after_block = 1'b1;
         par_rx[par_got*8+:8] = b;
+        par_rx1[par_got*8+:8] = b1;
         par_got++;
         if (par_got == par_block_len) begin
           par_pending = 1'b0;
@@ -879,19 +1092,27 @@ class tb_monitor;
         first_late_ok[ub_len / 68] = after_block && (offset - 1) % 256 == 0;
       end
       after_block = 1'b0;
-      if (parity_on) par_acc[data_count % par_block_len] ^= ^b;
+      if (parity_on) begin
+        par_acc[data_count % par_block_len] ^= ^b;
+        par_acc1[data_count % par_block_len] ^= ^b1;
+      end
       data_count++;
       if (parity_on && (data_count % block_data) == 0) begin
         par_pending = 1'b1;
         par_got = 0;
         par_rx = '0;
+        par_rx1 = '0;
       end
       ub[ub_len] = b;
+      ub1[ub_len] = b1;
       ub_len++;
       if (ub_len == 128) half_edge = tb_log::cyc;
       if (unit_len == 272 && ub_len % 68 == 0) flit_edge[ub_len / 68 - 1] = tb_log::cyc;
       if (ub_len == unit_len) begin
-        if (unit_len == 272) unit_68b();
+        if (MODULES > 1) begin
+          if (unit_len == 272) unit_pair_68b();
+          else unit_pair_256();
+        end else if (unit_len == 272) unit_68b();
         else unit_256();
         ub_len = 0;
       end
@@ -995,6 +1216,7 @@ class tb_monitor;
     end
     if (ub_len < 2) return;
     hdr = {ub[1], ub[0]};
+    if (MODULES > 1 && ub1[0][1:0] == `LK_TYPE_PAYLOAD) hdr = {ub1[1], ub1[0]};
     if (hdr.typ == `LK_TYPE_PAYLOAD) begin
       idle_partial++;
       tb_log::error(name, $sformatf("raw cycle left empty with a payload unit %0d bytes sent", ub_len));

@@ -21,10 +21,11 @@ class tb_partner;
   bit                dp;
   bit                streaming;
   bit                link_en = 1'b1;
+  int                modules = MODULES;  // module count that the partner advertises
   bit                adv_override_en;
-  bit [23:0]         adv_override;
+  capword_t         adv_override;
   bit                fin_override_en;
-  bit [23:0]         fin_override;
+  capword_t         fin_override;
   bit                retimer;
   bit [8:0]          credits;
   int                drain_period = 1;
@@ -75,8 +76,8 @@ class tb_partner;
   // Capability exchange
   cap_state_e        cap_state;
   cap_state_e        cap_after_stall;
-  bit [23:0]         local_word;
-  bit [23:0]         partner_word;
+  capword_t         local_word;
+  capword_t         partner_word;
   tb_link_cfg        res;
   int                cap_ticks;
   int                stall_ticks;
@@ -296,6 +297,9 @@ class tb_partner;
   endfunction
 
   function void apply(tb_link_cfg r);
+    // The partner's flit and credit streams are those of one module
+    if (MODULES > 1)
+      tb_log::error(name, "the scripted partner carries traffic of one module only, so a two-module link cannot use it");
     res = r;
     cfg_valid = 1;
     cap_state = CAP_DONE;
@@ -303,13 +307,14 @@ class tb_partner;
   endfunction
 
   function void send_adv();
-    q_cap.push_back(sb_encode(`LK_OPC_ADV_CAP, 0, {32'b0, local_word}));
+    q_cap.push_back(sb_encode(`LK_OPC_ADV_CAP, 0, {31'b0, local_word}));
   endfunction
 
   // Capability exchange start on Active entry from reset
   function void cap_start();
     local_word = adv_override_en ? adv_override :
                  tb_capref::local_word(cap_en, dp, streaming, in.raw_train_retry_ok);
+    if (!adv_override_en) local_word[`LK_CAP_MODULES] = 1'(modules - 1);
     if (retimer) begin
       local_word[`LK_CAP_RETIMER] = 1'b1;
       local_word[`LK_CAP_CREDITS] = credits;
@@ -329,7 +334,7 @@ class tb_partner;
     end else cap_state = CAP_WAIT_ADV;
   endfunction
 
-  function void cap_rx(bit [5:0] opc, bit [23:0] word);
+  function void cap_rx(bit [5:0] opc, capword_t word);
     tb_link_cfg r;
     if (opc == `LK_OPC_ADV_STALL || opc == `LK_OPC_FIN_STALL) begin
       cap_ticks = 0;
@@ -346,7 +351,7 @@ class tb_partner;
           if (r.fail) fail("resolution");
           else begin
             q_cap.push_back(sb_encode(`LK_OPC_FIN_CAP, 0,
-                                      {32'b0, fin_override_en ? fin_override : {1'b0, fin_dp_bit, 12'b0, tb_capref::fin_fields(r)}}));
+                                      {31'b0, fin_override_en ? fin_override : {local_word[`LK_CAP_MODULES], 1'b0, fin_dp_bit, 12'b0, tb_capref::fin_fields(r)}}));
             pending_res = r;
             apply_on_fin = 1;
           end
@@ -363,7 +368,8 @@ class tb_partner;
       CAP_WAIT_FIN: if (opc == `LK_OPC_FIN_CAP) begin
         r = tb_capref::resolve(local_word, partner_word);
         if (r.fail) fail("resolution");
-        else if (word[9:0] != tb_capref::fin_fields(r)) fail("finalize differs");
+        else if (word[9:0] != tb_capref::fin_fields(r) || word[`LK_CAP_MODULES] != local_word[`LK_CAP_MODULES])
+          fail("finalize differs");
         else apply(r);
       end
       default: ;
@@ -404,7 +410,7 @@ class tb_partner;
       return;
     end
     case (opc)
-      `LK_OPC_ADV_CAP, `LK_OPC_FIN_CAP, `LK_OPC_ADV_STALL, `LK_OPC_FIN_STALL: cap_rx(opc, msg[30:7]);
+      `LK_OPC_ADV_CAP, `LK_OPC_FIN_CAP, `LK_OPC_ADV_STALL, `LK_OPC_FIN_STALL: cap_rx(opc, msg[31:7]);
       `LK_OPC_LM_REQ: if (!ignore_lm && state == `LK_ST_ACTIVE) rx_req[stack_id] = 1;
       `LK_OPC_LM_RSP: if (state == `LK_ST_ACTIVE) tx_open[stack_id] = 1;
       `LK_OPC_PAR_REQ: begin

@@ -53,6 +53,7 @@ class tb_scoreboard;
   bit     lenient;
   int     loss_edge_limit;  // items accepted at or after this edge must not be lost
   int     half_open;       // first half delivered, second pending
+  tb_item open_item[MODULES];  // open flit of each module slot, with more than one module
   int     first_halves;    // first halves delivered ahead of their second half
   int     arrival[int];    // tag -> edge of the raw beat with the last byte at the receiver
   int     arrival_half[int];
@@ -132,8 +133,133 @@ class tb_scoreboard;
     arrival.delete(item.idx);
   endfunction
 
-  // One flit port beat of this stack
-  function void deliver(beat_t data, bit [3:0] lanes);
+  // One flit port beat of this stack, module slot by module slot
+  function void deliver(wide_t data, lanes_t lanes);
+    if (MODULES > 1 && lanes == 0) tb_log::error(name, "beat delivered with no lane valid");
+    if (fmt == `LK_FMT_68B) begin
+      deliver_lanes(data, lanes);
+      return;
+    end
+    if (MODULES > 1 && (fmt == `LK_FMT_LAT || fmt == `LK_FMT_LATSPARE)) begin
+      for (int m = 0; m < MODULES; m++) deliver_halves(slot_of(data, m), lanes[m*SLOT_LANES+:SLOT_LANES], m);
+      return;
+    end
+    for (int m = 0; m < MODULES; m++) begin
+      bit [3:0] slot_lanes;
+      slot_lanes = lanes[m*SLOT_LANES+:SLOT_LANES];
+      if (MODULES > 1 && slot_lanes == 4'b0000) continue;
+      deliver_slot(slot_of(data, m), slot_lanes);
+    end
+  endfunction
+
+  // 68B lanes in lane order; lane 4m+f is flit f of module m's group
+  function void deliver_lanes(wide_t data, lanes_t lanes);
+    tb_item item;
+    for (int l = 0; l < LANES; l++) begin
+      if (lanes[l]) begin
+        beat_t lane_img;
+        lane_img = '0;
+        lane_img[511:0] = data[l*512+:512];
+        item = match(lane_img, {1536'b0, {512{1'b1}}}, $sformatf("lane %0d", l));
+        if (item != null) begin
+          note_latency(item, 0);
+          void'(exp_q.pop_front());
+          delivered++;
+        end
+      end
+    end
+  endfunction
+
+  // Latency-optimized halves of one module slot when there are several. Each slot keeps its own
+  // open flit, and a first half takes the oldest item that no slot holds open.
+  function void deliver_halves(beat_t data, bit [3:0] lanes, int m);
+    beat_t mask;
+    int    n_open;
+    mask = owned_mask(fmt);
+    if (lanes == 4'b0000) return;
+    n_open = 0;
+    for (int j = 0; j < MODULES; j++) if (open_item[j] != null) n_open++;
+    if (lanes[3:2] == 2'b11) begin
+      if (open_item[m] == null && lanes[1:0] == 2'b11) begin
+        // Whole flit
+        tb_item item;
+        item = match_at(n_open, data, mask, $sformatf("flit in module slot %0d", m));
+        if (item != null) begin
+          note_latency(item, 1);
+          note_latency(item, 0);
+          retire(item, m);
+        end
+        return;
+      end
+      if (open_item[m] == null) begin
+        tb_log::error(name, $sformatf("module slot %0d: lanes %b with no first half open", m, lanes));
+        return;
+      end
+      if (((open_item[m].data ^ data) & mask & half_mask(1)) != 0)
+        tb_log::error(name, $sformatf("module slot %0d: second half %s delivered, open flit is #%0d", m, tag_of(data),
+                                      open_item[m].idx));
+      else begin
+        note_latency(open_item[m], 0);
+        retire(open_item[m], m);
+      end
+      open_item[m] = null;
+      half_open = 0;
+      for (int j = 0; j < MODULES; j++) if (open_item[j] != null) half_open = 1;
+      n_open = 0;
+      for (int j = 0; j < MODULES; j++) if (open_item[j] != null) n_open++;
+      if (lanes[1:0] == 2'b00) return;
+      if (lanes[1:0] != 2'b11) begin
+        tb_log::error(name, $sformatf("module slot %0d: bad lane valid %b", m, lanes));
+        return;
+      end
+    end else if (lanes != 4'b0011) begin
+      tb_log::error(name, $sformatf("module slot %0d: lane valid %b", m, lanes));
+      return;
+    end else if (open_item[m] != null) begin
+      tb_log::error(name, $sformatf("module slot %0d: first half while #%0d is open", m, open_item[m].idx));
+      return;
+    end
+
+    // First half
+    begin
+      tb_item item;
+      item = match_at(n_open, data, mask & half_mask(0), $sformatf("first half in module slot %0d", m));
+      if (item != null) begin
+        note_latency(item, 1);
+        open_item[m] = item;
+        half_open = 1;
+        first_halves++;
+      end
+    end
+  endfunction
+
+  // Expected item at a position behind the open flits, checked without loss
+  function tb_item match_at(int pos, beat_t image, beat_t mask, string what);
+    if (pos >= exp_q.size()) begin
+      tb_log::error(name, $sformatf("%s %s delivered with nothing outstanding", what, tag_of(image)));
+      return null;
+    end
+    if (((exp_q[pos].data ^ image) & mask) == 0) return exp_q[pos];
+    tb_log::error(name, $sformatf("%s %s delivered, expected #%0d (%0d outstanding)", what, tag_of(image),
+                                  exp_q[pos].idx, exp_q.size()));
+    return null;
+  endfunction
+
+  // Complete an item, which must be the oldest outstanding one
+  function void retire(tb_item item, int m);
+    if (exp_q.size() == 0 || exp_q[0] != item)
+      tb_log::error(name, $sformatf("module slot %0d: #%0d completed ahead of #%0d", m, item.idx,
+                                    (exp_q.size() != 0) ? exp_q[0].idx : -1));
+    foreach (exp_q[i])
+      if (exp_q[i] == item) begin
+        exp_q.delete(i);
+        break;
+      end
+    delivered++;
+  endfunction
+
+  // One module slot in a 256B format, or the whole beat of a one-module build
+  function void deliver_slot(beat_t data, bit [3:0] lanes);
     tb_item item;
     beat_t  mask;
     mask = owned_mask(fmt);
@@ -214,6 +340,7 @@ class tb_scoreboard;
     lost_allowed += exp_q.size();
     exp_q.delete();
     half_open = 0;
+    foreach (open_item[m]) open_item[m] = null;
   endfunction
 endclass
 
@@ -235,7 +362,9 @@ class tb_proto;
   int                since_taken = 1000000;
   int                to_send;
   int                ack_delay = 3;
-  int                lanes_68b;  // 0 random, else 1..4 lanes per beat
+  int                lanes_68b;  // 0 random, else 1 to LANES lanes per beat
+  int                flits_256;  // 256B flits per beat with more than one module: 0 random, else 1 or 2
+  bit                partial;    // the stack can use only part of a unit (static mode or a 50% partner limit)
   bit [2:0]          fmt = `LK_FMT_STD;
   bit                tx_lat_measure;
 
@@ -243,8 +372,8 @@ class tb_proto;
   int                next_idx;
   int                sent;
   bit                cur_valid;
-  beat_t             cur_data;
-  bit [3:0]          cur_lanes;
+  wide_t             cur_data;
+  lanes_t            cur_lanes;
   tb_item            cur_items[$];
   int                ack_count;
   int                not_active_ready;
@@ -271,15 +400,24 @@ class tb_proto;
     image[(offset+5)*8+:8] = 8'h5A;
   endfunction
 
-  // Build the next beat: one flit, or up to four 68B lanes packed from lane 0
+  // Most 68B lanes per beat. A stack that can use only part of a unit offers at most two
+  // flits per module group, because more would leave one unit late.
+  function int max_lanes();
+    return partial ? 2 * MODULES : LANES;
+  endfunction
+
+  // Build the next beat: one flit image per module slot, packed from slot 0, or up to LANES 68B
+  // lanes packed from lane 0. A stack that can use only part of a unit offers one flit.
   function void build_beat();
     int nlanes;
+    int nflits;
     cur_items.delete();
     cur_data = '0;
     if (fmt == `LK_FMT_68B) begin
-      nlanes = (lanes_68b == 0) ? $urandom_range(1, 4) : lanes_68b;
+      nlanes = (lanes_68b == 0) ? $urandom_range(1, LANES) : lanes_68b;
+      if (nlanes > max_lanes()) nlanes = max_lanes();
       if (nlanes > to_send - sent) nlanes = to_send - sent;
-      cur_lanes = (4'b1 << nlanes) - 4'b1;
+      cur_lanes = lanes_t'((lanes_t'(1) << nlanes) - 1);
       for (int l = 0; l < nlanes; l++) begin
         tb_item item;
         beat_t img;
@@ -294,7 +432,17 @@ class tb_proto;
       end
       return;
     end
-    begin
+    // Raw format fills every module slot; each slot is one item
+    nflits = 1;
+    if (fmt == `LK_FMT_RAW) nflits = MODULES;
+    else if (MODULES > 1) begin
+      nflits = (flits_256 == 0) ? $urandom_range(1, MODULES) : flits_256;
+      if (partial) nflits = 1;
+      if (nflits > to_send - sent) nflits = to_send - sent;
+      if (nflits < 1) nflits = 1;
+    end
+    cur_lanes = '0;
+    for (int m = 0; m < nflits; m++) begin
       tb_item item;
       beat_t img;
       item = new();
@@ -302,8 +450,8 @@ class tb_proto;
       img = random_beat() & owned_mask(fmt);
       put_tag(img, tag_offset(fmt), item.idx);
       item.data = img;
-      cur_data = img;
-      cur_lanes = 4'b1111;
+      cur_data[m*SLOT_BITS+:SLOT_BITS] = img;
+      cur_lanes[m*SLOT_LANES+:SLOT_LANES] = 4'b1111;
       cur_items.push_back(item);
     end
   endfunction
@@ -325,7 +473,7 @@ class tb_proto;
     end
     vif.s_flit_valid[stack_id] = cur_valid;
     vif.s_flit_data[stack_id] = cur_valid ? cur_data : '0;
-    vif.s_flit_lane_valid[stack_id] = cur_valid ? cur_lanes : 4'b0000;
+    vif.s_flit_lane_valid[stack_id] = cur_valid ? cur_lanes : '0;
   endtask
 
   task automatic sample();

@@ -152,13 +152,13 @@ endclass
 
 // Message decoder for both directions, with the capability prediction
 class tb_sbmon;
-  bit [23:0]  adv[2];
+  capword_t  adv[2];
   bit [1:0]   adv_seen;
   int         adv_edge[2];
-  bit [23:0]  fin;
+  capword_t  fin;
   bit         fin_seen;
   int         fin_side;
-  bit [23:0]  expect_word[2];
+  capword_t  expect_word[2];
   bit [1:0]   expect_word_en;
   tb_link_cfg pred;
   int         stalls[2];
@@ -235,12 +235,12 @@ class tb_sbmon;
     end
     case (opc)
       `LK_OPC_ADV_CAP: begin
-        if (payload[55:24] != 0) tb_log::error(who, "ADV_CAP unused payload bits not zero");
-        adv[side] = payload[23:0];
+        if (payload[55:25] != 0) tb_log::error(who, "ADV_CAP unused payload bits not zero");
+        adv[side] = payload[24:0];
         adv_seen[side] = 1'b1;
         adv_edge[side] = tb_log::cyc;
-        if (expect_word_en[side] && payload[23:0] != expect_word[side])
-          tb_log::error(who, $sformatf("advertised %h, model expects %h", payload[23:0], expect_word[side]));
+        if (expect_word_en[side] && payload[24:0] != expect_word[side])
+          tb_log::error(who, $sformatf("advertised %h, model expects %h", payload[24:0], expect_word[side]));
         // The UP answers only after the DP advertisement reached it
         if (!payload[`LK_CAP_STREAMING] && !payload[`LK_CAP_DP]) begin
           if (!adv_seen[1-side] || adv_edge[1-side] + sb_delay > tb_log::cyc)
@@ -252,8 +252,8 @@ class tb_sbmon;
         end
       end
       `LK_OPC_FIN_CAP: begin
-        if (payload[55:24] != 0) tb_log::error(who, "FIN_CAP unused payload bits not zero");
-        fin = payload[23:0];
+        if (payload[55:25] != 0) tb_log::error(who, "FIN_CAP unused payload bits not zero");
+        fin = payload[24:0];
         fin_seen = 1'b1;
         fin_side = side;
         if (!(&adv_seen)) tb_log::error(who, "FIN_CAP before both advertisements");
@@ -262,6 +262,9 @@ class tb_sbmon;
         else if (pred.fail) tb_log::error(who, "FIN_CAP sent for an exchange that must fail");
         else if (fin[9:0] != tb_capref::fin_fields(pred))
           tb_log::error(who, $sformatf("FIN_CAP fields %h, model predicts %h", fin[9:0], tb_capref::fin_fields(pred)));
+        else if (fin[`LK_CAP_MODULES] != adv[side][`LK_CAP_MODULES])
+          tb_log::error(who, $sformatf("FIN_CAP module bit %0d, the common value is %0d", fin[`LK_CAP_MODULES],
+                                       adv[side][`LK_CAP_MODULES]));
       end
       `LK_OPC_CAP_RESTART: begin
         if (payload != 0) tb_log::error(who, "CAP_RESTART payload not zero");

@@ -282,11 +282,13 @@ function automatic tb_test make_test(tb_env env, string name);
       return f;
     end
     default: begin
+      // Makers of the other test files, one line each
       tb_test q;
       q = make_parity_test(env, name);
       if (q == null) q = make_link_test(env, name);
       if (q == null) q = make_rx_test(env, name);
       if (q == null) q = make_replay_test(env, name);
+      if (q == null) q = make_aggregate_test(env, name);
       return q;
     end
   endcase

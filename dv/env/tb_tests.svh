@@ -1216,9 +1216,10 @@ function automatic test_traffic later_traffic(tb_env env, string name);
       t.drain_limit = 100000;
       if (name == "perf_std_dynamic") t.slot_target = 98.0;
       else begin
-        env.chan[0].err_ppm = 1000;
-        env.chan[1].err_ppm = 1000;
-        t.goodput_target = 90.0;
+        // One flit in 1,000, so a beat of two modules is hit twice as often
+        env.chan[0].err_ppm = 1000 * MODULES;
+        env.chan[1].err_ppm = 1000 * MODULES;
+        t.goodput_target = (MODULES == 1) ? 90.0 : 85.0;
       end
     end
     "window_stalled_acks_two_stack": begin
@@ -1278,9 +1279,9 @@ function automatic test_traffic later_traffic(tb_env env, string name);
       env.chan[1].ready_mode = READY_15_OF_16;
       t.count = 20000;
       t.load = 100;
-      t.lanes_68b = 4;
+      t.lanes_68b = 4 * MODULES;
       t.perf_window = 5000;
-      t.lanes_target = 3.70;
+      t.lanes_target = 3.70 * MODULES;
     end
     "one_way_68b": begin
       set_caps(env, 12'h130);

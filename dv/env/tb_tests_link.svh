@@ -1394,7 +1394,7 @@ class test_cap_fast_reset extends tb_test;
   bit [11:0]  cap_new = 12'h122;
   bit         armed;
   bit         kept_seen;
-  bit [23:0]  kept_word;
+  capword_t  kept_word;
   int         linkerror_req_cycles[2];
   int         linkerror_cycles;
   bit         b_returned;
@@ -1441,7 +1441,7 @@ class test_cap_fast_reset extends tb_test;
   endtask
 
   virtual task body();
-    bit [23:0] word_a;
+    capword_t word_a;
     tb_link_cfg res_old;
     tb_link_cfg res_new;
     int reset_tick;

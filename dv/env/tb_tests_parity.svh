@@ -292,7 +292,7 @@ class test_parity_latency extends test_parity;
       if (env.proto[d][0].cur_valid || env.proto[d][0].sent < env.proto[d][0].to_send) continue;
       if (gap == 0) gap = $urandom_range(50, 20);
       gap--;
-      if (gap == 0) env.start_traffic(d, 0, 1, 100);
+      if (gap == 0) env.start_traffic(d, 0, MODULES, 100);
     end
     env.cycles(60);
     env.set_measure(1'b0);
