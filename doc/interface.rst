@@ -963,16 +963,24 @@ Numbers, acks and headers
    number in flits 0 and 2 and the ack or NAK in flits 1 and 3, as in the one-module build, and
    both groups carry the same number.
 
-   The ack of a unit is read from the first of these headers that passes its CRC and has
-   numkind 1: in the 256B formats module 1's flit, then module 0's; in 68B format flit 3 of
-   module 1, flit 3 of module 0, flit 1 of module 1, flit 1 of module 0. The CRCs of the other
-   slots do not matter for the ack. A header counts as sent once the last byte of its unit has
-   entered the raw transmit buffer.
+   Every numbered unit carries its number explicitly, so there are no implicit numbers at
+   ``MODULES`` = 2, and the rules for the first unit after ACTIVE entry, after a replay start and
+   after a skip hold by themselves. The rule that a NOP always carries the ack or NAK applies
+   only to a unit of NOPs.
+
+   Every ack-carrying header of a unit carries the same ack or NAK, sampled once for the unit.
+   The ack of a unit is read from the first of these headers that passes its CRC (its first-half
+   CRC in the latency-optimized formats) and has numkind 1: in the 256B formats module 1's flit,
+   then module 0's; in 68B format flit 3 of module 1, flit 3 of module 0, flit 1 of module 1,
+   flit 1 of module 0. The CRCs of the other slots do not matter for the ack. A header counts as
+   sent once the last byte of its unit has entered the raw transmit buffer.
 
 Receiving units
    A received unit is accepted only when every CRC of both slots passes and no flit has a
-   reserved type. Any failure fails the whole unit and starts an error episode, as a CRC failure
-   does in the one-module build. The unit's number is module 0's number (flit 0 of module 0's
+   reserved type. Any failure, on either module and in either half, fails the whole unit, a unit
+   of NOPs and a duplicate included: its number is not used, it starts an error episode and it is
+   logged, as a CRC failure is in the one-module build. A repeated NAK is ignored while a replay
+   has yet to send the unit after the NAKed point. The unit's number is module 0's number (flit 0 of module 0's
    group in 68B format), and d is computed from it as under `Retry`_. A unit whose slots are
    both NOPs is dropped after its ack is read. In the 256B formats a numbered unit whose module
    0 header has numkind 1 is treated as a CRC failure.
@@ -984,7 +992,9 @@ Receiving units
 
 Latency-optimized halves
    The two first halves of a unit are released together, when both first-half CRCs pass and the
-   unit carries the expected number. One first-half marker covers the unit, and it suppresses
+   unit carries the expected number. A pair of first halves ends an episode, or is dropped
+   because the marker holds its number, only when both first-half CRCs pass. A pair with either
+   first half failing starts an episode and is dropped, even when the marker holds its number. One first-half marker covers the unit, and it suppresses
    both first halves when the unit is replayed. The two second halves are delivered together when
    both second-half CRCs pass. If either second half fails, neither is delivered, an error
    episode starts if none is open, and the marker stays, so the replayed unit delivers both second
