@@ -956,7 +956,9 @@ module tb_lk_txarb;
       if (occupancy >= 16 * MODULES && chance(ph.drain_pm)) begin
         occupancy -= 16 * MODULES;
         for (int credit = 0; credit < MODULES; credit++) begin
-          module_returned[(MODULES > 1) ? int'(rnd() % MODULES) : 0]++;
+          int module_index;
+          module_index = (MODULES > 1) ? int'(rnd() % MODULES) : 0;
+          module_returned[module_index]++;
         end
       end
       if (!raw_active) begin
@@ -1553,28 +1555,28 @@ module tb_lk_txarb;
     // Retimer credits, small buffers and slow drain
     p = busy(FMT_STD, MUX_DYNAMIC, 2'b11, 2'b00);
     p.retimer = 1;
-    p.credits = 4;
+    p.credits = 4 * MODULES;
     p.drain_pm = 300;
     run_phase("std retimer 4 credits", p);
     p = busy(FMT_68B, MUX_DYNAMIC, 2'b11, 2'b01);
     p.retimer = 1;
-    p.credits = 4;
+    p.credits = 4 * MODULES;
     p.drain_pm = 300;
     run_phase("68b retimer 4 credits", p);
     p = busy(FMT_68B, MUX_STATIC, 2'b11, 2'b00);
     p.retimer = 1;
-    p.credits = 24;
+    p.credits = 24 * MODULES;
     p.drain_pm = 700;
     run_phase("68b retimer 24 credits", p);
     p = busy(FMT_LAT, MUX_SINGLE, 2'b01, 2'b00);
     p.retimer = 1;
-    p.credits = 9;
+    p.credits = 9 * MODULES;
     p.drain_pm = 500;
     p.retrain_pm = 10;
     run_phase("lat retimer retrains", p);
     p = busy(FMT_STD, MUX_STATIC, 2'b11, 2'b00);
     p.retimer = 1;
-    p.credits = 16;
+    p.credits = 16 * MODULES;
     p.drain_pm = 900;
     p.header_pm = 20;
     p.full_pm = 4;
@@ -1594,7 +1596,7 @@ module tb_lk_txarb;
     p.load0 = 0;
     p.load1 = 0;
     p.retimer = 1;
-    p.credits = 3;
+    p.credits = 3 * MODULES;
     directed_phase("68b idle, 3 credits", p, {1, 1, 0, 1, 1, 1, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1});
 
     // Random traffic with the gearbox's own fill request
@@ -1604,7 +1606,7 @@ module tb_lk_txarb;
     p = busy(FMT_68B, MUX_STATIC, 2'b11, 2'b00);
     p.gearbox = 1;
     p.retimer = 1;
-    p.credits = 4;
+    p.credits = 4 * MODULES;
     p.drain_pm = 300;
     run_phase("68b gearbox, 4 credits", p);
     p = busy(FMT_STD, MUX_DYNAMIC, 2'b11, 2'b00);
@@ -1635,14 +1637,14 @@ module tb_lk_txarb;
     // Credit reserve against gearbox requests at any time
     p = busy(FMT_68B, MUX_SINGLE, 2'b01, 2'b00);
     p.retimer = 1;
-    p.credits = 4;
+    p.credits = 4 * MODULES;
     p.drain_pm = 200;
     p.fill_pm = 400;
     p.replay_pm = 20;
     run_phase("68b 4 credits, fill requests", p);
     p = busy(FMT_STD, MUX_DYNAMIC, 2'b11, 2'b00);
     p.retimer = 1;
-    p.credits = 3;
+    p.credits = 3 * MODULES;
     p.drain_pm = 200;
     p.fill_pm = 400;
     run_phase("std 3 credits, fill requests", p);
@@ -1674,7 +1676,7 @@ module tb_lk_txarb;
     p.parity = 1;
     p.par_code = 2'd1;
     p.retimer = 1;
-    p.credits = 6;
+    p.credits = 6 * MODULES;
     p.drain_pm = 900;
     p.retrain_pm = 0;
     p.cycles = 8000;
@@ -1729,14 +1731,14 @@ module tb_lk_txarb;
     p.lane_random = 1;
     measure_phase("68b random lane valids", p, fraction, lanes_per_cycle);
 
-    // Three credits in 68B format
+    // Three credits per module in 68B format
     // A group and the reserve for its tail need 34 chunks, and the tail of a FILL word waiting in
     // the gearbox holds up to 15 charged chunks that the retimer never sees. With 48 chunks of
     // credit the link keeps going only because a word that ends on a beat boundary needs no
-    // reserve.
+    // reserve. Every figure here is per module, and the pool holds the modules' sum.
     p = busy(FMT_68B, MUX_SINGLE, 2'b01, 2'b00);
     p.retimer = 1;
-    p.credits = 3;
+    p.credits = 3 * MODULES;
     p.drain_pm = 200;
     p.fill_pm = 400;
     p.replay_pm = 20;
