@@ -16,7 +16,7 @@ module lk_sb_prop (
     input logic [7:0] par_tx_tag,
     input logic cap_tx_valid,
     input logic [5:0] cap_tx_opc,
-    input logic [23:0] cap_tx_word,
+    input logic [24:0] cap_tx_word,
     input logic stall_tx_valid
 );
 
@@ -46,7 +46,7 @@ module lk_sb_prop (
   logic stall_tx_ready;
   logic rx_adv_cap;
   logic rx_fin_cap;
-  logic [23:0] rx_cap_word;
+  logic [24:0] rx_cap_word;
   logic rx_stall;
   logic rx_cap_restart;
   logic rx_lm_req;
@@ -169,7 +169,7 @@ module lk_sb_prop (
   assign take_msg[LM] = message(lm_tx_opc, lm_tx_stack, {52'd0, lm_tx_state});
   assign take_msg[PAR] = message(par_tx_opc, 1'b0, {46'd0, par_tx_tag, par_tx_req_n});
   assign take_msg[STALL] = message(OPC_ADV_STALL, 1'b0, 56'd0);
-  assign take_msg[CAP] = message(cap_tx_opc, 1'b0, {32'd0, cap_tx_word});
+  assign take_msg[CAP] = message(cap_tx_opc, 1'b0, {31'd0, cap_tx_word});
   assign sent = m_sb_valid && m_sb_ready;
   assign sent_class = class_of(m_sb_data[5:0]);
   assign known_opc = sendable(m_sb_data[5:0]);
@@ -398,7 +398,7 @@ module lk_sb_prop (
   always_ff @(posedge clk) begin
     if (started && !rst) begin
       assert (rx_pulses == pulse_expect_q2);
-      if (rx_adv_cap || rx_fin_cap) assert (rx_cap_word == in_data_q2[30:7]);
+      if (rx_adv_cap || rx_fin_cap) assert (rx_cap_word == in_data_q2[31:7]);
       if (rx_par_req) assert (rx_par_n == in_data_q2[8:7]);
       if (rx_par_req || rx_par_ack || rx_par_nak) assert (rx_par_tag == in_data_q2[16:9]);
       if (rx_lm_req || rx_lm_rsp || rx_lm_pmnak) begin

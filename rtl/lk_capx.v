@@ -1,6 +1,8 @@
 // Capability exchange
 
-module lk_capx (
+module lk_capx #(
+    parameter MODULES = 1
+) (
     clk,
     rst,
     tick,
@@ -95,6 +97,9 @@ module lk_capx (
 
   localparam FMT_BITS = 5;
 
+  // Module count minus one, the value of the modules bit
+  localparam [0:0] MODULES_BIT = (MODULES > 1);
+
   // CAP_RESTART copies per restart, so that one lost copy still drops the partner's kept word
   localparam RESTART_W = 2;
   localparam [RESTART_W-1:0] RESTART_COPIES = 2'd2;
@@ -154,6 +159,7 @@ module lk_capx (
   // Build the local word, with formats other than raw only under retry
   wire retry_adv = cap_en[`LK_CAP_RETRY] && raw_train_retry_ok;
   wire [`LK_CAP_W-1:0] local_word = {
+    MODULES_BIT,
     ctrl_streaming,
     ctrl_dp,
     {`LK_CREDIT_W{1'b0}},
@@ -174,12 +180,13 @@ module lk_capx (
   wire stacks_both = common[`LK_CAP_STACK0] && common[`LK_CAP_STACK1];
   wire partner_ok = is_streaming ? pend_word_reg[`LK_CAP_STREAMING] :
         (!pend_word_reg[`LK_CAP_STREAMING] && (pend_word_reg[`LK_CAP_DP] != is_dp));
+  wire modules_ok = (pend_word_reg[`LK_CAP_MODULES] == MODULES_BIT);
 
   reg [`LK_FMT_W-1:0] new_fmt;
   reg new_fmt_ok;
   reg [`LK_MUX_W-1:0] new_mux;
   reg [1:0] new_stack_en;
-  wire new_ok = partner_ok && new_fmt_ok && (new_stack_en != 2'b00);
+  wire new_ok = partner_ok && modules_ok && new_fmt_ok && (new_stack_en != 2'b00);
 
   always @(*) begin
     new_fmt_ok = 1'b1;
@@ -229,7 +236,9 @@ module lk_capx (
     endcase
   end
 
+  // FIN_CAP follows a resolution that passed, so the common modules bit is the local one
   wire [`LK_CAP_W-1:0] fin_word = {
+    MODULES_BIT,
     1'b0,
     1'b1,
     {`LK_CREDIT_W{1'b0}},

@@ -1,6 +1,8 @@
 // APB4 register block
 
-module lk_regs (
+module lk_regs #(
+    parameter MODULES = 1
+) (
     clk,
     rst,
     s_apb_psel,
@@ -15,6 +17,7 @@ module lk_regs (
     s_apb_pslverr,
     ce_set,
     ue_set,
+    mod_ce_set,
     ev_replay,
     ev_nak_sent,
     cfg_fmt,
@@ -65,6 +68,10 @@ module lk_regs (
   // Hardware events
   input wire [`LK_ERR_W-1:0] ce_set;
   input wire [`LK_ERR_W-1:0] ue_set;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the two-module build logs errors per module, so one module leaves this input open.
+  input wire [`LK_ERR_W-1:0] mod_ce_set;
+  // verilator lint_on UNUSEDSIGNAL
   input wire ev_replay;
   input wire ev_nak_sent;
 
@@ -111,12 +118,20 @@ module lk_regs (
   localparam [`LK_APB_AW-1:0] ADDR_NAK_CNT = 12'h034;
   localparam [`LK_APB_AW-1:0] ADDR_RESULT = 12'h040;
   localparam [`LK_APB_AW-1:0] ADDR_STATE = 12'h044;
+  localparam [`LK_APB_AW-1:0] ADDR_MODULES = 12'h048;
+  localparam [`LK_APB_AW-1:0] ADDR_MOD_LOG = 12'h04C;
+
+  // MODULES and MOD_LOG are mapped only in the two-module build
+  localparam [0:0] MOD_MAPPED = (MODULES > 1);
+  localparam [0:0] MODULES_BIT = (MODULES > 1);
 
   // Reset values
   localparam [31:0] ID_VALUE = 32'h4C4B_0100;
   localparam [11:0] CAP_EN_RESET = 12'h3FE;
   localparam [`LK_TIMER_W-1:0] REPLAY_RESET = 9'h100;
   localparam [31:0] CTRL_RESET = 32'h0000_0008;
+  localparam [`LK_ERR_W-1:0] MOD_LOG_BITS = (1 << `LK_ME_CRC0) | (1 << `LK_ME_CRC1) |
+      (1 << `LK_ME_PARITY0) | (1 << `LK_ME_PARITY1);
 
   // CTRL bits
   localparam CTRL_DP = 0;
@@ -253,6 +268,29 @@ module lk_regs (
     end
   end
 
+  // Log errors per module, a hardware set winning over a software clear
+  wire [`LK_ERR_W-1:0] mod_log_value;
+
+  generate
+    if (MOD_MAPPED) begin : g_mod_log
+      reg [`LK_ERR_W-1:0] mod_log_reg;
+      wire wr_mod_log = wr && (s_apb_paddr == ADDR_MOD_LOG);
+
+      always @(posedge clk) begin
+        if (rst) begin
+          mod_log_reg <= {`LK_ERR_W{1'b0}};
+        end else begin
+          mod_log_reg <= (mod_log_reg & ~({`LK_ERR_W{wr_mod_log}} & clear_bits)) |
+              (mod_ce_set & MOD_LOG_BITS);
+        end
+      end
+
+      assign mod_log_value = mod_log_reg;
+    end else begin : g_no_mod_log
+      assign mod_log_value = {`LK_ERR_W{1'b0}};
+    end
+  endgenerate
+
   // Increment the counters byte by byte
   // Each byte keeps a flag that it is all ones, so the carry into a byte and the saturation test
   // read flops. Synthesis otherwise folds the 32-bit test and carry into one chain of gates that
@@ -358,6 +396,14 @@ module lk_regs (
       ADDR_STATE: begin
         read_value = {18'd0, par_rx_en, par_tx_en, flit1_state_sts, flit0_state_sts, raw_state_sts};
       end
+      ADDR_MODULES: begin
+        mapped     = MOD_MAPPED;
+        read_value = {31'd0, MODULES_BIT};
+      end
+      ADDR_MOD_LOG: begin
+        mapped     = MOD_MAPPED;
+        read_value = {24'd0, mod_log_value};
+      end
       default:         mapped = 1'b0;
     endcase
   end
@@ -367,11 +413,12 @@ module lk_regs (
 
   always @(*) begin
     case (s_apb_paddr)
-      ADDR_ID:     reset_value = ID_VALUE;
-      ADDR_CTRL:   reset_value = CTRL_RESET;
-      ADDR_CAP_EN: reset_value = {20'd0, CAP_EN_RESET};
-      ADDR_REPLAY: reset_value = {23'd0, REPLAY_RESET};
-      default:     reset_value = 32'd0;
+      ADDR_ID:      reset_value = ID_VALUE;
+      ADDR_CTRL:    reset_value = CTRL_RESET;
+      ADDR_CAP_EN:  reset_value = {20'd0, CAP_EN_RESET};
+      ADDR_REPLAY:  reset_value = {23'd0, REPLAY_RESET};
+      ADDR_MODULES: reset_value = {31'd0, MODULES_BIT};
+      default:      reset_value = 32'd0;
     endcase
   end
 

@@ -18,6 +18,11 @@
 #define LK_REG_RESULT      0x040u
 #define LK_REG_STATE       0x044u
 
+/* Mapped only when the adapter is built with two modules; a one-module
+   adapter reads them as zero and completes with PSLVERR high */
+#define LK_REG_MODULES     0x048u
+#define LK_REG_MOD_LOG     0x04Cu
+
 /* Reset values */
 #define LK_ID_VALUE           0x4C4B0100u
 #define LK_CTRL_RESET         0x00000008u
@@ -30,6 +35,8 @@
 #define LK_UE_IRQ_EN_RESET    0x00000000u
 #define LK_REPLAY_CNT_RESET   0x00000000u
 #define LK_NAK_CNT_RESET      0x00000000u
+#define LK_MODULES_RESET_M2   0x00000001u
+#define LK_MOD_LOG_RESET      0x00000000u
 
 /* CTRL; retrain is write-one and reads 0 */
 #define LK_CTRL_DP_SHIFT         0
@@ -57,6 +64,16 @@
 #define LK_CAP_LIMIT0_MASK        0x00000400u
 #define LK_CAP_LIMIT1_MASK        0x00000800u
 #define LK_CAP_EN_MASK            0x00000FFFu
+
+/* Capability word bits outside CAP_EN */
+#define LK_CAP_RETIMER_MASK       0x00001000u
+#define LK_CAP_CREDITS_SHIFT      13
+#define LK_CAP_CREDITS_MASK       0x003FE000u
+#define LK_CAP_DP_MASK            0x00400000u
+#define LK_CAP_STREAMING_MASK     0x00800000u
+#define LK_CAP_MODULES_SHIFT      24
+#define LK_CAP_MODULES_MASK       0x01000000u
+#define LK_CAP_WORD_MASK          0x01FFFFFFu
 
 /* PARITY; N code 0 is N=1, 1 is N=2, 2 is N=4 */
 #define LK_PARITY_ENABLE_SHIFT  0
@@ -90,6 +107,19 @@
 #define LK_UE_CLOSED_STACK  0x00000020u
 #define LK_UE_PHY           0x00000040u
 #define LK_UE_MASK          0x000000FFu
+
+/* MODULES, two-module build only: the module count minus one */
+#define LK_MODULES_COUNT_SHIFT  0
+#define LK_MODULES_COUNT_MASK   0x00000001u
+
+/* MOD_LOG, two-module build only; write one to clear. A CRC failure or
+   parity mismatch on a module sets its bit here and the CE_LOG bit, and
+   MOD_LOG does not drive the interrupt */
+#define LK_MOD_CRC0     0x00000001u
+#define LK_MOD_CRC1     0x00000002u
+#define LK_MOD_PARITY0  0x00000010u
+#define LK_MOD_PARITY1  0x00000020u
+#define LK_MOD_MASK     0x00000033u
 
 /* REPLAY_CNT and NAK_CNT saturate at all ones; any write clears them */
 #define LK_CNT_MAX  0xFFFFFFFFu

@@ -1,6 +1,8 @@
 // Capability exchange checker
 
-module lk_capx_chk (
+module lk_capx_chk #(
+    parameter MODULES = 1
+) (
     clk,
     rst,
     tick,
@@ -38,7 +40,14 @@ module lk_capx_chk (
     raw_reset_entry,
     rx_cap_restart,
     restart_drop,
-    restart_pend
+    restart_pend,
+    raw_is_down,
+    rx_fin_cap,
+    rx_cap_word,
+    state_reg,
+    evaluate,
+    pend_word_reg,
+    is_up
 );
   `include "lk_defs.vh"
 
@@ -80,6 +89,16 @@ module lk_capx_chk (
   input logic rx_cap_restart;
   input logic restart_drop;
   input logic restart_pend;
+  input logic raw_is_down;
+  input logic rx_fin_cap;
+  input logic [`LK_CAP_W-1:0] rx_cap_word;
+  input logic [2:0] state_reg;
+  input logic evaluate;
+  input logic [`LK_CAP_W-1:0] pend_word_reg;
+  input logic is_up;
+
+  localparam logic MODULES_BIT = (MODULES > 1);
+  localparam logic [2:0] ST_WAIT_FIN = 3'd5;
 
   logic [`LK_CAP_W+`LK_FMT_W+`LK_MUX_W+`LK_CREDIT_W+7:0] cfg_all;
 
@@ -274,8 +293,7 @@ module lk_capx_chk (
       (cap_tx_valid && (cap_tx_opc == `LK_OPC_CAP_RESTART)) |-> (cap_tx_word == '0));
 
   a_restart_first :
-  assert property (@(posedge clk) disable iff (rst_sampled)
-      ($rose(
+  assert property (@(posedge clk) disable iff (rst_sampled) ($rose(
       cap_tx_valid
   ) && (cap_tx_opc != `LK_OPC_CAP_RESTART)) |-> !$past(
       restart_pend
@@ -315,9 +333,65 @@ module lk_capx_chk (
   c_restart_drop :
   cover property (@(posedge clk) disable iff (rst_sampled) restart_drop && pend_reg);
 
+  // Every ADV_CAP and FIN_CAP carries the module count minus one
+  a_adv_modules :
+  assert property (@(posedge clk) disable iff (rst_sampled)
+      (cap_tx_valid && (cap_tx_opc == `LK_OPC_ADV_CAP)) |->
+      (cap_tx_word[`LK_CAP_MODULES] == MODULES_BIT));
+
+  a_fin_modules :
+  assert property (@(posedge clk) disable iff (rst_sampled)
+      (cap_tx_valid && (cap_tx_opc == `LK_OPC_FIN_CAP)) |->
+      (cap_tx_word[`LK_CAP_MODULES] == MODULES_BIT));
+
+  // Keep the module bit of the partner word that the exchange resolved on
+  logic partner_modules_q;
+  logic modules_differ;
+
+  assign modules_differ = pend_word_reg[`LK_CAP_MODULES] != MODULES_BIT;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      partner_modules_q <= MODULES_BIT;
+    end else if (evaluate) begin
+      partner_modules_q <= pend_word_reg[`LK_CAP_MODULES];
+    end
+  end
+
+  // A partner of the other module count fails the resolution in every role
+  a_modules_apply :
+  assert property (@(posedge clk) disable iff (rst_sampled) $rose(
+      cfg_valid
+  ) |-> (partner_modules_q == MODULES_BIT));
+
+  a_modules_fail :
+  assert property (@(posedge clk) disable iff (rst_sampled)
+      (evaluate && modules_differ && !is_up && !raw_is_reset && !raw_is_down) |=> ue_resolve);
+
+  a_modules_up_fail :
+  assert property (@(posedge clk) disable iff (rst_sampled)
+      (cap_tx_valid && cap_tx_ready && (cap_tx_opc == `LK_OPC_ADV_CAP) && is_up &&
+       (partner_modules_q != MODULES_BIT) && running && !raw_is_reset && !raw_is_down) |=>
+      ue_resolve);
+
+  a_fin_modules_checked :
+  assert property (@(posedge clk) disable iff (rst_sampled)
+      (rx_fin_cap && (state_reg == ST_WAIT_FIN) && (rx_cap_word[`LK_CAP_MODULES] != MODULES_BIT) &&
+       !raw_is_reset && !raw_is_down) |=> (ue_resolve && !cfg_valid));
+
+  c_modules_fail :
+  cover property (@(posedge clk) disable iff (rst_sampled)
+      evaluate && modules_differ && !raw_is_reset && !raw_is_down);
+
+  c_fin_modules_fail :
+  cover property (@(posedge clk) disable iff (rst_sampled)
+      rx_fin_cap && (state_reg == ST_WAIT_FIN) && (rx_cap_word[`LK_CAP_MODULES] != MODULES_BIT));
+
 endmodule
 
-bind lk_capx lk_capx_chk u_lk_capx_chk (
+bind lk_capx lk_capx_chk #(
+    .MODULES(MODULES)
+) u_lk_capx_chk (
     .clk(clk),
     .rst(rst),
     .tick(tick),
@@ -355,5 +429,12 @@ bind lk_capx lk_capx_chk u_lk_capx_chk (
     .raw_reset_entry(raw_reset_entry),
     .rx_cap_restart(rx_cap_restart),
     .restart_drop(restart_drop),
-    .restart_pend(restart_pend)
+    .restart_pend(restart_pend),
+    .raw_is_down(raw_is_down),
+    .rx_fin_cap(rx_fin_cap),
+    .rx_cap_word(rx_cap_word),
+    .state_reg(state_reg),
+    .evaluate(evaluate),
+    .pend_word_reg(pend_word_reg),
+    .is_up(is_up)
 );

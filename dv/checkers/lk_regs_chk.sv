@@ -1,6 +1,8 @@
 // APB register block checker
 
-module lk_regs_chk (
+module lk_regs_chk #(
+    parameter MODULES = 1
+) (
     clk,
     rst,
     s_apb_psel,
@@ -25,7 +27,9 @@ module lk_regs_chk (
     replay_cnt_reg,
     nak_cnt_reg,
     replay_full_reg,
-    nak_full_reg
+    nak_full_reg,
+    mod_ce_set,
+    mod_log_value
 );
   `include "lk_defs.vh"
 
@@ -54,6 +58,12 @@ module lk_regs_chk (
   input logic [31:0] nak_cnt_reg;
   input logic [3:0] replay_full_reg;
   input logic [3:0] nak_full_reg;
+  input logic [`LK_ERR_W-1:0] mod_ce_set;
+  input logic [`LK_ERR_W-1:0] mod_log_value;
+
+  localparam logic MOD_MAPPED = (MODULES > 1);
+  localparam logic [`LK_ERR_W-1:0] MOD_LOG_BITS = (1 << `LK_ME_CRC0) | (1 << `LK_ME_CRC1) |
+      (1 << `LK_ME_PARITY0) | (1 << `LK_ME_PARITY1);
 
   logic setup;
   logic access;
@@ -61,6 +71,9 @@ module lk_regs_chk (
   logic wr_ue_log;
   logic wr_replay_cnt;
   logic wr_nak_cnt;
+  logic wr_mod_log;
+  logic rd_modules;
+  logic rd_mod_log;
 
   assign setup = s_apb_psel && !s_apb_penable;
   assign access = s_apb_psel && s_apb_penable;
@@ -68,6 +81,9 @@ module lk_regs_chk (
   assign wr_ue_log = access && s_apb_pwrite && (s_apb_paddr == 12'h028);
   assign wr_replay_cnt = access && s_apb_pwrite && (s_apb_paddr == 12'h030);
   assign wr_nak_cnt = access && s_apb_pwrite && (s_apb_paddr == 12'h034);
+  assign wr_mod_log = access && s_apb_pwrite && (s_apb_paddr == 12'h04C);
+  assign rd_modules = access && !s_apb_pwrite && (s_apb_paddr == 12'h048);
+  assign rd_mod_log = access && !s_apb_pwrite && (s_apb_paddr == 12'h04C);
 
   // Disable every property by the sampled reset, which is the value the unit's flops took at
   // the edge. With the current value, an attempt that starts on the edge releasing a reset
@@ -217,9 +233,49 @@ module lk_regs_chk (
       nak_cnt_reg
   ));
 
+  // MODULES and MOD_LOG: mapped in the two-module build, reserved in the one-module build
+  a_modules_read :
+  assert property (@(posedge clk) disable iff (rst_sampled)
+      rd_modules |-> (s_apb_pslverr == !MOD_MAPPED) && (s_apb_prdata == {31'd0, MOD_MAPPED}));
+
+  a_mod_log_err :
+  assert property (@(posedge clk) disable iff (rst_sampled)
+      (access && (s_apb_paddr == 12'h04C)) |-> (s_apb_pslverr == !MOD_MAPPED));
+
+  a_mod_log_read_zero :
+  assert property (@(posedge clk) disable iff (rst_sampled)
+      (rd_mod_log && !MOD_MAPPED) |-> (s_apb_prdata == 32'd0));
+
+  a_mod_log_bits :
+  assert property (@(posedge clk) disable iff (rst_sampled)
+      (mod_log_value & ~(MOD_MAPPED ? MOD_LOG_BITS : '0)) == '0);
+
+  // Module log: a hardware set always lands, a bit falls only on a write of one
+  a_mod_set_lands :
+  assert property (@(posedge clk) disable iff (rst_sampled)
+      ((mod_ce_set & MOD_LOG_BITS) != 0) |=>
+      (!MOD_MAPPED || ((mod_log_value & $past(
+      mod_ce_set & MOD_LOG_BITS
+  )) == $past(
+      mod_ce_set & MOD_LOG_BITS
+  ))));
+
+  a_mod_clear_by_write :
+  assert property (@(posedge clk) disable iff (rst_sampled) !wr_mod_log |=> ((mod_log_value & $past(
+      mod_log_value
+  )) == $past(
+      mod_log_value
+  )));
+
+  c_mod_set_and_clear :
+  cover property (@(posedge clk) disable iff (rst_sampled)
+      MOD_MAPPED && wr_mod_log && ((mod_ce_set & MOD_LOG_BITS) != 0));
+
 endmodule
 
-bind lk_regs lk_regs_chk u_lk_regs_chk (
+bind lk_regs lk_regs_chk #(
+    .MODULES(MODULES)
+) u_lk_regs_chk (
     .clk(clk),
     .rst(rst),
     .s_apb_psel(s_apb_psel),
@@ -244,5 +300,7 @@ bind lk_regs lk_regs_chk u_lk_regs_chk (
     .replay_cnt_reg(replay_cnt_reg),
     .nak_cnt_reg(nak_cnt_reg),
     .replay_full_reg(replay_full_reg),
-    .nak_full_reg(nak_full_reg)
+    .nak_full_reg(nak_full_reg),
+    .mod_ce_set(mod_ce_set),
+    .mod_log_value(mod_log_value)
 );

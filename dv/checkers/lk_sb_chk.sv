@@ -286,7 +286,7 @@ module lk_sb_chk (
   assign take_msg[0] = message(lm_tx_opc, lm_tx_stack, {52'd0, lm_tx_state});
   assign take_msg[1] = message(par_tx_opc, 1'b0, {46'd0, par_tx_tag, par_tx_req_n});
   assign take_msg[2] = message(`LK_OPC_ADV_STALL, 1'b0, 56'd0);
-  assign take_msg[3] = message(cap_tx_opc, 1'b0, {32'd0, cap_tx_word});
+  assign take_msg[3] = message(cap_tx_opc, 1'b0, {{(56 - `LK_CAP_W) {1'b0}}, cap_tx_word});
   assign sent = m_sb_valid && m_sb_ready;
   assign sent_class = class_of(m_sb_data[`LK_SB_OPC]);
   assign out_loaded = m_sb_valid && (!out_valid_q || out_ready_q);

@@ -3,6 +3,13 @@
 module tb_ctl;
   `include "lk_defs.vh"
 
+`ifdef TB_MODULES
+  localparam int MODULES = `TB_MODULES;
+`else
+  localparam int MODULES = 1;
+`endif
+  localparam logic MODULES_BIT = (MODULES > 1);
+
   localparam longint TICK_DIV = 4;
   localparam longint WATCHDOG_CYCLES = 4_000_000;
   localparam int SB_MSGS = 4000;
@@ -76,7 +83,7 @@ module tb_ctl;
   logic sa_cap_valid;
   logic sa_cap_ready;
   logic [5:0] sa_cap_opc;
-  logic [23:0] sa_cap_word;
+  logic [`LK_CAP_W-1:0] sa_cap_word;
   logic sa_stall_valid;
   logic sa_stall_ready;
 
@@ -84,7 +91,7 @@ module tb_ctl;
   logic [63:0] sb_s_data;
   logic sb_rx_adv;
   logic sb_rx_fin;
-  logic [23:0] sb_rx_word;
+  logic [`LK_CAP_W-1:0] sb_rx_word;
   logic sb_rx_stall;
   logic sb_rx_restart;
   logic sb_rx_lm_req;
@@ -164,7 +171,7 @@ module tb_ctl;
       .cap_tx_valid(1'b0),
       .cap_tx_ready(),
       .cap_tx_opc(`LK_OPC_ADV_CAP),
-      .cap_tx_word(24'd0),
+      .cap_tx_word({`LK_CAP_W{1'b0}}),
       .stall_tx_valid(1'b0),
       .stall_tx_ready(),
       .rx_adv_cap(sb_rx_adv),
@@ -210,7 +217,7 @@ module tb_ctl;
         exp_stall.push_back(sb_encode(`LK_OPC_ADV_STALL, 1'b0, 56'd0));
       end
       if (sa_cap_valid && sa_cap_ready) begin
-        exp_cap.push_back(sb_encode(sa_cap_opc, 1'b0, {32'd0, sa_cap_word}));
+        exp_cap.push_back(sb_encode(sa_cap_opc, 1'b0, {31'd0, sa_cap_word}));
       end
     end
   end
@@ -325,7 +332,7 @@ module tb_ctl;
         check(sb_rx_par_ack == (opc == `LK_OPC_PAR_ACK), "rx_par_ack");
         check(sb_rx_par_nak == (opc == `LK_OPC_PAR_NAK), "rx_par_nak");
         if ((opc == `LK_OPC_ADV_CAP) || (opc == `LK_OPC_FIN_CAP)) begin
-          check(sb_rx_word == rx_pipe3.data[30:7], "rx_cap_word");
+          check(sb_rx_word == rx_pipe3.data[31:7], "rx_cap_word");
         end
         if ((opc == `LK_OPC_PAR_REQ) || (opc == `LK_OPC_PAR_ACK) || (opc == `LK_OPC_PAR_NAK)) begin
           check(sb_rx_par_tag == rx_pipe3.data[16:9], "rx_par_tag");
@@ -364,7 +371,7 @@ module tb_ctl;
           prio_done <= prio_step;
           sa_cap_valid <= 1'b1;
           sa_cap_opc <= `LK_OPC_ADV_CAP;
-          sa_cap_word <= (prio_step == 1) ? 24'h00ABCD : 24'h001234;
+          sa_cap_word <= (prio_step == 1) ? 25'h100ABCD : 25'h0001234;
           if (prio_step == 2) begin
             sa_lm_valid <= 1'b1;
             sa_lm_opc <= `LK_OPC_LM_REQ;
@@ -405,7 +412,7 @@ module tb_ctl;
             1: sa_cap_opc <= `LK_OPC_FIN_CAP;
             default: sa_cap_opc <= `LK_OPC_CAP_RESTART;
           endcase
-          sa_cap_word  <= 24'($urandom);
+          sa_cap_word <= 25'($urandom);
         end
         if (!sa_stall_valid || sa_stall_ready) begin
           sa_stall_valid <= sb_drive && ($urandom_range(9) == 0);
@@ -477,6 +484,7 @@ module tb_ctl;
   logic apb_pslverr;
   logic [7:0] r_ce_set;
   logic [7:0] r_ue_set;
+  logic [7:0] r_mod_set;
   logic r_ev_replay;
   logic r_ev_nak;
   logic [2:0] r_fmt;
@@ -503,7 +511,9 @@ module tb_ctl;
   logic [8:0] o_threshold;
   logic o_irq;
 
-  lk_regs u_regs (
+  lk_regs #(
+      .MODULES(MODULES)
+  ) u_regs (
       .clk(clk),
       .rst(rst),
       .s_apb_psel(apb_psel),
@@ -518,6 +528,7 @@ module tb_ctl;
       .s_apb_pslverr(apb_pslverr),
       .ce_set(r_ce_set),
       .ue_set(r_ue_set),
+      .mod_ce_set(r_mod_set),
       .ev_replay(r_ev_replay),
       .ev_nak_sent(r_ev_nak),
       .cfg_fmt(r_fmt),
@@ -559,6 +570,12 @@ module tb_ctl;
   localparam logic [11:0] REG_NAK_CNT = 12'h034;
   localparam logic [11:0] REG_RESULT = 12'h040;
   localparam logic [11:0] REG_STATE = 12'h044;
+  localparam logic [11:0] REG_MODULES = 12'h048;
+  localparam logic [11:0] REG_MOD_LOG = 12'h04C;
+
+  // MODULES and MOD_LOG exist only in the two-module build
+  localparam bit MOD_MAPPED = (MODULES > 1);
+  localparam logic [31:0] MOD_LOG_BITS = 32'h0000_0033;
 
   // One APB4 transfer followed by one idle cycle. The idle cycle keeps two writes of the same
   // signal out of one time step, which the simulator may commit in either order.
@@ -652,8 +669,15 @@ module tb_ctl;
     logic err;
     int k;
     int waits;
-    logic [11:0] unmapped[9];
-    unmapped = '{12'h014, 12'h018, 12'h038, 12'h03C, 12'h048, 12'h100, 12'hFFC, 12'h005, 12'h022};
+    logic [11:0] unmapped[$];
+    unmapped = '{12'h014, 12'h018, 12'h038, 12'h03C, 12'h100, 12'hFFC, 12'h005, 12'h022};
+    if (MOD_MAPPED) begin
+      unmapped.push_back(12'h050);
+      unmapped.push_back(12'h04A);
+    end else begin
+      unmapped.push_back(REG_MODULES);
+      unmapped.push_back(REG_MOD_LOG);
+    end
 
     $display("registers: access in the first cycle after reset");
     rst <= 1'b1;
@@ -918,6 +942,103 @@ module tb_ctl;
     reg_expect(REG_NAK_CNT, 32'd0, "NAK_CNT after clear");
   endtask
 
+  // Write MOD_LOG while the module errors of the access cycle are driven
+  task automatic mod_log_race(logic [31:0] data, logic [3:0] strb, logic [7:0] set);
+    logic [31:0] rd;
+    logic err;
+    fork
+      apb(1'b1, REG_MOD_LOG, data, strb, rd, err);
+      begin
+        @(posedge clk);
+        r_mod_set <= set;
+        @(posedge clk);
+        r_mod_set <= 8'd0;
+      end
+    join
+    check(err == !MOD_MAPPED, $sformatf("MOD_LOG write: error %b", err));
+  endtask
+
+  task automatic mod_log_expect(logic [31:0] value, string what);
+    logic [31:0] rd;
+    logic err;
+    apb(1'b0, REG_MOD_LOG, 32'd0, 4'd0, rd, err);
+    check(err == !MOD_MAPPED, $sformatf("%s: MOD_LOG read error %b", what, err));
+    check(rd == (MOD_MAPPED ? value : 32'd0), $sformatf(
+          "%s: MOD_LOG read %h, expected %h", what, rd, MOD_MAPPED ? value : 32'd0));
+  endtask
+
+  task automatic test_mod_regs();
+    logic [31:0] rd;
+    logic [31:0] model;
+    logic err;
+    int waits;
+
+    $display("registers: MODULES and MOD_LOG with %0d module(s), mapped %0d", MODULES, MOD_MAPPED);
+    fork
+      pulse_reset(0, 3);
+      begin
+        @(posedge clk);
+        apb_wait(1'b0, REG_MODULES, 32'd0, rd, err, waits);
+      end
+    join
+    check((err == !MOD_MAPPED) && (waits == 1) && (rd == {31'd0, MODULES_BIT}), $sformatf(
+          "MODULES read during reset: %h, error %b, %0d waits", rd, err, waits));
+    for (int k = 0; k < 2; k++) begin
+      apb(1'b0, REG_MODULES, 32'd0, 4'd0, rd, err);
+      check((err == !MOD_MAPPED) && (rd == {31'd0, MODULES_BIT}), $sformatf(
+            "MODULES read: %h, error %b", rd, err));
+      apb(1'b1, REG_MODULES, 32'hFFFF_FFFE, 4'hF, rd, err);
+      check(err == !MOD_MAPPED, $sformatf("MODULES write: error %b", err));
+    end
+    mod_log_expect(32'd0, "after reset");
+
+    $display("registers: MOD_LOG set by module errors, no CE_LOG bit and no interrupt");
+    reg_write(REG_CE_IRQ_EN, 32'hFF);
+    reg_write(REG_UE_IRQ_EN, 32'hFF);
+    r_mod_set <= 8'hFF;
+    @(posedge clk);
+    r_mod_set <= 8'h00;
+    cycles(3);
+    check(!o_irq, "MOD_LOG raised irq");
+    reg_expect(REG_CE_LOG, 32'h0, "CE_LOG after module errors");
+    mod_log_expect(MOD_LOG_BITS, "all module errors");
+    reg_write(REG_CE_IRQ_EN, 32'h0);
+    reg_write(REG_UE_IRQ_EN, 32'h0);
+
+    $display("registers: MOD_LOG write one to clear, byte strobes");
+    mod_log_race(32'h0000_0011, 4'h0, 8'h00);
+    mod_log_expect(MOD_LOG_BITS, "write without strobes");
+    mod_log_race(32'hFFFF_FF11, 4'hE, 8'h00);
+    mod_log_expect(MOD_LOG_BITS, "write of ones in bytes 3:1 only");
+    mod_log_race(32'h0000_0011, 4'h1, 8'h00);
+    mod_log_expect(32'h22, "clear of bits 0 and 4");
+    mod_log_race(32'h0000_00CC, 4'h1, 8'h00);
+    mod_log_expect(32'h22, "clear of bits without a field");
+
+    $display("registers: MOD_LOG set and clear in one cycle");
+    mod_log_race(32'h0000_0002, 4'h1, 8'h02);
+    mod_log_expect(32'h22, "bit 1 set and cleared in one cycle");
+    mod_log_race(32'h0000_0020, 4'h1, 8'h01);
+    mod_log_expect(32'h03, "bit 5 cleared while bit 0 is set");
+    mod_log_race(32'h0000_00FF, 4'h1, 8'h10);
+    mod_log_expect(32'h10, "clear all while bit 4 is set");
+
+    model = 32'h10;
+    for (int k = 0; k < 100; k++) begin
+      logic [31:0] data;
+      logic [ 3:0] strb;
+      logic [ 7:0] set;
+      data = $urandom;
+      strb = 4'($urandom);
+      set  = ($urandom_range(1) == 1) ? 8'($urandom) : 8'd0;
+      mod_log_race(data, strb, set);
+      model = (model & ~(data &{24'd0, {8{strb[0]}}})) | ({24'd0, set} & MOD_LOG_BITS);
+      mod_log_expect(model, $sformatf("random set and clear %0d", k));
+    end
+    mod_log_race(32'hFF, 4'h1, 8'h00);
+    mod_log_expect(32'h0, "clear all");
+  endtask
+
   // =====================================================================
   // Capability exchange: two adapters through two sideband engines
   // =====================================================================
@@ -932,7 +1053,7 @@ module tb_ctl;
 
   logic x_rx_adv[2];
   logic x_rx_fin[2];
-  logic [23:0] x_rx_word[2];
+  logic [`LK_CAP_W-1:0] x_rx_word[2];
   logic x_rx_stall[2];
   logic x_rx_restart[2];
   logic x_side_rst[2];
@@ -940,7 +1061,7 @@ module tb_ctl;
   logic x_cap_valid[2];
   logic x_cap_ready[2];
   logic [5:0] x_cap_opc[2];
-  logic [23:0] x_cap_word[2];
+  logic [`LK_CAP_W-1:0] x_cap_word[2];
   logic x_stall_valid[2];
   logic x_stall_ready[2];
   logic [2:0] x_fmt[2];
@@ -966,7 +1087,9 @@ module tb_ctl;
     // One side can be reset alone, as a partner that restarts
     assign x_rst[s] = rst || x_side_rst[s];
 
-    lk_capx u_capx (
+    lk_capx #(
+        .MODULES(MODULES)
+    ) u_capx (
         .clk(clk),
         .rst(x_rst[s]),
         .tick(x_tick[s]),
@@ -1075,6 +1198,9 @@ module tb_ctl;
   int x_corrupt_left[2];
   bit x_corrupt_all[2];
   bit x_tamper_fin[2];
+  bit x_flip_modules[2];
+  bit x_flip_fin_modules[2];
+  int x_modules_checked;
   int x_msgs[2];
   logic [5:0] x_sent_opc[2][$];
   int x_stalls_sent[2];
@@ -1098,8 +1224,23 @@ module tb_ctl;
           item.data[63] = !item.data[63];
           if (x_corrupt_left[d] > 0) x_corrupt_left[d]--;
         end
+        if ((item.data[5:0] == `LK_OPC_ADV_CAP) || (item.data[5:0] == `LK_OPC_FIN_CAP)) begin
+          check(item.data[7+`LK_CAP_MODULES] == MODULES_BIT, $sformatf(
+                "side %0d sent opcode %h with module bit %b",
+                d,
+                item.data[5:0],
+                item.data[7+`LK_CAP_MODULES]
+                ));
+          x_modules_checked++;
+        end
         if (x_tamper_fin[d] && (item.data[5:0] == `LK_OPC_FIN_CAP)) begin
           item.data = sb_encode(item.data[5:0], item.data[6], item.data[62:7] ^ 56'h200);
+        end
+        // A partner of the other module count, as the receiver sees it
+        if ((x_flip_modules[d] && (item.data[5:0] == `LK_OPC_ADV_CAP)) ||
+            (x_flip_fin_modules[d] && (item.data[5:0] == `LK_OPC_FIN_CAP))) begin
+          item.data =
+              sb_encode(item.data[5:0], item.data[6], item.data[62:7] ^ (56'd1 << `LK_CAP_MODULES));
         end
         item.due = cycle + 2 + longint'($urandom_range(x_delay_max));
         if (item.due <= x_last_due[d]) item.due = x_last_due[d] + 1;
@@ -1226,6 +1367,8 @@ module tb_ctl;
       x_corrupt_left[s] = 0;
       x_corrupt_all[s] = 1'b0;
       x_tamper_fin[s] = 1'b0;
+      x_flip_modules[s] = 1'b0;
+      x_flip_fin_modules[s] = 1'b0;
       x_stalls_sent[s] = 0;
       x_stall_tick[s].delete();
       x_last_stall_rx_tick[s] = -1;
@@ -1308,6 +1451,7 @@ module tb_ctl;
       logic [11:0] en[2];
       bit ok[2];
       bit streaming;
+      bit other_modules;
       int dp_side;
       ref_t r;
       x_reset_link();
@@ -1320,10 +1464,14 @@ module tb_ctl;
         ok[s] = ($urandom_range(7) != 0);
         x_config(s, en[s], !streaming && (s == dp_side), streaming, ok[s]);
       end
+      other_modules = ($urandom_range(7) == 0);
+      x_flip_modules[0] = other_modules;
+      x_flip_modules[1] = other_modules;
       cycles(2);
       x_start($urandom_range(1), longint'($urandom_range(60)));
       x_wait_end(4000);
       r = ref_resolve(advertised(en[0], ok[0]), advertised(en[1], ok[1]));
+      if (other_modules) r.ok = 1'b0;
       if (r.ok) begin
         x_expect_result(advertised(en[0], ok[0]), advertised(en[1], ok[1]), $sformatf(
                         "random %0d", n));
@@ -1587,6 +1735,88 @@ module tb_ctl;
     check(!x_valid[0] && !x_valid[1], "result kept after raw RESET");
   endtask
 
+  // Partner of the other module count in each role
+  task automatic test_capx_modules();
+    x_delay_max = 8;
+    x_ready_pct = 80;
+
+    for (int dp_side = 0; dp_side < 2; dp_side++) begin
+      $display("exchange: other module count, DP on side %0d", dp_side);
+      x_reset_link();
+      x_config(dp_side, 12'h3FE, 1'b1, 1'b0, 1'b1);
+      x_config(1 - dp_side, 12'h3FE, 1'b0, 1'b0, 1'b1);
+      x_flip_modules[0] = 1'b1;
+      x_flip_modules[1] = 1'b1;
+      x_start(dp_side, 5);
+      x_wait_end(4000);
+      x_expect_fail(1'b0, $sformatf("other module count, DP on side %0d", dp_side));
+      check(x_first_opc(1 - dp_side, `LK_OPC_ADV_CAP) >= 0, "UP did not answer with its ADV_CAP");
+      check((x_first_opc(0, `LK_OPC_FIN_CAP) < 0) && (x_first_opc(1, `LK_OPC_FIN_CAP) < 0),
+            "FIN_CAP sent for differing module counts");
+    end
+
+    $display("exchange: other module count, streaming");
+    x_reset_link();
+    x_config(0, 12'h3FE, 1'b0, 1'b1, 1'b1);
+    x_config(1, 12'h3FE, 1'b1, 1'b1, 1'b1);
+    x_flip_modules[0] = 1'b1;
+    x_flip_modules[1] = 1'b1;
+    x_start(1, 5);
+    x_wait_end(4000);
+    x_expect_fail(1'b0, "other module count, streaming");
+
+    $display("exchange: only the UP sees the other module count");
+    x_reset_link();
+    x_config(0, 12'h3FE, 1'b1, 1'b0, 1'b1);
+    x_config(1, 12'h3FE, 1'b0, 1'b0, 1'b1);
+    x_flip_modules[0] = 1'b1;
+    x_start(0, 5);
+    x_wait_end(4000);
+    check(x_failed[1] && !x_fail_timeout[1] && !x_valid[1], "UP did not fail its resolution");
+    check(x_first_opc(1, `LK_OPC_ADV_CAP) >= 0, "UP did not send its ADV_CAP before failing");
+
+    $display("exchange: only the DP sees the other module count");
+    x_reset_link();
+    x_config(0, 12'h3FE, 1'b1, 1'b0, 1'b1);
+    x_config(1, 12'h3FE, 1'b0, 1'b0, 1'b1);
+    x_flip_modules[1] = 1'b1;
+    x_start(1, 5);
+    x_wait_end(4000);
+    check(x_failed[0] && !x_fail_timeout[0] && !x_valid[0], "DP did not fail its resolution");
+    check(x_first_opc(0, `LK_OPC_FIN_CAP) < 0, "DP sent FIN_CAP");
+    check(!x_done[1], "UP finished without FIN_CAP");
+
+    $display("exchange: only one streaming side sees the other module count");
+    x_reset_link();
+    x_config(0, 12'h3FE, 1'b0, 1'b1, 1'b1);
+    x_config(1, 12'h3FE, 1'b0, 1'b1, 1'b1);
+    x_flip_modules[1] = 1'b1;
+    x_start(0, 5);
+    x_wait_end(4000);
+    check(x_failed[0] && !x_fail_timeout[0] && !x_valid[0], "streaming side did not fail");
+    check(x_done[1] && !x_failed[1], "streaming side with a matching partner did not finish");
+
+    $display("exchange: FIN_CAP with the other module bit");
+    x_reset_link();
+    x_config(0, 12'h3FE, 1'b1, 1'b0, 1'b1);
+    x_config(1, 12'h3FE, 1'b0, 1'b0, 1'b1);
+    x_flip_fin_modules[0] = 1'b1;
+    x_start(0, 0);
+    x_wait_end(4000);
+    check(x_done[0] && !x_failed[0], "DP did not apply its result");
+    check(x_failed[1] && !x_fail_timeout[1] && !x_valid[1],
+          "UP accepted a FIN_CAP with the other module bit");
+
+    $display("exchange: matching module counts after a mismatch");
+    x_reset_link();
+    x_config(0, 12'h3FE, 1'b1, 1'b0, 1'b1);
+    x_config(1, 12'h3FE, 1'b0, 1'b0, 1'b1);
+    x_start(1, 3);
+    x_wait_end(4000);
+    x_expect_result(12'h3FE, 12'h3FE, "matching module counts");
+    check(x_modules_checked > 0, "no module bit checked on send");
+  endtask
+
   // Index of the first opcode in a side's sent list, or -1
   function automatic int x_first_opc(int s, logic [5:0] opc);
     foreach (x_sent_opc[s][i]) if (x_sent_opc[s][i] == opc) return i;
@@ -1719,7 +1949,7 @@ module tb_ctl;
     cycle  = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("tb_ctl: seed %0d", seed);
+    $display("tb_ctl: seed %0d, %0d module(s)", seed, MODULES);
 
     rst = 1'b1;
     sb_drive = 1'b0;
@@ -1741,6 +1971,8 @@ module tb_ctl;
     apb_pstrb = 4'd0;
     r_ce_set = 8'd0;
     r_ue_set = 8'd0;
+    r_mod_set = 8'd0;
+    x_modules_checked = 0;
     r_ev_replay = 1'b0;
     r_ev_nak = 1'b0;
     r_fmt = 3'd0;
@@ -1772,6 +2004,8 @@ module tb_ctl;
       x_corrupt_left[s] = 0;
       x_corrupt_all[s] = 1'b0;
       x_tamper_fin[s] = 1'b0;
+      x_flip_modules[s] = 1'b0;
+      x_flip_fin_modules[s] = 1'b0;
     end
     cycles(5);
     rst <= 1'b0;
@@ -1780,8 +2014,10 @@ module tb_ctl;
     test_sb_random();
     test_sb_priority();
     test_regs();
+    test_mod_regs();
     test_capx_random();
     test_capx_directed();
+    test_capx_modules();
     test_capx_restart();
 
     $display("tb_ctl: %0d checks, %0d errors, %0d cycles", checks, errors, cycle);
