@@ -1,6 +1,8 @@
 // Receive beat alignment
 
-module lk_rxalign (
+module lk_rxalign #(
+    parameter MODULES = 1
+) (
     clk,
     rst,
     s_raw_valid,
@@ -22,6 +24,7 @@ module lk_rxalign (
 
   `include "lk_defs.vh"
 
+  localparam DATA_W = `LK_DATA_W * MODULES;
   localparam FILL_W = 5;
   localparam [FILL_W-1:0] BEAT_CHUNKS = `LK_CHUNKS;
 
@@ -38,24 +41,24 @@ module lk_rxalign (
   input wire clk;
   input wire rst;
   input wire s_raw_valid;
-  input wire [`LK_DATA_W-1:0] s_raw_data;
+  input wire [DATA_W-1:0] s_raw_data;
   input wire raw_active;
   input wire par_rx_en;
   input wire [`LK_PAR_N_W-1:0] par_rx_n;
   output wire rx_par_beat_valid;
-  output wire [`LK_DATA_W-1:0] rx_par_beat;
+  output wire [DATA_W-1:0] rx_par_beat;
   output wire rx_par_block;
   output wire [`LK_PHASE_W-1:0] rx_par_block_chunk;
   output wire beat_valid;
   output wire beat_clear;
-  output wire [`LK_DATA_W-1:0] beat_data;
+  output wire [DATA_W-1:0] beat_data;
   output wire next_skip;
   output wire [`LK_PHASE_W-1:0] next_skip_chunk;
   output wire [FILL_W-1:0] next_skip_chunks;
 
   reg r0_valid_reg;
   reg r0_active_reg;
-  reg [`LK_DATA_W-1:0] r0_data_reg;
+  reg [DATA_W-1:0] r0_data_reg;
   reg r0_par_valid_reg;
   reg r0_block_reg;
   reg [`LK_PHASE_W-1:0] r0_block_chunk_reg;

@@ -1,22 +1,26 @@
 // Receive deformatter checker
 
-module lk_rxdefmt_chk (
-    input logic       clk,
-    input logic       rst,
-    input logic       s_raw_valid,
-    input logic       raw_active,
-    input logic       par_rx_en,
-    input logic [1:0] par_rx_n,
-    input logic       rx_par_beat_valid,
-    input logic       rx_par_block,
-    input logic [3:0] rx_par_block_chunk,
-    input logic [2:0] cfg_fmt,
-    input logic [2:0] gearbox_fmt,
-    input logic       r1_valid,
-    input logic       r2_valid,
-    input logic [1:0] r2_part,
-    input logic [3:0] r2_crc_ok,
-    input logic       ce_crc
+module lk_rxdefmt_chk #(
+    parameter int MODULES = 1
+) (
+    input logic                 clk,
+    input logic                 rst,
+    input logic                 s_raw_valid,
+    input logic                 raw_active,
+    input logic                 par_rx_en,
+    input logic [          1:0] par_rx_n,
+    input logic                 rx_par_beat_valid,
+    input logic                 rx_par_block,
+    input logic [          3:0] rx_par_block_chunk,
+    input logic [          2:0] cfg_fmt,
+    input logic [          2:0] gearbox_fmt,
+    input logic                 r1_valid,
+    input logic                 r2_valid,
+    input logic [          1:0] r2_part,
+    input logic [4*MODULES-1:0] r2_crc_ok,
+    input logic [  MODULES-1:0] ce_crc,
+    input logic [  MODULES-1:0] module_valid,
+    input logic [2*MODULES-1:0] module_part
 );
 
   `include "lk_defs.vh"
@@ -59,13 +63,13 @@ module lk_rxdefmt_chk (
 
   // Known values
   a_no_x_valid :
-  assert property (!$isunknown({r2_valid, ce_crc, raw_active, s_raw_valid}));
+  assert property (!$isunknown({r2_valid, ce_crc, module_valid, raw_active, s_raw_valid}));
   a_no_x_report :
   assert property (r2_valid |-> !$isunknown({r2_part, r2_crc_ok}));
 
   // Reset and link-down behaviour
   a_reset_quiet :
-  assert property (@(posedge clk) disable iff (1'b0) rst |=> !r2_valid && !ce_crc && !r1_valid);
+  assert property (@(posedge clk) disable iff (1'b0) rst |=> !r2_valid && !(|ce_crc) && !r1_valid);
   a_inactive_flush :
   assert property (!raw_active |=> !r2_valid && !r1_valid);
 
@@ -102,11 +106,22 @@ module lk_rxdefmt_chk (
   a_part_whole :
   assert property (r2_valid && !fmt_lat |-> r2_part == 2'b11);
   a_raw_good :
-  assert property (r2_valid && cfg_fmt == `LK_FMT_RAW |-> r2_crc_ok == 4'hF);
+  assert property (r2_valid && cfg_fmt == `LK_FMT_RAW |-> &r2_crc_ok);
   a_ce_with_valid :
-  assert property (ce_crc |-> r2_valid);
-  a_ce_matches_flags :
-  assert property (r2_valid |-> ce_crc == (r2_crc_ok != 4'hF));
+  assert property (|ce_crc |-> r2_valid);
+
+  // Each module's log follows its own lanes
+  for (genvar m = 0; m < MODULES; m++) begin : g_module
+    a_ce_matches_flags :
+    assert property (r2_valid |-> ce_crc[m] == (r2_crc_ok[4*m+:4] != 4'hF));
+
+    // The modules are in lockstep, so every module reports in the same cycle
+    // with the same halves as module 0, whose report stands for the unit
+    a_lockstep_valid :
+    assert property (module_valid[m] == r2_valid);
+    a_lockstep_part :
+    assert property (r2_valid |-> module_part[2*m+:2] == r2_part);
+  end
   a_second_needs_first :
   assert property (r2_valid && fmt_lat && r2_part == 2'b10 |-> half_open);
   a_first_alone_closed :
@@ -114,7 +129,9 @@ module lk_rxdefmt_chk (
 
 endmodule
 
-bind lk_rxdefmt lk_rxdefmt_chk u_lk_rxdefmt_chk (
+bind lk_rxdefmt lk_rxdefmt_chk #(
+    .MODULES(MODULES)
+) u_lk_rxdefmt_chk (
     .clk               (clk),
     .rst               (rst),
     .s_raw_valid       (s_raw_valid),
@@ -124,11 +141,13 @@ bind lk_rxdefmt lk_rxdefmt_chk u_lk_rxdefmt_chk (
     .rx_par_beat_valid (rx_par_beat_valid),
     .rx_par_block      (rx_par_block),
     .rx_par_block_chunk(rx_par_block_chunk),
-    .cfg_fmt           (u_check.fmt_reg),
-    .gearbox_fmt       (u_gearbox.fmt_reg),
-    .r1_valid          (u_check.r1_valid_reg),
+    .cfg_fmt           (g_module[0].u_check.fmt_reg),
+    .gearbox_fmt       (g_module[0].u_gearbox.fmt_reg),
+    .r1_valid          (g_module[0].u_check.r1_valid_reg),
     .r2_valid          (r2_valid),
     .r2_part           (r2_part),
     .r2_crc_ok         (r2_crc_ok),
-    .ce_crc            (ce_crc)
+    .ce_crc            (ce_crc),
+    .module_valid      (module_valid),
+    .module_part       (module_part)
 );

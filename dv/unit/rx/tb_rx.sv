@@ -15,6 +15,13 @@ module tb_rx;
     input int len
   );
 
+`ifdef TB_MODULES
+  localparam int MODULES = `TB_MODULES;
+`else
+  localparam int MODULES = 1;
+`endif
+  localparam int DATA_W = 2048 * MODULES;
+  localparam int LANES = 4 * MODULES;
   localparam int BEAT_BYTES = 256;
   localparam int GROUP_BYTES = 272;
   localparam int CHUNK_BYTES = 16;
@@ -45,11 +52,11 @@ module tb_rx;
     int cycle;
     fmt_t fmt;
     int phase;
-    logic [2047:0] data;
-    logic [63:0] hdr;
-    logic [3:0] crc_ok;
+    logic [DATA_W-1:0] data;
+    logic [16*LANES-1:0] hdr;
+    logic [LANES-1:0] crc_ok;
     logic [1:0] part;
-    logic [3:0] lanes;
+    logic [LANES-1:0] lanes;
     bit split;
     int lat_count;
     int lat_beat[4];
@@ -64,7 +71,7 @@ module tb_rx;
     int group_offset;
     logic block;
     logic [3:0] chunk;
-    logic [2047:0] beat;
+    logic [DATA_W-1:0] beat;
   } par_exp_t;
 
   typedef struct {
@@ -86,23 +93,25 @@ module tb_rx;
 
   // Deformatter
   logic raw_valid = 1'b0;
-  logic [2047:0] raw_data = '0;
+  logic [DATA_W-1:0] raw_data = '0;
   logic raw_active = 1'b0;
   logic [2:0] defmt_fmt = `LK_FMT_STD;
   logic par_rx_en = 1'b0;
   logic [1:0] par_rx_n = `LK_PAR_N1;
   logic rx_par_beat_valid;
-  logic [2047:0] rx_par_beat;
+  logic [DATA_W-1:0] rx_par_beat;
   logic rx_par_block;
   logic [3:0] rx_par_block_chunk;
   logic r2_valid;
-  logic [2047:0] r2_data;
-  logic [63:0] r2_hdr;
-  logic [3:0] r2_crc_ok;
+  logic [DATA_W-1:0] r2_data;
+  logic [16*LANES-1:0] r2_hdr;
+  logic [LANES-1:0] r2_crc_ok;
   logic [1:0] r2_part;
-  logic ce_crc;
+  logic [MODULES-1:0] ce_crc;
 
-  lk_rxdefmt u_defmt (
+  lk_rxdefmt #(
+      .MODULES(MODULES)
+  ) u_defmt (
       .clk               (clk),
       .rst               (rst),
       .s_raw_valid       (raw_valid),
@@ -202,6 +211,11 @@ module tb_rx;
   demux_exp_t demux_q[$];
   int units_checked[8];
   int crc_fail_seen[8];
+  int crc_fail_alone[MODULES];
+  int crc_fail_all = 0;
+  bit legal_types = 1'b0;
+  int crc_only_alone[MODULES];
+  int crc_only_all = 0;
   int phase_units[16];
   int phase_gaps[16];
   int phase_stops[16];
@@ -257,6 +271,25 @@ module tb_rx;
     return beat;
   endfunction
 
+  // Random data on every module's lanes
+  function automatic logic [DATA_W-1:0] random_raw();
+    logic [DATA_W-1:0] raw;
+    for (int m = 0; m < MODULES; m++) raw[2048*m+:2048] = random_beat();
+    return raw;
+  endfunction
+
+  // Pick the modules that an error hits: one alone or every module
+  function automatic bit [MODULES-1:0] pick_modules();
+    if (MODULES == 1) return '1;
+    case ($urandom_range(
+        2
+    ))
+      0: return MODULES'(1);
+      1: return MODULES'(2);
+      default: return '1;
+    endcase
+  endfunction
+
   function automatic string fmt_name(fmt_t fmt);
     case (fmt)
       `LK_FMT_RAW: return "RAW";
@@ -277,6 +310,14 @@ module tb_rx;
     unit_image_t img;
     int crc;
     for (int i = 0; i < GROUP_BYTES; i++) img[8*i+:8] = 8'($urandom);
+    // Give every header a legal type when asked, so only the CRCs can fail
+    if (legal_types) begin
+      if (fmt == `LK_FMT_68B) begin
+        for (int f = 0; f < 4; f++) img[8*68*f+:2] = 2'($urandom_range(1));
+      end else begin
+        img[1:0] = 2'($urandom_range(1));
+      end
+    end
     case (fmt)
       `LK_FMT_68B: begin
         for (int f = 0; f < 4; f++) begin
@@ -315,41 +356,54 @@ module tb_rx;
     return (starts[next_unit] % BEAT_BYTES) / CHUNK_BYTES;
   endfunction
 
-  // Expected R2 report, computed from the bytes as received
-  function automatic defmt_exp_t expect_unit(fmt_t fmt, unit_image_t img);
-    defmt_exp_t e;
+  // Expected R2 report of one module, computed from its bytes as received
+  // The module's data, headers and CRC results go in its own slices of the report.
+  function automatic void expect_module(fmt_t fmt, unit_image_t img, int m, ref defmt_exp_t e);
+    logic [2047:0] data;
+    logic [63:0] hdr;
+    logic [3:0] crc_ok;
     logic [15:0] rx16;
-    e.cycle = 0;
-    e.fmt = fmt;
-    e.phase = 0;
-    e.part = 2'b11;
-    e.hdr = '0;
-    e.crc_ok = 4'hF;
+    hdr = '0;
+    crc_ok = 4'hF;
     case (fmt)
       `LK_FMT_68B: begin
         for (int f = 0; f < 4; f++) begin
-          e.data[512*f+:512] = img[8*(68*f+2)+:512];
-          e.hdr[16*f+:16] = img[8*(68*f)+:16];
+          data[512*f+:512] = img[8*(68*f+2)+:512];
+          hdr[16*f+:16] = img[8*(68*f)+:16];
           rx16 = {img[8*(68*f+66)+:8], img[8*(68*f+67)+:8]};
-          e.crc_ok[f] = ((tb_crc16(img, 68 * f, 66) & 32'hFFFF) == {16'd0, rx16}) &&
+          crc_ok[f] = ((tb_crc16(img, 68 * f, 66) & 32'hFFFF) == {16'd0, rx16}) &&
               type_legal(img[8*(68*f)+:2]);
         end
       end
       `LK_FMT_STD: begin
-        e.data = img[2047:0];
-        e.hdr[15:0] = img[15:0];
-        e.crc_ok[0] = (tb_crc32(img, 0, 252) == img[8*252+:32]) && type_legal(img[1:0]);
+        data = img[2047:0];
+        hdr[15:0] = img[15:0];
+        crc_ok[0] = (tb_crc32(img, 0, 252) == img[8*252+:32]) && type_legal(img[1:0]);
       end
       `LK_FMT_LAT, `LK_FMT_LATSPARE: begin
-        e.data = img[2047:0];
-        e.hdr[15:0] = img[15:0];
-        e.crc_ok[0] = (tb_crc32(img, 0, 124) == img[8*124+:32]) && type_legal(img[1:0]);
-        e.crc_ok[1] = tb_crc32(img, 128, 124) == img[8*252+:32];
+        data = img[2047:0];
+        hdr[15:0] = img[15:0];
+        crc_ok[0] = (tb_crc32(img, 0, 124) == img[8*124+:32]) && type_legal(img[1:0]);
+        crc_ok[1] = tb_crc32(img, 128, 124) == img[8*252+:32];
       end
       default: begin
-        e.data = img[2047:0];
+        data = img[2047:0];
       end
     endcase
+    e.data[2048*m+:2048] = data;
+    e.hdr[64*m+:64] = hdr;
+    e.crc_ok[4*m+:4] = crc_ok;
+  endfunction
+
+  function automatic defmt_exp_t expect_empty(fmt_t fmt);
+    defmt_exp_t e;
+    e.cycle = 0;
+    e.fmt = fmt;
+    e.phase = 0;
+    e.part = 2'b11;
+    e.data = '0;
+    e.hdr = '0;
+    e.crc_ok = '1;
     return e;
   endfunction
 
@@ -359,6 +413,7 @@ module tb_rx;
 
   task automatic check_defmt();
     defmt_exp_t e;
+    logic [MODULES-1:0] bad;
     if (defmt_q.size() > 0 && defmt_q[0].cycle < cycle) begin
       fail($sformatf("R2 report due in cycle %0d never came", defmt_q[0].cycle));
       void'(defmt_q.pop_front());
@@ -370,7 +425,7 @@ module tb_rx;
         return;
       end
       if (r2_part !== e.part) fail($sformatf("r2_part %b, expected %b", r2_part, e.part));
-      for (int lane = 0; lane < 4; lane++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
         if (e.lanes[lane] && r2_data[512*lane+:512] !== e.data[512*lane+:512]) begin
           fail($sformatf("%s r2_data lane %0d mismatch (part %b)", fmt_name(e.fmt), lane, e.part));
         end
@@ -381,10 +436,21 @@ module tb_rx;
       if (r2_crc_ok !== e.crc_ok) begin
         fail($sformatf("%s r2_crc_ok %b, expected %b", fmt_name(e.fmt), r2_crc_ok, e.crc_ok));
       end
-      if (ce_crc !== (e.crc_ok != 4'hF))
-        fail($sformatf("ce_crc %b with crc_ok %b", ce_crc, e.crc_ok));
+      // Each module logs its own failures
+      for (int m = 0; m < MODULES; m++) begin
+        bad[m] = e.crc_ok[4*m+:4] != 4'hF;
+        if (ce_crc[m] !== bad[m]) begin
+          fail($sformatf("ce_crc[%0d] %b with crc_ok %b", m, ce_crc[m], e.crc_ok));
+        end
+      end
       units_checked[e.fmt]++;
-      if (e.crc_ok != 4'hF) crc_fail_seen[e.fmt]++;
+      if (bad != 0) crc_fail_seen[e.fmt]++;
+      if (MODULES > 1 && bad == '1) crc_fail_all++;
+      for (int m = 0; m < MODULES; m++) if (bad == MODULES'(1 << m)) crc_fail_alone[m]++;
+      if (legal_types && MODULES > 1 && bad == '1) crc_only_all++;
+      for (int m = 0; m < MODULES; m++) begin
+        if (legal_types && bad == MODULES'(1 << m)) crc_only_alone[m]++;
+      end
       if (e.fmt == `LK_FMT_68B) phase_units[e.phase]++;
       if (e.fmt == `LK_FMT_LAT || e.fmt == `LK_FMT_LATSPARE) lat_first_checked++;
       if (par_rx_en && (e.fmt == `LK_FMT_LAT || e.fmt == `LK_FMT_LATSPARE)) begin
@@ -394,7 +460,7 @@ module tb_rx;
       end
       if (par_rx_en) par_units[e.fmt][n_index(par_rx_n)]++;
       check_latency(e);
-    end else if (r2_valid !== 1'b0 || ce_crc !== 1'b0) begin
+    end else if (r2_valid !== 1'b0 || ce_crc !== '0) begin
       fail($sformatf("unexpected R2 report (valid %b, ce_crc %b)", r2_valid, ce_crc));
     end
   endtask
@@ -538,11 +604,13 @@ module tb_rx;
   // Stream units with idles and bit errors; a flip_byte of 0 or more puts
   // exactly one error in that byte of every unit (of a random flit in 68B).
   // A par_code of 0 or more inserts parity blocks with that N code.
+  // Every module carries a stream of its own units, parity blocks and padding,
+  // in lockstep with the others, and an error hits one module or every module.
   task automatic defmt_segment(fmt_t fmt, int unit_count, int idle_pct, int err_pct, int end_mode,
                                int flip_byte = -1, int par_code = -1);
-    logic [7:0] stream[$];
-    logic [7:0] wire_bytes[$];
-    unit_image_t imgs[$];
+    logic [7:0] stream[MODULES][$];
+    logic [7:0] wire_bytes[MODULES][$];
+    unit_image_t imgs[MODULES][$];
     defmt_exp_t exps[$];
     defmt_exp_t reports[$];
     int report_beat[$];
@@ -554,6 +622,8 @@ module tb_rx;
     int first_beat[$];
     int second_beat[$];
     unit_image_t img;
+    unit_image_t module_img[MODULES];
+    bit [MODULES-1:0] victims;
     defmt_exp_t e;
     bit lat;
     int unit_len;
@@ -575,9 +645,9 @@ module tb_rx;
     int second;
     int source;
     int pad_start;
-    logic [255:0] parity;
+    logic [255:0] parity[MODULES];
     logic [7:0] value;
-    logic [2047:0] beat;
+    logic [DATA_W-1:0] beat;
     par_exp_t pe;
 
     lat = (fmt == `LK_FMT_LAT) || (fmt == `LK_FMT_LATSPARE);
@@ -586,74 +656,94 @@ module tb_rx;
     block_bytes = 64 * n;
     period = 65536 * n;
 
-    // Build the units and their data stream
+    // Build the units and their data streams
     for (int u = 0; u < unit_count; u++) begin
-      img = make_unit(fmt);
-      domains = 0;
-      flipped.delete();
+      for (int m = 0; m < MODULES; m++) module_img[m] = make_unit(fmt);
+      victims = '0;
       if (fmt != `LK_FMT_RAW && flip_byte >= 0) begin
-        position = 8 * flip_byte + $urandom_range(7);
-        if (fmt == `LK_FMT_68B) position += 8 * `LK_68B_FLIT_BYTES * $urandom_range(3);
-        flipped.push_back(position);
+        victims = pick_modules();
       end else if (fmt != `LK_FMT_RAW && $urandom_range(99) < err_pct) begin
-        flips = 1 + $urandom_range(2);
-        while (flipped.size() < flips) begin
-          position = $urandom_range(8 * unit_len - 1);
-          if (!(position inside {flipped})) flipped.push_back(position);
+        victims = pick_modules();
+      end
+      e = expect_empty(fmt);
+      for (int m = 0; m < MODULES; m++) begin
+        domains = 0;
+        flipped.delete();
+        if (victims[m] && flip_byte >= 0) begin
+          position = 8 * flip_byte + $urandom_range(7);
+          if (fmt == `LK_FMT_68B) position += 8 * `LK_68B_FLIT_BYTES * $urandom_range(3);
+          flipped.push_back(position);
+        end else if (victims[m]) begin
+          flips = 1 + $urandom_range(2);
+          while (flipped.size() < flips) begin
+            position = $urandom_range(8 * unit_len - 1);
+            if (!(position inside {flipped})) flipped.push_back(position);
+          end
         end
+        foreach (flipped[k]) begin
+          module_img[m][flipped[k]] = !module_img[m][flipped[k]];
+          domains |= 1 << crc_domain(fmt, flipped[k] / 8);
+          bits_flipped++;
+        end
+        expect_module(fmt, module_img[m], m, e);
+        // Errors of up to three bits must always be caught by both CRCs
+        if ((domains & {28'd0, e.crc_ok[4*m+:4]}) != 0) begin
+          fail($sformatf(
+               "reference CRC missed an injected error on module %0d (domains %b ok %b)",
+               m,
+               domains,
+               e.crc_ok[4*m+:4]
+               ));
+        end
+        if (m == 0) starts.push_back(stream[m].size());
+        for (int i = 0; i < unit_len; i++) stream[m].push_back(module_img[m][8*i+:8]);
+        if (m == 0) ends.push_back(stream[m].size() - 1);
+        imgs[m].push_back(module_img[m]);
       end
-      foreach (flipped[k]) begin
-        img[flipped[k]] = !img[flipped[k]];
-        domains |= 1 << crc_domain(fmt, flipped[k] / 8);
-        bits_flipped++;
-      end
-      e = expect_unit(fmt, img);
-      // Errors of up to three bits must always be caught by both CRCs
-      if ((domains & {28'd0, e.crc_ok}) != 0) begin
-        fail($sformatf(
-             "reference CRC missed an injected error (domains %b ok %b)", domains, e.crc_ok));
-      end
-      starts.push_back(stream.size());
-      for (int i = 0; i < unit_len; i++) stream.push_back(img[8*i+:8]);
-      ends.push_back(stream.size() - 1);
       e.phase = (wire_offset(starts[u], n) % BEAT_BYTES) / CHUNK_BYTES;
-      e.lanes = 4'b1111;
+      e.lanes = '1;
       e.split = 1'b0;
       e.lat_count = 0;
-      imgs.push_back(img);
       exps.push_back(e);
     end
 
-    // Insert a parity block after every period of data bytes, from the
-    // data bytes of the period, and pad the last beat with random data
+    // Insert a parity block after every period of data bytes, from each
+    // module's own data bytes of the period, and pad the last beat with
+    // random data
     data_count = 0;
     blocks = 0;
-    parity = '0;
-    pad_start = stream.size();
-    for (int d = 0; d < stream.size() || (wire_bytes.size() % BEAT_BYTES) != 0; d++) begin
-      if (d >= stream.size()) stream.push_back(8'($urandom));
-      value = stream[d];
-      wire_bytes.push_back(value);
+    foreach (parity[m]) parity[m] = '0;
+    pad_start = stream[0].size();
+    for (int d = 0; d < stream[0].size() || (wire_bytes[0].size() % BEAT_BYTES) != 0; d++) begin
+      for (int m = 0; m < MODULES; m++) begin
+        if (d >= stream[m].size()) stream[m].push_back(8'($urandom));
+        value = stream[m][d];
+        wire_bytes[m].push_back(value);
+        if (n != 0)
+          parity[m][data_count%block_bytes] = parity[m][data_count%block_bytes] ^ (^value);
+      end
       if (n != 0) begin
-        parity[data_count%block_bytes] = parity[data_count%block_bytes] ^ (^value);
         data_count++;
         if (data_count == period) begin
           blocks++;
-          while (block_chunk.size() <= wire_bytes.size() / BEAT_BYTES) begin
+          while (block_chunk.size() <= wire_bytes[0].size() / BEAT_BYTES) begin
             block_chunk.push_back(-1);
             block_group.push_back(-1);
           end
-          block_chunk[wire_bytes.size()/BEAT_BYTES] = (wire_bytes.size() % BEAT_BYTES) / CHUNK_BYTES;
+          block_chunk[wire_bytes[0].size()/BEAT_BYTES] =
+              (wire_bytes[0].size() % BEAT_BYTES) / CHUNK_BYTES;
           if (fmt == `LK_FMT_68B) begin
-            block_group[wire_bytes.size()/BEAT_BYTES] = ((blocks * period) / CHUNK_BYTES) % 17;
+            block_group[wire_bytes[0].size()/BEAT_BYTES] = ((blocks * period) / CHUNK_BYTES) % 17;
           end
-          for (int k = 0; k < block_bytes; k++) wire_bytes.push_back({7'd0, parity[k]});
-          parity = '0;
+          for (int m = 0; m < MODULES; m++) begin
+            for (int k = 0; k < block_bytes; k++) wire_bytes[m].push_back({7'd0, parity[m][k]});
+            parity[m] = '0;
+          end
           data_count = 0;
         end
       end
     end
-    beats = wire_bytes.size() / BEAT_BYTES;
+    beats = wire_bytes[0].size() / BEAT_BYTES;
     while (block_chunk.size() < beats) begin
       block_chunk.push_back(-1);
       block_group.push_back(-1);
@@ -685,10 +775,12 @@ module tb_rx;
       end
       // Random data that pads the last beat is framed like a flit, so a
       // first half of it is reported too
-      if (stream.size() - pad_start >= 128) begin
-        img = '0;
-        for (int i = 0; i < 128; i++) img[8*i+:8] = stream[pad_start+i];
-        imgs.push_back(img);
+      if (stream[0].size() - pad_start >= 128) begin
+        for (int m = 0; m < MODULES; m++) begin
+          img = '0;
+          for (int i = 0; i < 128; i++) img[8*i+:8] = stream[m][pad_start+i];
+          imgs[m].push_back(img);
+        end
         first_beat.push_back(wire_offset(pad_start + 127, n) / BEAT_BYTES);
       end
       first  = 0;
@@ -697,31 +789,35 @@ module tb_rx;
         e = exps[0];
         e.part = 2'b00;
         e.lat_count = 0;
-        e.crc_ok = 4'hF;
+        e.crc_ok = '1;
         e.hdr = '0;
         if (first < first_beat.size() && first_beat[first] == b) begin
           e.part[0] = 1'b1;
-          e.data[1023:0] = imgs[first][1023:0];
-          e.hdr[15:0] = imgs[first][15:0];
-          e.crc_ok[0] = lat_half_ok(imgs[first], 0) && type_legal(imgs[first][1:0]);
-          e.lat_beat[e.lat_count] = b;
+          for (int m = 0; m < MODULES; m++) begin
+            e.data[2048*m+:1024] = imgs[m][first][1023:0];
+            e.hdr[64*m+:16] = imgs[m][first][15:0];
+            e.crc_ok[4*m] = lat_half_ok(imgs[m][first], 0) && type_legal(imgs[m][first][1:0]);
+          end
+          e.lat_beat[e.lat_count]  = b;
           e.lat_limit[e.lat_count] = PORT_LIMIT_FIRST_HALF;
           e.lat_count++;
         end
         if (second < unit_count && second_beat[second] == b) begin
           e.part[1] = 1'b1;
-          e.data[2047:1024] = imgs[second][2047:1024];
-          e.crc_ok[1] = lat_half_ok(imgs[second], 1);
-          e.lat_beat[e.lat_count] = b;
+          for (int m = 0; m < MODULES; m++) begin
+            e.data[2048*m+1024+:1024] = imgs[m][second][2047:1024];
+            e.crc_ok[4*m+1] = lat_half_ok(imgs[m][second], 1);
+            // A second half alone sits behind its own first half
+            if (!e.part[0]) begin
+              e.data[2048*m+:1024] = imgs[m][second][1023:0];
+              e.hdr[64*m+:16] = imgs[m][second][15:0];
+            end
+          end
+          e.lat_beat[e.lat_count]  = b;
           e.lat_limit[e.lat_count] = PORT_LIMIT_FULL;
           e.lat_count++;
-          // A second half alone sits behind its own first half
-          if (!e.part[0]) begin
-            e.data[1023:0] = imgs[second][1023:0];
-            e.hdr[15:0] = imgs[second][15:0];
-          end
         end
-        e.lanes = e.part[1] ? 4'b1111 : 4'b0011;
+        e.lanes = e.part[1] ? '1 : {MODULES{4'b0011}};
         e.split = (e.part == 2'b11) && (first != second);
         if (e.part[0]) first++;
         if (e.part[1]) second++;
@@ -758,7 +854,9 @@ module tb_rx;
         raw_valid = 1'b0;
         repeat (1 + $urandom_range(2)) step();
       end
-      for (int i = 0; i < BEAT_BYTES; i++) beat[8*i+:8] = wire_bytes[BEAT_BYTES*b+i];
+      for (int m = 0; m < MODULES; m++) begin
+        for (int i = 0; i < BEAT_BYTES; i++) beat[2048*m+8*i+:8] = wire_bytes[m][BEAT_BYTES*b+i];
+      end
       beat_cycle.push_back(cycle);
       raw_valid = 1'b1;
       raw_data  = beat;
@@ -790,7 +888,7 @@ module tb_rx;
       step();
     end
     raw_valid = 1'b0;
-    raw_data  = random_beat();
+    raw_data  = random_raw();
 
     case (end_mode)
       END_DRAIN: begin
@@ -822,7 +920,7 @@ module tb_rx;
         reset_cycles = 1 + $urandom_range(2);
         repeat (reset_cycles) begin
           raw_valid = 1'b1;
-          raw_data  = random_beat();
+          raw_data  = random_raw();
           step();
         end
         rst = 1'b0;
@@ -896,6 +994,25 @@ module tb_rx;
       defmt_segment(`LK_FMT_LATSPARE, 2, 0, 0, END_DRAIN, boundary_256[i]);
     end
     foreach (boundary_68b[i]) defmt_segment(`LK_FMT_68B, 3, 0, 0, END_DRAIN, boundary_68b[i]);
+    if (MODULES > 1) begin
+      // Headers of legal types fail only by their CRCs, on the modules hit
+      legal_types = 1'b1;
+      foreach (fmts[i]) begin
+        if (fmts[i] == `LK_FMT_RAW) continue;
+        $display("[%0d] deformatter %s: legal types, bit errors on one module or both", cycle,
+                 fmt_name(fmts[i]));
+        defmt_segment(fmts[i], 80, 20, 40, END_DRAIN);
+        defmt_segment(fmts[i], 20, 20, 40, END_DROP);
+        defmt_segment(fmts[i], units_for_blocks(fmts[i], 0, 1), 0, 10, END_DRAIN, -1, 0);
+        foreach (boundary_256[k]) begin
+          if (fmts[i] != `LK_FMT_68B) defmt_segment(fmts[i], 2, 0, 0, END_DRAIN, boundary_256[k]);
+        end
+        foreach (boundary_68b[k]) begin
+          if (fmts[i] == `LK_FMT_68B) defmt_segment(fmts[i], 3, 0, 0, END_DRAIN, boundary_68b[k]);
+        end
+      end
+      legal_types = 1'b0;
+    end
     $display("[%0d] deformatter 68B: long runs across every phase", cycle);
     for (int k = 0; k < 6; k++) defmt_segment(`LK_FMT_68B, 180, 30, 8, END_DRAIN);
     for (int k = 0; k < 40; k++) begin
@@ -1088,7 +1205,7 @@ module tb_rx;
     r3_slot_present = (dm_fmt == `LK_FMT_68B) ? 4'b1111 : {3'b000, codes[0] != S_NONE};
 
     // Model the partner rule over the slot positions of this unit
-    model_ue  = 1'b0;
+    model_ue = 1'b0;
     positions = valid ? r3_slot_present : 4'b0000;
     for (int i = 0; i < 4; i++) begin
       if (positions[i]) begin
@@ -1325,6 +1442,21 @@ module tb_rx;
       end
     end
     if (dm_violations == 0) fail("no slot rule violation reported");
+    if (MODULES > 1) begin
+      foreach (crc_fail_alone[m]) begin
+        if (crc_fail_alone[m] == 0) fail($sformatf("no CRC failure on module %0d alone", m));
+      end
+      if (crc_fail_all == 0) fail("no CRC failure on every module of a unit");
+      foreach (crc_only_alone[m]) begin
+        if (crc_only_alone[m] == 0)
+          fail($sformatf("no legal-type unit failing on module %0d alone", m));
+      end
+      if (crc_only_all == 0) fail("no legal-type unit failing on every module");
+      $display("CRC failures by module: module 0 alone %0d, module 1 alone %0d, both %0d",
+               crc_fail_alone[0], crc_fail_alone[MODULES-1], crc_fail_all);
+      $display("  with legal types only: module 0 alone %0d, module 1 alone %0d, both %0d",
+               crc_only_alone[0], crc_only_alone[MODULES-1], crc_only_all);
+    end
 
     // Parity coverage: every block phase of every N, every block offset in a
     // 68B group, idles at every 68B phase, and split latency-optimized flits
