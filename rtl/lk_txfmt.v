@@ -122,8 +122,8 @@ module lk_txfmt #(
   assign t3_valid = unit_valid;
 
   // Leave the other modules' copies of the shared flops unread
-  // Every module's stage loads its valid and NAK flops from the same inputs,
-  // so module 0's copy serves all of them.
+  // Every module's stage loads its valid and NAK-formed flops from the same
+  // inputs, so module 0's valid and NAK bit serve all of them.
   generate
     if (MODULES > 1) begin : g_copies
       wire unused_copies = &{module_valid[MODULES-1:1], module_nak[MODULES-1:1]};
