@@ -1,6 +1,8 @@
 // Receive stack demultiplexer
 
-module lk_rxdemux (
+module lk_rxdemux #(
+    parameter MODULES = 1
+) (
     clk,
     rst,
     raw_active,
@@ -27,7 +29,9 @@ module lk_rxdemux (
   `include "lk_defs.vh"
 
   localparam STACKS = 2;
-  localparam KIND_VEC_W = `LK_LANES * `LK_KIND_W;
+  localparam LANES = MODULES * `LK_LANES;
+  localparam DATA_W = MODULES * `LK_DATA_W;
+  localparam KIND_VEC_W = LANES * `LK_KIND_W;
 
   input wire clk;
   input wire rst;
@@ -36,24 +40,24 @@ module lk_rxdemux (
   input wire [STACKS-1:0] cfg_local_limit;
   input wire [STACKS-1:0] cfg_stack_en;
   input wire r3_valid;
-  input wire [`LK_DATA_W-1:0] r3_data;
-  input wire [`LK_LANES-1:0] r3_lane_deliver;
-  input wire [`LK_LANES-1:0] r3_lane_stack;
-  input wire [`LK_LANES-1:0] r3_slot_present;
-  input wire [`LK_LANES-1:0] r3_slot_valid;
+  input wire [DATA_W-1:0] r3_data;
+  input wire [LANES-1:0] r3_lane_deliver;
+  input wire [LANES-1:0] r3_lane_stack;
+  input wire [LANES-1:0] r3_slot_present;
+  input wire [LANES-1:0] r3_slot_valid;
   input wire [KIND_VEC_W-1:0] r3_slot_kind;
-  input wire [`LK_LANES-1:0] r3_slot_stack;
+  input wire [LANES-1:0] r3_slot_stack;
   output wire m_flit0_valid;
-  output wire [`LK_DATA_W-1:0] m_flit0_data;
-  output wire [`LK_LANES-1:0] m_flit0_lane_valid;
+  output wire [DATA_W-1:0] m_flit0_data;
+  output wire [LANES-1:0] m_flit0_lane_valid;
   output wire m_flit1_valid;
-  output wire [`LK_DATA_W-1:0] m_flit1_data;
-  output wire [`LK_LANES-1:0] m_flit1_lane_valid;
+  output wire [DATA_W-1:0] m_flit1_data;
+  output wire [LANES-1:0] m_flit1_lane_valid;
   output wire ue_slot_rule;
 
-  reg [`LK_DATA_W-1:0] data_reg;
-  reg [`LK_LANES-1:0] lane0_reg;
-  reg [`LK_LANES-1:0] lane1_reg;
+  reg [DATA_W-1:0] data_reg;
+  reg [LANES-1:0] lane0_reg;
+  reg [LANES-1:0] lane1_reg;
   reg valid0_reg;
   reg valid1_reg;
   reg ue_slot_rule_reg;
@@ -65,23 +69,23 @@ module lk_rxdemux (
   reg [STACKS-1:0] limited;
   integer lane;
 
-  wire [`LK_LANES-1:0] deliver;
-  wire [`LK_LANES-1:0] lane0_next;
-  wire [`LK_LANES-1:0] lane1_next;
-  wire [`LK_LANES-1:0] slot_present;
-  wire [`LK_LANES-1:0] slot_payload;
+  wire [LANES-1:0] deliver;
+  wire [LANES-1:0] lane0_next;
+  wire [LANES-1:0] lane1_next;
+  wire [LANES-1:0] slot_present;
+  wire [LANES-1:0] slot_payload;
 
   // Steer lanes to their stack, keeping lane positions
-  assign deliver = r3_valid ? r3_lane_deliver : {`LK_LANES{1'b0}};
-  assign lane0_next = deliver & ~r3_lane_stack & {`LK_LANES{cfg_stack_en[0]}};
-  assign lane1_next = deliver & r3_lane_stack & {`LK_LANES{cfg_stack_en[1]}};
+  assign deliver = r3_valid ? r3_lane_deliver : {LANES{1'b0}};
+  assign lane0_next = deliver & ~r3_lane_stack & {LANES{cfg_stack_en[0]}};
+  assign lane1_next = deliver & r3_lane_stack & {LANES{cfg_stack_en[1]}};
 
   always @(posedge clk) begin
     if (rst) begin
       valid0_reg <= 1'b0;
       valid1_reg <= 1'b0;
-      lane0_reg  <= {`LK_LANES{1'b0}};
-      lane1_reg  <= {`LK_LANES{1'b0}};
+      lane0_reg  <= {LANES{1'b0}};
+      lane1_reg  <= {LANES{1'b0}};
     end else begin
       valid0_reg <= |lane0_next;
       valid1_reg <= |lane1_next;
@@ -106,22 +110,22 @@ module lk_rxdemux (
   end
 
   // Mark slot positions. A position without a good slot breaks adjacency.
-  assign slot_present = r3_valid ? r3_slot_present : {`LK_LANES{1'b0}};
+  assign slot_present = r3_valid ? r3_slot_present : {LANES{1'b0}};
 
   genvar slot;
   generate
-    for (slot = 0; slot < `LK_LANES; slot = slot + 1) begin : g_slot
+    for (slot = 0; slot < LANES; slot = slot + 1) begin : g_slot
       assign slot_payload[slot] = r3_slot_valid[slot] &&
           (r3_slot_kind[slot*`LK_KIND_W+:`LK_KIND_W] == `LK_KIND_PAYLOAD);
     end
   endgenerate
 
-  // Walk the slots in lane order
+  // Walk the slots in lane order, which is the slot order of the link
   always @* begin
     last_payload_next = last_payload_reg;
     last_stack_next = last_stack_reg;
     violation = 1'b0;
-    for (lane = 0; lane < `LK_LANES; lane = lane + 1) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (slot_present[lane]) begin
         if (slot_payload[lane] && last_payload_next && (last_stack_next == r3_slot_stack[lane]) &&
             limited[r3_slot_stack[lane]]) begin

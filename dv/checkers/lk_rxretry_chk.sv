@@ -1,52 +1,69 @@
 // Receive retry stage checker
 
-module lk_rxretry_chk (
-    input logic       clk,
-    input logic       rst,
-    input logic       r2_valid,
-    input logic [3:0] r2_crc_ok,
-    input logic [1:0] r2_part,
-    input logic [2:0] cfg_fmt,
-    input logic       cfg_retry,
-    input logic       raw_reset_seen,
-    input logic       raw_active,
-    input logic       tx_ack_done,
-    input logic [7:0] tx_ack_done_num,
-    input logic       tx_ack_done_nak,
-    input logic       r3_valid,
-    input logic [3:0] r3_lane_deliver,
-    input logic [3:0] r3_slot_valid,
-    input logic [7:0] r3_slot_kind,
-    input logic [7:0] ack_num,
-    input logic       ack_nak,
-    input logic       ack_req,
-    input logic       rx_ack_valid,
-    input logic       rx_credit_valid,
-    input logic       rx_credit_full_valid,
-    input logic       ce_seq_gap,
-    input logic       ue_closed_stack,
-    input logic       ev_nak_sent,
-    input logic [7:0] expected,
-    input logic       episode,
-    input logic       episode_start,
-    input logic       head_end,
-    input logic       nak_pending,
-    input logic       ack_force,
-    input logic [7:0] last_done,
-    input logic       marker_valid,
-    input logic [7:0] marker_num,
-    input logic       half_open
+module lk_rxretry_chk #(
+    parameter int MODULES = 1
+) (
+    input logic                    clk,
+    input logic                    rst,
+    input logic                    r2_valid,
+    input logic [16*4*MODULES-1:0] r2_hdr,
+    input logic [   4*MODULES-1:0] r2_crc_ok,
+    input logic [             1:0] r2_part,
+    input logic [             2:0] cfg_fmt,
+    input logic                    cfg_retry,
+    input logic [             1:0] stack_rx_open,
+    input logic                    raw_reset_seen,
+    input logic                    raw_active,
+    input logic                    tx_ack_done,
+    input logic [             7:0] tx_ack_done_num,
+    input logic                    tx_ack_done_nak,
+    input logic                    r3_valid,
+    input logic [   4*MODULES-1:0] r3_lane_deliver,
+    input logic [   4*MODULES-1:0] r3_slot_valid,
+    input logic [   8*MODULES-1:0] r3_slot_kind,
+    input logic [             7:0] ack_num,
+    input logic                    ack_nak,
+    input logic                    ack_req,
+    input logic                    rx_ack_valid,
+    input logic [     MODULES-1:0] rx_credit_valid,
+    input logic [     MODULES-1:0] rx_credit_full_valid,
+    input logic                    ce_seq_gap,
+    input logic                    ue_closed_stack,
+    input logic                    ev_nak_sent,
+    input logic [             7:0] expected,
+    input logic                    episode,
+    input logic                    episode_start,
+    input logic                    head_end,
+    input logic                    nak_pending,
+    input logic                    ack_force,
+    input logic [             7:0] last_done,
+    input logic                    marker_valid,
+    input logic [             7:0] marker_num,
+    input logic                    half_open
 );
 
   `include "lk_defs.vh"
+
+  localparam int Lanes = 4 * MODULES;
+  localparam logic [Lanes-1:0] LanesNone = '0;
+  localparam logic [Lanes-1:0] LanesAll = '1;
+  localparam logic [Lanes-1:0] HeadLanes = {MODULES{4'b0011}};
+  localparam logic [Lanes-1:0] TailLanes = {MODULES{4'b1100}};
+  localparam logic [Lanes-1:0] SlotLanes = {MODULES{4'b0001}};
+  localparam logic [Lanes-1:0] TailOkLanes = {MODULES{4'b0010}};
 
   logic fmt_lat;
   logic fmt_68b;
   logic head_lanes;
   logic tail_lanes;
+  logic head_only;
+  logic tail_only;
   logic tail_unit;
   logic advanced;
   logic group_lanes_payload;
+  logic [MODULES-1:0] module_open;
+  logic [Lanes-1:0] lane_open;
+  logic numkind_bad;
 
   // Values of the previous cycle
   logic [7:0] ack_prev;
@@ -64,13 +81,41 @@ module lk_rxretry_chk (
   logic unit_prev;
   logic tail_unit_prev;
   logic bad_group_prev;
-  logic bad_ack_prev;
+  logic [MODULES-1:0] bad_ack_prev;
+  logic [Lanes-1:0] crc_ok_prev;
+  logic [Lanes-1:0] lane_open_prev;
+  logic [MODULES-1:0] module_open_prev;
+  logic numkind_bad_prev;
 
   assign fmt_lat = (cfg_fmt == `LK_FMT_LAT) || (cfg_fmt == `LK_FMT_LATSPARE);
   assign fmt_68b = cfg_fmt == `LK_FMT_68B;
-  assign head_lanes = r3_valid && (r3_lane_deliver[1:0] != 2'b00);
-  assign tail_lanes = r3_valid && (r3_lane_deliver[3:2] != 2'b00);
+  assign head_lanes = r3_valid && ((r3_lane_deliver & HeadLanes) != LanesNone);
+  assign tail_lanes = r3_valid && ((r3_lane_deliver & TailLanes) != LanesNone);
+  assign head_only = head_lanes && !tail_lanes;
+  assign tail_only = tail_lanes && !head_lanes;
   assign tail_unit = r2_valid && cfg_retry && (fmt_68b || r2_part[1]) && !raw_reset_seen;
+
+  // Payload lanes for an open stack receiver, and module slots that hold one
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_open[lane] = (r2_hdr[lane*16+:2] == `LK_TYPE_PAYLOAD) && stack_rx_open[r2_hdr[lane*16+2]];
+    end
+    for (int m = 0; m < MODULES; m++) begin
+      module_open[m] = fmt_68b ? (lane_open[m*4+:4] != 4'b0000) : lane_open[m*4];
+    end
+  end
+
+  // With two modules a numbered 256B unit must carry its number in module 0
+  always_comb begin
+    numkind_bad = 1'b0;
+    if (MODULES > 1 && !fmt_68b) begin
+      for (int m = 0; m < MODULES; m++) begin
+        if (r2_hdr[m*64+:2] == `LK_TYPE_PAYLOAD) numkind_bad = 1'b1;
+      end
+      numkind_bad = numkind_bad && (r2_hdr[3] == `LK_NUMKIND_ACK) && r2_valid && cfg_retry &&
+          r2_part[0] && !raw_reset_seen;
+    end
+  end
 
   // The ack moves exactly when the expected number does
   assign advanced = ack_num != ack_prev;
@@ -90,21 +135,45 @@ module lk_rxretry_chk (
     raw_active_prev <= raw_active;
     unit_prev <= r2_valid && !raw_reset_seen;
     tail_unit_prev <= tail_unit;
-    bad_group_prev <= r2_valid && cfg_retry && fmt_68b && (r2_crc_ok != 4'b1111) && !raw_reset_seen;
-    bad_ack_prev <= r2_valid && cfg_retry && fmt_68b && !r2_crc_ok[3] && !r2_crc_ok[1] &&
-        !raw_reset_seen;
+    bad_group_prev <= r2_valid && cfg_retry && fmt_68b && (r2_crc_ok != LanesAll) && !raw_reset_seen;
+    for (int m = 0; m < MODULES; m++) begin
+      bad_ack_prev[m] <= r2_valid && cfg_retry && fmt_68b && !r2_crc_ok[m*4+3] &&
+          !r2_crc_ok[m*4+1] && !raw_reset_seen;
+    end
+    crc_ok_prev <= r2_crc_ok;
+    lane_open_prev <= lane_open;
+    module_open_prev <= module_open;
+    numkind_bad_prev <= numkind_bad;
   end
 
-  function automatic logic half_pattern(input logic [3:0] lanes);
-    half_pattern = (lanes == 4'b0000) || (lanes == 4'b0011) || (lanes == 4'b1100) ||
-        (lanes == 4'b1111);
+  // Each module slot shows the same half pattern as a one-module link
+  function automatic logic half_pattern(input logic [Lanes-1:0] lanes);
+    half_pattern = 1'b1;
+    for (int m = 0; m < MODULES; m++) begin
+      if (!((lanes[m*4+:4] == 4'b0000) || (lanes[m*4+:4] == 4'b0011) ||
+            (lanes[m*4+:4] == 4'b1100) || (lanes[m*4+:4] == 4'b1111)))
+        half_pattern = 1'b0;
+    end
   endfunction
 
-  function automatic logic group_payload(input logic [3:0] lanes, input logic [7:0] kinds);
+  function automatic logic flit_pattern(input logic [Lanes-1:0] lanes);
+    flit_pattern = 1'b1;
+    for (int m = 0; m < MODULES; m++) begin
+      if (!((lanes[m*4+:4] == 4'b0000) || (lanes[m*4+:4] == 4'b1111))) flit_pattern = 1'b0;
+    end
+  endfunction
+
+  function automatic logic group_payload(input logic [Lanes-1:0] lanes,
+                                         input logic [2*Lanes-1:0] kinds);
     group_payload = 1'b1;
-    for (int lane = 0; lane < 4; lane++) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
       if (lanes[lane] && (kinds[lane*2+:2] != `LK_KIND_PAYLOAD)) group_payload = 1'b0;
     end
+  endfunction
+
+  // Lanes that a whole unit delivers, one bit per lane of every module slot
+  function automatic logic [Lanes-1:0] slot_spread(input logic [MODULES-1:0] modules);
+    for (int m = 0; m < MODULES; m++) slot_spread[m*4+:4] = {4{modules[m]}};
   endfunction
 
   assign group_lanes_payload = group_payload(r3_lane_deliver, r3_slot_kind);
@@ -168,12 +237,12 @@ module lk_rxretry_chk (
 
   // Deliveries in an episode only end it or release the expected first half
   a_episode_delivery :
-  assert property (episode_prev && r3_valid && cfg_retry && (r3_lane_deliver != 4'b0000)
-      |-> advanced || ((r3_lane_deliver == 4'b0011) && marker_valid));
+  assert property (episode_prev && r3_valid && cfg_retry && (r3_lane_deliver != LanesNone)
+      |-> advanced || (head_only && marker_valid));
   a_tail_advances :
   assert property (tail_lanes && cfg_retry && !fmt_68b |-> advanced);
   a_group_advances :
-  assert property (r3_valid && cfg_retry && fmt_68b && (r3_lane_deliver != 4'b0000) |-> advanced);
+  assert property (r3_valid && cfg_retry && fmt_68b && (r3_lane_deliver != LanesNone) |-> advanced);
 
   // Marker rules
   a_marker_is_expected :
@@ -184,53 +253,99 @@ module lk_rxretry_chk (
   a_marker_cleared_by_advance :
   assert property (marker_valid_prev && !marker_valid |-> advanced || raw_reset_prev);
   a_lone_head_marks :
-  assert property (cfg_retry && fmt_lat && r3_valid && (r3_lane_deliver == 4'b0011)
-      |-> marker_valid);
+  assert property (cfg_retry && fmt_lat && head_only |-> marker_valid);
   a_head_once :
   assert property (marker_valid_prev && head_lanes && cfg_retry |-> advanced);
   a_open_tail_needs_head :
   assert property (tail_lanes && cfg_retry && fmt_lat && half_open_prev |-> marker_valid_prev);
   a_lone_tail_needs_head :
-  assert property (cfg_retry && fmt_lat && r3_valid && (r3_lane_deliver == 4'b1100)
-      |-> marker_valid_prev);
+  assert property (cfg_retry && fmt_lat && tail_only |-> marker_valid_prev);
 
   // Lane patterns and slot reports
   a_lanes_need_valid :
-  assert property (!r3_valid |-> (r3_lane_deliver == 4'b0000) && (r3_slot_valid == 4'b0000));
+  assert property (!r3_valid |-> (r3_lane_deliver == LanesNone) && (r3_slot_valid == LanesNone));
   a_valid_follows_r2 :
   assert property (r3_valid == unit_prev);
   a_raw_whole :
-  assert property (r3_valid && !cfg_retry |-> r3_lane_deliver == 4'b1111);
+  assert property (r3_valid && !cfg_retry |-> r3_lane_deliver == LanesAll);
   a_std_whole :
-  assert property (r3_valid && cfg_retry && !fmt_68b && !fmt_lat
-      |-> (r3_lane_deliver == 4'b0000) || (r3_lane_deliver == 4'b1111));
+  assert property (r3_valid && cfg_retry && !fmt_68b && !fmt_lat |-> flit_pattern(r3_lane_deliver));
   a_lat_halves :
   assert property (r3_valid && cfg_retry && fmt_lat |-> half_pattern(r3_lane_deliver));
   a_flit_slot_lane0 :
-  assert property (r3_valid && !fmt_68b |-> r3_slot_valid[3:1] == 3'b000);
+  assert property (r3_valid && !fmt_68b |-> (r3_slot_valid & ~SlotLanes) == LanesNone);
   a_group_deliver_good :
   assert property (r3_valid && cfg_retry && fmt_68b
-      |-> (r3_lane_deliver & ~r3_slot_valid) == 4'b0000);
+      |-> (r3_lane_deliver & ~r3_slot_valid) == LanesNone);
   a_group_deliver_payload :
   assert property (r3_valid && cfg_retry && fmt_68b |-> group_lanes_payload);
 
   // Partner acks, credits and logs need a retry unit
   a_ack_needs_unit :
-  assert property (rx_ack_valid || rx_credit_valid || rx_credit_full_valid
+  assert property (rx_ack_valid || (rx_credit_valid != '0) || (rx_credit_full_valid != '0)
       |-> r3_valid && cfg_retry);
   a_log_needs_unit :
   assert property (ce_seq_gap || ue_closed_stack |-> r3_valid && cfg_retry);
   a_full_needs_low :
-  assert property (rx_credit_full_valid |-> rx_credit_valid);
+  assert property ((rx_credit_full_valid & ~rx_credit_valid) == '0);
   a_bad_group_silent :
-  assert property (bad_group_prev |-> (r3_lane_deliver == 4'b0000) && !rx_credit_full_valid);
-  // A failed group still passes on the ack of flit 3, or of flit 1
+  assert property (bad_group_prev |-> (r3_lane_deliver == LanesNone));
+  // A failed group still passes on the ack of flit 3, or of flit 1, and each
+  // module's credits come from its own group
   a_bad_ack_silent :
-  assert property (bad_ack_prev |-> !rx_ack_valid && !rx_credit_valid);
+  assert property ((&bad_ack_prev) |-> !rx_ack_valid);
+  for (genvar m = 0; m < MODULES; m++) begin : g_module
+    logic bad_full_prev;
+
+    always_ff @(posedge clk) begin
+      bad_full_prev <= r2_valid && cfg_retry && fmt_68b && (r2_crc_ok[m*4+:4] != 4'b1111) &&
+          !raw_reset_seen;
+    end
+
+    a_bad_group_full :
+    assert property (bad_full_prev |-> !rx_credit_full_valid[m]);
+    a_bad_ack_credit :
+    assert property (bad_ack_prev[m] |-> !rx_credit_valid[m]);
+  end
   a_gap_starts_episode :
   assert property (ce_seq_gap |-> episode);
   a_refuse_keeps_expected :
   assert property (ue_closed_stack && !fmt_lat |-> !advanced);
+
+  // A unit is delivered only when every CRC of its slots passed, and then
+  // every slot of it that holds a payload for an open receiver is delivered
+  a_unit_all_good :
+  assert property (r3_valid && cfg_retry && !fmt_lat && (r3_lane_deliver != LanesNone)
+      |-> (fmt_68b ? crc_ok_prev : (crc_ok_prev | ~SlotLanes)) == LanesAll);
+  a_heads_all_good :
+  assert property (r3_valid && cfg_retry && fmt_lat && head_lanes
+      |-> (crc_ok_prev | ~SlotLanes) == LanesAll);
+  a_tails_all_good :
+  assert property (r3_valid && cfg_retry && fmt_lat && tail_lanes
+      |-> (crc_ok_prev | ~TailOkLanes) == LanesAll);
+  a_group_together :
+  assert property (r3_valid && cfg_retry && fmt_68b && (r3_lane_deliver != LanesNone)
+      |-> r3_lane_deliver == lane_open_prev);
+  a_flits_together :
+  assert property (r3_valid && cfg_retry && !fmt_68b && !fmt_lat && (r3_lane_deliver != LanesNone)
+      |-> r3_lane_deliver == slot_spread(
+      module_open_prev
+  ));
+  a_heads_together :
+  assert property (r3_valid && cfg_retry && fmt_lat && head_lanes
+      |-> (r3_lane_deliver & HeadLanes) == (slot_spread(
+      module_open_prev
+  ) & HeadLanes));
+
+  // A refused unit delivers none of its slots
+  a_refuse_whole :
+  assert property (ue_closed_stack |-> (r3_lane_deliver & (fmt_lat ? HeadLanes : LanesAll)) ==
+      LanesNone);
+
+  // A numbered unit without its number in module 0 counts as failed
+  a_numkind_fails :
+  assert property (numkind_bad_prev
+      |-> episode && ((r3_lane_deliver & (fmt_lat ? HeadLanes : LanesAll)) == LanesNone));
 
   // The deformatter opens and closes halves in turn
   a_lone_tail_open :
@@ -247,7 +362,7 @@ module lk_rxretry_chk (
   // Latency-optimized second halves
   c_tail_fail_after_release :
   cover property (r2_valid && cfg_retry && fmt_lat && !raw_reset_seen && half_open && marker_valid &&
-      r2_part[1] && !r2_crc_ok[1]);
+      r2_part[1] && ((r2_crc_ok | ~TailOkLanes) != LanesAll));
 
   // Remember an episode that the released first half ended
   logic head_ended_reg;
@@ -262,18 +377,22 @@ module lk_rxretry_chk (
 
   c_tail_fail_after_episode_end :
   cover property (r2_valid && cfg_retry && fmt_lat && !raw_reset_seen && half_open && marker_valid &&
-      r2_part[1] && !r2_crc_ok[1] && (head_ended_reg || (episode_prev && !episode)));
+      r2_part[1] && ((r2_crc_ok | ~TailOkLanes) != LanesAll) && (head_ended_reg || (episode_prev && !episode)));
 
 endmodule
 
-bind lk_rxretry lk_rxretry_chk u_lk_rxretry_chk (
+bind lk_rxretry lk_rxretry_chk #(
+    .MODULES(MODULES)
+) u_lk_rxretry_chk (
     .clk                 (clk),
     .rst                 (rst),
     .r2_valid            (r2_valid),
+    .r2_hdr              (r2_hdr),
     .r2_crc_ok           (r2_crc_ok),
     .r2_part             (r2_part),
     .cfg_fmt             (cfg_fmt),
     .cfg_retry           (cfg_retry),
+    .stack_rx_open       (stack_rx_open),
     .raw_reset_seen      (raw_reset_seen),
     .raw_active          (raw_active),
     .tx_ack_done         (tx_ack_done),

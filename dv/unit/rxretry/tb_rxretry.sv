@@ -8,9 +8,19 @@ module tb_rxretry;
 
   `include "lk_defs.vh"
 
+`ifdef TB_MODULES
+  localparam int MODULES = `TB_MODULES;
+`else
+  localparam int MODULES = 1;
+`endif
+
+  // The random partner and its reference model drive one module; the
+  // two-module rules have directed cases of their own
   localparam int Lanes = `LK_LANES;
   localparam int LaneW = `LK_LANE_W;
   localparam int DataW = `LK_DATA_W;
+  localparam int AllLanes = Lanes * MODULES;
+  localparam int AllDataW = DataW * MODULES;
   localparam int DrainLimit = 40000;
   localparam int CycleLimit = 400000;
   localparam int Window = `LK_WIN_UNITS;
@@ -68,9 +78,9 @@ module tb_rxretry;
 
   // Unit inputs
   logic r2_valid = 1'b0;
-  logic [DataW-1:0] r2_data = '0;
-  logic [63:0] r2_hdr = '0;
-  logic [3:0] r2_crc_ok = 4'b1111;
+  logic [AllDataW-1:0] r2_data = '0;
+  logic [16*AllLanes-1:0] r2_hdr = '0;
+  logic [AllLanes-1:0] r2_crc_ok = '1;
   logic [1:0] r2_part = 2'b11;
   logic [2:0] cfg_fmt = `LK_FMT_STD;
   logic cfg_retry = 1'b1;
@@ -85,28 +95,30 @@ module tb_rxretry;
 
   // Unit outputs
   logic r3_valid;
-  logic [DataW-1:0] r3_data;
-  logic [3:0] r3_lane_deliver;
-  logic [3:0] r3_lane_stack;
-  logic [3:0] r3_slot_present;
-  logic [3:0] r3_slot_valid;
-  logic [7:0] r3_slot_kind;
-  logic [3:0] r3_slot_stack;
+  logic [AllDataW-1:0] r3_data;
+  logic [AllLanes-1:0] r3_lane_deliver;
+  logic [AllLanes-1:0] r3_lane_stack;
+  logic [AllLanes-1:0] r3_slot_present;
+  logic [AllLanes-1:0] r3_slot_valid;
+  logic [2*AllLanes-1:0] r3_slot_kind;
+  logic [AllLanes-1:0] r3_slot_stack;
   logic [7:0] ack_num;
   logic ack_nak;
   logic ack_req;
   logic rx_ack_valid;
   logic [7:0] rx_ack_num;
   logic rx_ack_nak;
-  logic rx_credit_valid;
-  logic [2:0] rx_credit_low;
-  logic rx_credit_full_valid;
-  logic [15:0] rx_credit_full;
+  logic [MODULES-1:0] rx_credit_valid;
+  logic [3*MODULES-1:0] rx_credit_low;
+  logic [MODULES-1:0] rx_credit_full_valid;
+  logic [16*MODULES-1:0] rx_credit_full;
   logic ce_seq_gap;
   logic ue_closed_stack;
   logic ev_nak_sent;
 
-  lk_rxretry u_dut (
+  lk_rxretry #(
+      .MODULES(MODULES)
+  ) u_dut (
       .clk                 (clk),
       .rst                 (rst),
       .r2_valid            (r2_valid),
@@ -145,6 +157,43 @@ module tb_rxretry;
       .ce_seq_gap          (ce_seq_gap),
       .ue_closed_stack     (ue_closed_stack),
       .ev_nak_sent         (ev_nak_sent)
+  );
+
+  // Flit ports behind the stage
+  logic [1:0] cfg_mux = `LK_MUX_SINGLE;
+  logic [1:0] cfg_local_limit = 2'b00;
+  logic m_flit0_valid;
+  logic [AllDataW-1:0] m_flit0_data;
+  logic [AllLanes-1:0] m_flit0_lane_valid;
+  logic m_flit1_valid;
+  logic [AllDataW-1:0] m_flit1_data;
+  logic [AllLanes-1:0] m_flit1_lane_valid;
+  logic ue_slot_rule;
+
+  lk_rxdemux #(
+      .MODULES(MODULES)
+  ) u_demux (
+      .clk               (clk),
+      .rst               (rst),
+      .raw_active        (raw_active),
+      .cfg_mux           (cfg_mux),
+      .cfg_local_limit   (cfg_local_limit),
+      .cfg_stack_en      (cfg_stack_en),
+      .r3_valid          (r3_valid),
+      .r3_data           (r3_data),
+      .r3_lane_deliver   (r3_lane_deliver),
+      .r3_lane_stack     (r3_lane_stack),
+      .r3_slot_present   (r3_slot_present),
+      .r3_slot_valid     (r3_slot_valid),
+      .r3_slot_kind      (r3_slot_kind),
+      .r3_slot_stack     (r3_slot_stack),
+      .m_flit0_valid     (m_flit0_valid),
+      .m_flit0_data      (m_flit0_data),
+      .m_flit0_lane_valid(m_flit0_lane_valid),
+      .m_flit1_valid     (m_flit1_valid),
+      .m_flit1_data      (m_flit1_data),
+      .m_flit1_lane_valid(m_flit1_lane_valid),
+      .ue_slot_rule      (ue_slot_rule)
   );
 
   // Phase knobs
@@ -1280,6 +1329,9 @@ module tb_rxretry;
     end
     if (ctl_rst) begin
       reset_models();
+    end else if (MODULES > 1) begin
+      rst = 1'b0;
+      m2_cycle();
     end else begin
       rst = 1'b0;
       check_outputs();
@@ -1728,6 +1780,1107 @@ module tb_rxretry;
     end
   endtask
 
+  // Two-module rules, directed cases written from the two-module build
+
+  typedef struct {
+    logic [1:0] part;
+    logic [16*AllLanes-1:0] hdr;
+    logic [AllLanes-1:0] ok;
+    logic [AllDataW-1:0] data;
+  } m2_unit_t;
+
+  // What the stage and the flit ports must show after one unit
+  typedef struct {
+    logic [AllLanes-1:0] lanes;
+    logic [AllLanes-1:0] stacks;
+    logic [AllLanes-1:0] slot_present;
+    logic [AllLanes-1:0] slot_valid;
+    bit episode;
+    bit nak;
+    bit gap;
+    bit refuse;
+    bit marker;
+    bit ack_valid;
+    logic [7:0] ack_num;
+    bit ack_nak;
+    logic [MODULES-1:0] credit_valid;
+    logic [3*MODULES-1:0] credit_low;
+    logic [MODULES-1:0] full_valid;
+    logic [16*MODULES-1:0] full;
+    bit check_req;
+    bit req;
+    bit ue;
+  } m2_expect_t;
+
+  m2_unit_t m2_q[$];
+  int m2_taken = 0;
+  bit m2_hdr_req = 1'b0;
+  logic [7:0] m2_hdr_num;
+  bit m2_hdr_nak;
+  logic [7:0] m2_e;
+  int m2_cases[string];
+
+  // Drive the next directed unit, or idle with random values
+  task automatic m2_cycle();
+    m2_unit_t u;
+    raw_reset_seen = ctl_raw_reset;
+    raw_active = ctl_link_up && !ctl_raw_reset && retrain_left == 0;
+    if (retrain_left > 0) retrain_left--;
+    tx_ack_done = raw_active && m2_hdr_req;
+    tx_ack_done_num = m2_hdr_req ? m2_hdr_num : 8'(urand(256));
+    tx_ack_done_nak = m2_hdr_req ? m2_hdr_nak : 1'(urand(2));
+    m2_hdr_req = 1'b0;
+    r2_valid = 1'b0;
+    r2_data = {(AllDataW / 32) {$urandom}};
+    r2_hdr = {(AllLanes / 2) {$urandom}};
+    r2_crc_ok = AllLanes'($urandom);
+    r2_part = 2'(urand(4));
+    if (raw_active && m2_q.size() > 0) begin
+      u = m2_q.pop_front();
+      r2_valid = 1'b1;
+      r2_part = u.part;
+      r2_hdr = u.hdr;
+      r2_crc_ok = u.ok;
+      r2_data = u.data;
+      m2_taken++;
+    end
+  endtask
+
+  // An empty unit: every CRC good, random bytes in the header positions that
+  // the format does not use
+  function automatic m2_unit_t m2_blank();
+    m2_unit_t u;
+    u.part = 2'b11;
+    u.hdr  = {(AllLanes / 2) {$urandom}};
+    u.ok   = '1;
+    u.data = '0;
+    return u;
+  endfunction
+
+  // Put a 256B flit on module m; a NOP body carries the full credit count
+  function automatic m2_unit_t m2_flit(m2_unit_t u, int m, logic [15:0] h, int unsigned id,
+                                       logic [15:0] full);
+    for (int lane = 0; lane < Lanes; lane++) begin
+      u.data[(m*Lanes+lane)*LaneW+:LaneW] = (h[1:0] == TypePayload) ?
+          lane_pattern(id, m * Lanes + lane, h[2]) : '0;
+    end
+    if (h[1:0] != TypePayload) u.data[m*DataW+16+:16] = full;
+    u.data[m*DataW+:16]   = h;
+    u.hdr[m*Lanes*16+:16] = h;
+    return u;
+  endfunction
+
+  // Put a 68B group on module m, number in flits 0 and 2, ack in 1 and 3
+  function automatic m2_unit_t m2_group(m2_unit_t u, int m, logic [3:0] pay, logic [3:0] stacks,
+                                        logic [7:0] num, logic [7:0] ack, logic [2:0] credit,
+                                        int unsigned id, logic [15:0] full);
+    for (int flit = 0; flit < Lanes; flit++) begin
+      int lane;
+      logic [1:0] typ;
+      logic stack;
+      lane = m * Lanes + flit;
+      typ = pay[flit] ? TypePayload : TypeNop;
+      stack = pay[flit] && stacks[flit];
+      u.hdr[lane*16+:16] = (flit % 2 == 0) ? make_hdr(typ, stack, NumSeq, num, 1'b0, credit) :
+          make_hdr(typ, stack, NumAck, ack, 1'b0, credit);
+      u.data[lane*LaneW+:LaneW] = pay[flit] ? lane_pattern(id, lane, stack) : LaneW'(full);
+    end
+    return u;
+  endfunction
+
+  function automatic logic [15:0] m2_pay(logic stack, logic numkind, logic [7:0] num,
+                                         logic [2:0] credit);
+    return make_hdr(TypePayload, stack, numkind, num, 1'b0, credit);
+  endfunction
+
+  function automatic logic [15:0] m2_nop(logic numkind, logic [7:0] num, logic [2:0] credit);
+    return make_hdr(TypeNop, 1'b0, numkind, num, 1'b0, credit);
+  endfunction
+
+  // Expect nothing but the current state
+  function automatic m2_expect_t m2_quiet();
+    m2_expect_t ex;
+    ex.lanes = '0;
+    ex.stacks = '0;
+    ex.slot_present = '0;
+    ex.slot_valid = '0;
+    ex.episode = 1'b0;
+    ex.nak = 1'b0;
+    ex.gap = 1'b0;
+    ex.refuse = 1'b0;
+    ex.marker = 1'b0;
+    ex.ack_valid = 1'b0;
+    ex.ack_num = 8'd0;
+    ex.ack_nak = 1'b0;
+    ex.credit_valid = '0;
+    ex.credit_low = '0;
+    ex.full_valid = '0;
+    ex.full = '0;
+    ex.check_req = 1'b0;
+    ex.req = 1'b0;
+    ex.ue = 1'b0;
+    return ex;
+  endfunction
+
+  // Compare the stage one cycle after the unit, and the flit ports one later
+  task automatic m2_step(string name, m2_unit_t u, m2_expect_t ex);
+    int taken;
+    logic [AllLanes-1:0] lanes0;
+    logic [AllLanes-1:0] lanes1;
+    string where;
+    where = $sformatf("two-module %s", name);
+    taken = m2_taken;
+    m2_q.push_back(u);
+    wait (m2_taken == taken + 1);
+    @(posedge clk);
+    #0.5;
+    if (r3_valid !== 1'b1) fail($sformatf("%s: no R3 unit", where));
+    if (r3_lane_deliver !== ex.lanes)
+      fail($sformatf("%s: lanes %b delivered, expected %b", where, r3_lane_deliver, ex.lanes));
+    if (((r3_lane_stack ^ ex.stacks) & ex.lanes) != '0)
+      fail($sformatf("%s: lane stacks %b, expected %b", where, r3_lane_stack, ex.stacks));
+    if (r3_slot_present !== ex.slot_present || r3_slot_valid !== ex.slot_valid)
+      fail($sformatf(
+           "%s: slots %b valid %b, expected %b valid %b",
+           where,
+           r3_slot_present,
+           r3_slot_valid,
+           ex.slot_present,
+           ex.slot_valid
+           ));
+    if (ack_num !== m2_e - 8'd1)
+      fail($sformatf("%s: expected number %0d, want %0d", where, ack_num + 8'd1, m2_e));
+    if (u_dut.episode_reg !== ex.episode)
+      fail($sformatf("%s: episode %0b, expected %0b", where, u_dut.episode_reg, ex.episode));
+    if (ack_nak !== ex.nak)
+      fail($sformatf("%s: NAK owed %0b, expected %0b", where, ack_nak, ex.nak));
+    if (ce_seq_gap !== ex.gap)
+      fail($sformatf("%s: gap log %0b, expected %0b", where, ce_seq_gap, ex.gap));
+    if (ue_closed_stack !== ex.refuse)
+      fail($sformatf("%s: closed stack log %0b, expected %0b", where, ue_closed_stack, ex.refuse));
+    if (u_dut.marker_valid_reg !== ex.marker || (ex.marker && u_dut.marker_num_reg !== m2_e))
+      fail($sformatf(
+           "%s: marker %0b/%0d, expected %0b/%0d",
+           where,
+           u_dut.marker_valid_reg,
+           u_dut.marker_num_reg,
+           ex.marker,
+           m2_e
+           ));
+    if (rx_ack_valid !== ex.ack_valid ||
+        (ex.ack_valid && (rx_ack_num !== ex.ack_num || rx_ack_nak !== ex.ack_nak)))
+      fail($sformatf(
+           "%s: partner ack %0b %0d/%0b, expected %0b %0d/%0b",
+           where,
+           rx_ack_valid,
+           rx_ack_num,
+           rx_ack_nak,
+           ex.ack_valid,
+           ex.ack_num,
+           ex.ack_nak
+           ));
+    for (int m = 0; m < MODULES; m++) begin
+      if (rx_credit_valid[m] !== ex.credit_valid[m] ||
+          (ex.credit_valid[m] && rx_credit_low[m*3+:3] !== ex.credit_low[m*3+:3]))
+        fail($sformatf(
+             "%s: module %0d credit %0b/%0d, expected %0b/%0d",
+             where,
+             m,
+             rx_credit_valid[m],
+             rx_credit_low[m*3+:3],
+             ex.credit_valid[m],
+             ex.credit_low[m*3+:3]
+             ));
+      if (rx_credit_full_valid[m] !== ex.full_valid[m] ||
+          (ex.full_valid[m] && rx_credit_full[m*16+:16] !== ex.full[m*16+:16]))
+        fail($sformatf(
+             "%s: module %0d full count %0b/%0h, expected %0b/%0h",
+             where,
+             m,
+             rx_credit_full_valid[m],
+             rx_credit_full[m*16+:16],
+             ex.full_valid[m],
+             ex.full[m*16+:16]
+             ));
+    end
+    if (ex.check_req && ack_req !== ex.req)
+      fail($sformatf("%s: ack owed %0b, expected %0b", where, ack_req, ex.req));
+
+    // Flit ports: each lane on its own stack, in the lane it arrived in
+    lanes0 = ex.lanes & ~ex.stacks;
+    lanes1 = ex.lanes & ex.stacks;
+    @(posedge clk);
+    #0.5;
+    if (m_flit0_lane_valid !== lanes0 || m_flit1_lane_valid !== lanes1)
+      fail($sformatf(
+           "%s: flit port lanes %b and %b, expected %b and %b",
+           where,
+           m_flit0_lane_valid,
+           m_flit1_lane_valid,
+           lanes0,
+           lanes1
+           ));
+    for (int lane = 0; lane < AllLanes; lane++) begin
+      if (lanes0[lane] && m_flit0_data[lane*LaneW+:LaneW] !== u.data[lane*LaneW+:LaneW])
+        fail($sformatf("%s: stack 0 lane %0d data differs", where, lane));
+      if (lanes1[lane] && m_flit1_data[lane*LaneW+:LaneW] !== u.data[lane*LaneW+:LaneW])
+        fail($sformatf("%s: stack 1 lane %0d data differs", where, lane));
+    end
+    if (ue_slot_rule !== ex.ue)
+      fail($sformatf("%s: slot rule error %0b, expected %0b", where, ue_slot_rule, ex.ue));
+    m2_cases[name] = m2_cases.exists(name) ? m2_cases[name] + 1 : 1;
+  endtask
+
+  // Let a header with the current ack and NAK leave, so that nothing is owed
+  task automatic m2_settle(bit nak_sent);
+    bit sent;
+    m2_hdr_num = ack_num;
+    m2_hdr_nak = ack_nak;
+    m2_hdr_req = 1'b1;
+    @(posedge clk);
+    #0.5;
+    sent = ev_nak_sent;
+    if (sent !== nak_sent)
+      fail($sformatf("two-module: NAK sent %0b, expected %0b", sent, nak_sent));
+    wait_cycles(2);
+    if (ack_req !== 1'b0 || ack_nak !== 1'b0) fail("two-module: still owes an ack after a header");
+  endtask
+
+  // Take the raw interface through RESET into a format
+  task automatic m2_link(logic [2:0] fmt);
+    ctl_link_up   = 1'b0;
+    ctl_raw_reset = 1'b1;
+    wait_cycles(3);
+    cfg_fmt = fmt;
+    cfg_retry = 1'b1;
+    cfg_stack_en = 2'b11;
+    wait_cycles(1);
+    ctl_raw_reset = 1'b0;
+    wait_cycles(2);
+    ctl_link_up = 1'b1;
+    wait_cycles(2);
+    m2_e = 8'd0;
+  endtask
+
+  // Expectation for a 256B unit with a header on every module
+  function automatic m2_expect_t m2_flits(logic [MODULES-1:0] good);
+    m2_expect_t ex;
+    ex = m2_quiet();
+    for (int m = 0; m < MODULES; m++) begin
+      ex.slot_present[m*Lanes] = 1'b1;
+      ex.slot_valid[m*Lanes]   = good[m];
+    end
+    return ex;
+  endfunction
+
+  // Two payload flits, module 0 with the number and module 1 with an ack
+  function automatic m2_unit_t m2_pair(logic [7:0] num, logic stack0, logic stack1, logic [7:0] ack,
+                                       logic [2:0] credit0, logic [2:0] credit1, int unsigned id);
+    m2_unit_t u;
+    u = m2_blank();
+    u = m2_flit(u, 0, m2_pay(stack0, NumSeq, num, credit0), id, 16'd0);
+    u = m2_flit(u, 1, m2_pay(stack1, NumAck, ack, credit1), id, 16'd0);
+    return u;
+  endfunction
+
+  // A good pair at the expected number, accepted with both slots delivered
+  task automatic m2_accept_pair(string name, logic stack0, logic stack1, bit ue);
+    m2_unit_t   u;
+    m2_expect_t ex;
+    u = m2_pair(m2_e, stack0, stack1, 8'd9, 3'd1, 3'd2, next_id++);
+    ex = m2_flits(2'b11);
+    ex.lanes = 8'hFF;
+    ex.stacks = {{4{stack1}}, {4{stack0}}};
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd9;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    ex.ue = ue;
+    m2_e = m2_e + 8'd1;
+    m2_step(name, u, ex);
+  endtask
+
+  task automatic m2_std_cases();
+    m2_unit_t u;
+    m2_expect_t ex;
+    int unsigned id;
+    phase_name = "two-module std";
+    $display("[%0d] two-module rules: standard 256B", cycle);
+    m2_link(`LK_FMT_STD);
+    stack_rx_open = 2'b11;
+    stack_rx_consume = 2'b00;
+
+    // Both slots delivered on their own lanes; the ack comes from module 1
+    id = next_id++;
+    u = m2_pair(m2_e, 1'b0, 1'b1, 8'd40, 3'd2, 3'd5, id);
+    ex = m2_flits(2'b11);
+    ex.lanes = 8'hFF;
+    ex.stacks = 8'hF0;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd40;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd5, 3'd2};
+    ex.check_req = 1'b1;
+    ex.req = 1'b1;
+    m2_e = m2_e + 8'd1;
+    m2_step("std accept", u, ex);
+    m2_settle(1'b0);
+
+    // A NOP on module 1 returns its full count and is not delivered
+    id = next_id++;
+    u = m2_blank();
+    u = m2_flit(u, 0, m2_pay(1'b1, NumSeq, m2_e, 3'd1), id, 16'd0);
+    u = m2_flit(u, 1, m2_nop(NumAck, 8'd41, 3'd6), id, 16'h1234);
+    ex = m2_flits(2'b11);
+    ex.lanes = 8'h0F;
+    ex.stacks = 8'h0F;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd41;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd6, 3'd1};
+    ex.full_valid = 2'b10;
+    ex.full = {16'h1234, 16'h0000};
+    m2_e = m2_e + 8'd1;
+    m2_step("std NOP on module 1", u, ex);
+
+    // A NOP on module 0 of a numbered unit carries the number; module 1's
+    // flit leaves alone on lanes 4 to 7
+    id = next_id++;
+    u = m2_blank();
+    u = m2_flit(u, 0, m2_nop(NumSeq, m2_e, 3'd3), id, 16'h0102);
+    u = m2_flit(u, 1, m2_pay(1'b0, NumAck, 8'd42, 3'd4), id, 16'd0);
+    ex = m2_flits(2'b11);
+    ex.lanes = 8'hF0;
+    ex.stacks = 8'h00;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd42;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd4, 3'd3};
+    ex.full_valid = 2'b01;
+    ex.full = {16'h0000, 16'h0102};
+    m2_e = m2_e + 8'd1;
+    m2_step("std NOP on module 0", u, ex);
+    m2_settle(1'b0);
+
+    // A CRC failure on module 0 only fails the unit; module 1 still gives the ack
+    id = next_id++;
+    u = m2_pair(m2_e, 1'b0, 1'b1, 8'd43, 3'd1, 3'd2, id);
+    u.ok[0] = 1'b0;
+    ex = m2_flits(2'b10);
+    ex.episode = 1'b1;
+    ex.nak = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd43;
+    ex.credit_valid = 2'b10;
+    ex.credit_low = {3'd2, 3'd0};
+    m2_step("std CRC module 0", u, ex);
+    m2_settle(1'b1);
+    m2_accept_pair("std replay", 1'b0, 1'b1, 1'b0);
+    m2_settle(1'b0);
+
+    // A CRC failure on module 1 only: module 0 holds the number, so no ack
+    u = m2_pair(m2_e, 1'b1, 1'b0, 8'd44, 3'd3, 3'd4, next_id++);
+    u.ok[4] = 1'b0;
+    ex = m2_flits(2'b01);
+    ex.episode = 1'b1;
+    ex.nak = 1'b1;
+    ex.credit_valid = 2'b01;
+    ex.credit_low = {3'd0, 3'd3};
+    m2_step("std CRC module 1", u, ex);
+    m2_settle(1'b1);
+
+    // A gap inside the episode is not logged and keeps it open
+    u = m2_pair(m2_e + 8'd1, 1'b1, 1'b0, 8'd44, 3'd3, 3'd4, next_id++);
+    ex = m2_flits(2'b11);
+    ex.episode = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd44;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd4, 3'd3};
+    m2_step("std gap in episode", u, ex);
+    m2_accept_pair("std replay", 1'b1, 1'b0, 1'b0);
+    m2_settle(1'b0);
+
+    // Both modules fail: no ack, no credit
+    u = m2_pair(m2_e, 1'b0, 1'b0, 8'd45, 3'd3, 3'd4, next_id++);
+    u.ok[0] = 1'b0;
+    u.ok[4] = 1'b0;
+    ex = m2_flits(2'b00);
+    ex.episode = 1'b1;
+    ex.nak = 1'b1;
+    m2_step("std CRC both modules", u, ex);
+    m2_settle(1'b1);
+
+    // A second failure inside the episode owes no second NAK
+    u = m2_pair(m2_e, 1'b0, 1'b0, 8'd45, 3'd3, 3'd4, next_id++);
+    u.ok[4] = 1'b0;
+    ex = m2_flits(2'b01);
+    ex.episode = 1'b1;
+    ex.credit_valid = 2'b01;
+    ex.credit_low = {3'd0, 3'd3};
+    m2_step("std CRC in episode", u, ex);
+    m2_accept_pair("std replay", 1'b0, 1'b1, 1'b0);
+    m2_settle(1'b0);
+
+    // A reserved type on module 1 fails the unit as a CRC failure does
+    u = m2_pair(m2_e, 1'b0, 1'b1, 8'd46, 3'd1, 3'd2, next_id++);
+    u.hdr[65:64] = 2'b11;
+    ex = m2_flits(2'b01);
+    ex.episode = 1'b1;
+    ex.nak = 1'b1;
+    ex.credit_valid = 2'b01;
+    ex.credit_low = {3'd0, 3'd1};
+    m2_step("std reserved type module 1", u, ex);
+    m2_settle(1'b1);
+    m2_accept_pair("std replay", 1'b0, 1'b1, 1'b0);
+    m2_settle(1'b0);
+
+    // A duplicate is dropped without a log and owes an ack
+    u = m2_pair(m2_e - 8'd1, 1'b0, 1'b1, 8'd47, 3'd1, 3'd2, next_id++);
+    ex = m2_flits(2'b11);
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd47;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    ex.check_req = 1'b1;
+    ex.req = 1'b1;
+    m2_step("std duplicate", u, ex);
+    m2_settle(1'b0);
+    u = m2_pair(m2_e + 8'd128, 1'b0, 1'b1, 8'd47, 3'd1, 3'd2, next_id++);
+    m2_step("std duplicate", u, ex);
+    m2_settle(1'b0);
+
+    // A gap is logged and opens an episode
+    u = m2_pair(m2_e + 8'd3, 1'b0, 1'b1, 8'd48, 3'd1, 3'd2, next_id++);
+    ex = m2_flits(2'b11);
+    ex.episode = 1'b1;
+    ex.nak = 1'b1;
+    ex.gap = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd48;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    m2_step("std gap", u, ex);
+    m2_settle(1'b1);
+    m2_accept_pair("std replay", 1'b0, 1'b1, 1'b0);
+    m2_settle(1'b0);
+
+    // A numbered unit whose module 0 header holds an ack counts as failed,
+    // payload or NOP on module 0 alike; module 1 still gives the ack
+    u = m2_blank();
+    id = next_id++;
+    u = m2_flit(u, 0, m2_pay(1'b0, NumAck, 8'd49, 3'd1), id, 16'd0);
+    u = m2_flit(u, 1, m2_pay(1'b1, NumAck, 8'd50, 3'd2), id, 16'd0);
+    ex = m2_flits(2'b11);
+    ex.episode = 1'b1;
+    ex.nak = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd50;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    m2_step("std number header with ack", u, ex);
+    m2_settle(1'b1);
+    m2_accept_pair("std replay", 1'b0, 1'b1, 1'b0);
+    m2_settle(1'b0);
+    u = m2_blank();
+    u = m2_flit(u, 0, m2_nop(NumAck, 8'd51, 3'd1), id, 16'h0055);
+    u = m2_flit(u, 1, m2_pay(1'b1, NumAck, 8'd52, 3'd2), id, 16'd0);
+    ex.ack_num = 8'd52;
+    ex.full_valid = 2'b01;
+    ex.full = {16'h0000, 16'h0055};
+    m2_step("std number header with ack", u, ex);
+    m2_settle(1'b1);
+    m2_accept_pair("std replay", 1'b0, 1'b1, 1'b0);
+    m2_settle(1'b0);
+
+    // A NOP unit is dropped after its ack, read from module 1 first, then 0
+    u = m2_blank();
+    u = m2_flit(u, 0, m2_nop(NumAck, 8'd53, 3'd5), 0, 16'h0A0A);
+    u = m2_flit(u, 1, m2_nop(NumAck, 8'd54, 3'd6), 0, 16'h0B0B);
+    ex = m2_flits(2'b11);
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd54;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd6, 3'd5};
+    ex.full_valid = 2'b11;
+    ex.full = {16'h0B0B, 16'h0A0A};
+    ex.check_req = 1'b1;
+    ex.req = 1'b0;
+    m2_step("std NOP unit", u, ex);
+    u.ok[4] = 1'b0;
+    ex = m2_flits(2'b01);
+    ex.episode = 1'b1;
+    ex.nak = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd53;
+    ex.credit_valid = 2'b01;
+    ex.credit_low = {3'd0, 3'd5};
+    ex.full_valid = 2'b01;
+    ex.full = {16'h0000, 16'h0A0A};
+    m2_step("std NOP unit, module 1 failed", u, ex);
+    m2_settle(1'b1);
+    m2_accept_pair("std replay", 1'b0, 1'b1, 1'b0);
+    m2_settle(1'b0);
+
+    // A payload for a closed receiver refuses the whole unit, whichever module
+    // holds it; a consumed stack's flit is dropped and the rest delivered
+    stack_rx_open = 2'b01;
+    u = m2_pair(m2_e, 1'b0, 1'b1, 8'd55, 3'd1, 3'd2, next_id++);
+    ex = m2_flits(2'b11);
+    ex.refuse = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd55;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    ex.check_req = 1'b1;
+    ex.req = 1'b0;
+    m2_step("std closed stack refuses the unit", u, ex);
+    u = m2_pair(m2_e, 1'b1, 1'b0, 8'd55, 3'd1, 3'd2, next_id++);
+    m2_step("std closed stack refuses the unit", u, ex);
+    u = m2_blank();
+    u = m2_flit(u, 0, m2_nop(NumSeq, m2_e, 3'd1), 0, 16'h0000);
+    u = m2_flit(u, 1, m2_pay(1'b1, NumAck, 8'd55, 3'd2), next_id++, 16'd0);
+    ex.full_valid = 2'b01;
+    ex.full = 32'd0;
+    m2_step("std closed stack refuses the unit", u, ex);
+    stack_rx_consume = 2'b10;
+    u = m2_pair(m2_e, 1'b0, 1'b1, 8'd56, 3'd1, 3'd2, next_id++);
+    ex = m2_flits(2'b11);
+    ex.lanes = 8'h0F;
+    ex.stacks = 8'hF0;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd56;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    m2_e = m2_e + 8'd1;
+    m2_step("std consumed stack", u, ex);
+    u = m2_pair(m2_e, 1'b1, 1'b1, 8'd56, 3'd1, 3'd2, next_id++);
+    ex.lanes = 8'h00;
+    m2_e = m2_e + 8'd1;
+    m2_step("std consumed stack", u, ex);
+    m2_settle(1'b0);
+    stack_rx_open = 2'b11;
+    stack_rx_consume = 2'b00;
+
+    // Static alternation over the slot order: module 0, module 1, next unit
+    cfg_mux = `LK_MUX_STATIC;
+    m2_accept_pair("std rule", 1'b0, 1'b1, 1'b0);
+    m2_accept_pair("std rule inside a unit", 1'b0, 1'b0, 1'b1);
+    m2_accept_pair("std rule", 1'b1, 1'b0, 1'b0);
+    m2_accept_pair("std rule across units", 1'b0, 1'b1, 1'b1);
+    u = m2_blank();
+    u = m2_flit(u, 0, m2_nop(NumSeq, m2_e, 3'd1), 0, 16'h0000);
+    u = m2_flit(u, 1, m2_pay(1'b1, NumAck, 8'd57, 3'd2), next_id++, 16'd0);
+    ex = m2_flits(2'b11);
+    ex.lanes = 8'hF0;
+    ex.stacks = 8'hF0;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd57;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    ex.full_valid = 2'b01;
+    ex.full = 32'd0;
+    m2_e = m2_e + 8'd1;
+    m2_step("std rule, NOP slot separates", u, ex);
+    u = m2_pair(m2_e, 1'b1, 1'b1, 8'd58, 3'd1, 3'd2, next_id++);
+    u.ok[0] = 1'b0;
+    ex = m2_flits(2'b10);
+    ex.episode = 1'b1;
+    ex.nak = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd58;
+    ex.credit_valid = 2'b10;
+    ex.credit_low = {3'd2, 3'd0};
+    m2_step("std rule, failed slot separates", u, ex);
+    m2_settle(1'b1);
+    m2_accept_pair("std replay", 1'b0, 1'b1, 1'b0);
+    cfg_mux = `LK_MUX_DYNAMIC;
+    cfg_local_limit = 2'b10;
+    m2_accept_pair("std rule, 50% limit", 1'b0, 1'b0, 1'b0);
+    m2_accept_pair("std rule, 50% limit", 1'b1, 1'b1, 1'b1);
+    cfg_mux = `LK_MUX_SINGLE;
+    cfg_local_limit = 2'b00;
+    m2_settle(1'b0);
+  endtask
+
+  // Cut a latency-optimized unit: part 01 is the head, 10 the tail alone
+  function automatic m2_unit_t m2_part(m2_unit_t u, logic [1:0] part);
+    u.part = part;
+    if (part == 2'b10) u.hdr = {(AllLanes / 2) {$urandom}};
+    return u;
+  endfunction
+
+  // The tail of one unit and the head of the next in one beat
+  function automatic m2_unit_t m2_join(m2_unit_t tail, m2_unit_t head);
+    m2_unit_t u;
+    u = head;
+    u.part = 2'b11;
+    for (int m = 0; m < MODULES; m++) begin
+      u.data[m*DataW+DataW/2+:DataW/2] = tail.data[m*DataW+DataW/2+:DataW/2];
+    end
+    return u;
+  endfunction
+
+  function automatic m2_expect_t m2_tail(logic [AllLanes-1:0] lanes, logic [AllLanes-1:0] stacks);
+    m2_expect_t ex;
+    ex = m2_quiet();
+    ex.lanes = lanes;
+    ex.stacks = stacks;
+    return ex;
+  endfunction
+
+  task automatic m2_lat_cases();
+    m2_unit_t   a;
+    m2_unit_t   b;
+    m2_expect_t ex;
+    phase_name = "two-module lat";
+    $display("[%0d] two-module rules: latency-optimized halves", cycle);
+    m2_link(`LK_FMT_LAT);
+    stack_rx_open = 2'b11;
+    stack_rx_consume = 2'b00;
+
+    // Both first halves leave together, then both second halves
+    a = m2_pair(m2_e, 1'b0, 1'b1, 8'd60, 3'd1, 3'd2, next_id++);
+    ex = m2_flits(2'b11);
+    ex.lanes = 8'h33;
+    ex.stacks = 8'hF0;
+    ex.marker = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd60;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    m2_step("lat first halves together", m2_part(a, 2'b01), ex);
+    m2_e = m2_e + 8'd1;
+    m2_step("lat second halves together", m2_part(a, 2'b10), m2_tail(8'hCC, 8'hF0));
+
+    // A NOP slot: only module 0's halves leave
+    b = m2_blank();
+    b = m2_flit(b, 0, m2_pay(1'b1, NumSeq, m2_e, 3'd1), next_id++, 16'd0);
+    b = m2_flit(b, 1, m2_nop(NumAck, 8'd61, 3'd2), 0, 16'h0707);
+    ex = m2_flits(2'b11);
+    ex.lanes = 8'h0F;
+    ex.stacks = 8'h0F;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd61;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    ex.full_valid = 2'b10;
+    ex.full = {16'h0707, 16'h0000};
+    m2_e = m2_e + 8'd1;
+    m2_step("lat whole unit with a NOP slot", b, ex);
+    m2_settle(1'b0);
+
+    // Split, the NOP slot's second half stays out as well
+    b = m2_blank();
+    b = m2_flit(b, 0, m2_nop(NumSeq, m2_e, 3'd1), 0, 16'h0808);
+    b = m2_flit(b, 1, m2_pay(1'b0, NumAck, 8'd61, 3'd2), next_id++, 16'd0);
+    ex = m2_flits(2'b11);
+    ex.lanes = 8'h30;
+    ex.stacks = 8'h00;
+    ex.marker = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd61;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    ex.full_valid = 2'b01;
+    ex.full = {16'h0000, 16'h0808};
+    m2_step("lat split unit with a NOP slot", m2_part(b, 2'b01), ex);
+    m2_e = m2_e + 8'd1;
+    m2_step("lat split unit with a NOP slot", m2_part(b, 2'b10), m2_tail(8'hC0, 8'h00));
+    m2_settle(1'b0);
+
+    // A whole unit whose second half fails on module 1 releases only the
+    // first halves and opens an episode
+    a = m2_pair(m2_e, 1'b1, 1'b1, 8'd62, 3'd1, 3'd2, next_id++);
+    b = a;
+    b.ok[5] = 1'b0;
+    ex = m2_flits(2'b11);
+    ex.lanes = 8'h33;
+    ex.stacks = 8'hFF;
+    ex.marker = 1'b1;
+    ex.episode = 1'b1;
+    ex.nak = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd62;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    m2_step("lat whole unit, second half fails on module 1", b, ex);
+    m2_settle(1'b1);
+    ex.lanes = 8'hCC;
+    ex.marker = 1'b0;
+    ex.episode = 1'b0;
+    ex.nak = 1'b0;
+    m2_e = m2_e + 8'd1;
+    m2_step("lat whole replay delivers second halves", a, ex);
+    m2_settle(1'b0);
+
+    // A first half failing on module 1 holds back both first halves
+    a = m2_pair(m2_e, 1'b0, 1'b1, 8'd62, 3'd1, 3'd2, next_id++);
+    b = m2_part(a, 2'b01);
+    b.ok[4] = 1'b0;
+    ex = m2_flits(2'b01);
+    ex.episode = 1'b1;
+    ex.nak = 1'b1;
+    ex.credit_valid = 2'b01;
+    ex.credit_low = {3'd0, 3'd1};
+    m2_step("lat first half fails on module 1", b, ex);
+    ex = m2_tail(8'h00, 8'h00);
+    ex.episode = 1'b1;
+    ex.nak = 1'b1;
+    m2_step("lat second halves dropped", m2_part(a, 2'b10), ex);
+    m2_settle(1'b1);
+
+    // The replay releases both first halves and ends the episode; then a
+    // second half fails on module 1 only, so neither second half leaves
+    ex = m2_flits(2'b11);
+    ex.lanes = 8'h33;
+    ex.stacks = 8'hF0;
+    ex.marker = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd62;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    m2_step("lat first halves together", m2_part(a, 2'b01), ex);
+    b = m2_part(a, 2'b10);
+    b.ok[5] = 1'b0;
+    ex = m2_tail(8'h00, 8'h00);
+    ex.marker = 1'b1;
+    ex.episode = 1'b1;
+    ex.nak = 1'b1;
+    m2_step("lat second half fails on module 1", b, ex);
+    m2_settle(1'b1);
+
+    // The replayed first halves are suppressed together and end the episode,
+    // and both second halves follow
+    ex = m2_flits(2'b11);
+    ex.marker = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd62;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    m2_step("lat first halves suppressed", m2_part(a, 2'b01), ex);
+    m2_e = m2_e + 8'd1;
+    m2_step("lat second halves together", m2_part(a, 2'b10), m2_tail(8'hCC, 8'hF0));
+    m2_settle(1'b0);
+
+    // The same with module 0's second half failing, and the replay whole
+    a = m2_pair(m2_e, 1'b1, 1'b0, 8'd63, 3'd1, 3'd2, next_id++);
+    ex = m2_flits(2'b11);
+    ex.lanes = 8'h33;
+    ex.stacks = 8'h0F;
+    ex.marker = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd63;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    m2_step("lat first halves together", m2_part(a, 2'b01), ex);
+    b = m2_part(a, 2'b10);
+    b.ok[1] = 1'b0;
+    ex = m2_tail(8'h00, 8'h00);
+    ex.marker = 1'b1;
+    ex.episode = 1'b1;
+    ex.nak = 1'b1;
+    m2_step("lat second half fails on module 0", b, ex);
+    m2_settle(1'b1);
+    ex = m2_flits(2'b11);
+    ex.lanes = 8'hCC;
+    ex.stacks = 8'h0F;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd63;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    m2_e = m2_e + 8'd1;
+    m2_step("lat whole replay delivers second halves", a, ex);
+    m2_settle(1'b0);
+
+    // A tail and the next head in one beat, with the stacks swapped
+    a = m2_pair(m2_e, 1'b0, 1'b1, 8'd64, 3'd1, 3'd2, next_id++);
+    b = m2_pair(m2_e + 8'd1, 1'b1, 1'b0, 8'd65, 3'd3, 3'd4, next_id++);
+    ex = m2_flits(2'b11);
+    ex.lanes = 8'h33;
+    ex.stacks = 8'hF0;
+    ex.marker = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd64;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    m2_step("lat first halves together", m2_part(a, 2'b01), ex);
+    ex.lanes = 8'hFF;
+    ex.stacks = 8'hC3;
+    ex.ack_num = 8'd65;
+    ex.credit_low = {3'd4, 3'd3};
+    m2_e = m2_e + 8'd1;
+    m2_step("lat tail and head in one beat", m2_join(a, m2_part(b, 2'b01)), ex);
+    m2_e = m2_e + 8'd1;
+    m2_step("lat second halves together", m2_part(b, 2'b10), m2_tail(8'hCC, 8'h0F));
+    m2_settle(1'b0);
+
+    // A retrain loses the second halves; the replay suppresses both first halves
+    a = m2_pair(m2_e, 1'b0, 1'b1, 8'd66, 3'd1, 3'd2, next_id++);
+    ex = m2_flits(2'b11);
+    ex.lanes = 8'h33;
+    ex.stacks = 8'hF0;
+    ex.marker = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd66;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    m2_step("lat first halves together", m2_part(a, 2'b01), ex);
+    retrain_left = 8;
+    wait (!raw_active);
+    wait (raw_active);
+    wait_cycles(2);
+    ex.lanes = 8'h00;
+    ex.check_req = 1'b1;
+    ex.req = 1'b0;
+    m2_step("lat first halves suppressed after a retrain", m2_part(a, 2'b01), ex);
+    m2_e = m2_e + 8'd1;
+    m2_step("lat second halves together", m2_part(a, 2'b10), m2_tail(8'hCC, 8'hF0));
+    m2_settle(1'b0);
+
+    // A closed receiver on module 1 refuses both first halves
+    stack_rx_open = 2'b01;
+    a = m2_pair(m2_e, 1'b0, 1'b1, 8'd67, 3'd1, 3'd2, next_id++);
+    ex = m2_flits(2'b11);
+    ex.refuse = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd67;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    m2_step("lat closed stack refuses the unit", m2_part(a, 2'b01), ex);
+    m2_step("lat second halves dropped", m2_part(a, 2'b10), m2_tail(8'h00, 8'h00));
+    stack_rx_open = 2'b11;
+  endtask
+
+  task automatic m2_68b_cases();
+    m2_unit_t u;
+    m2_unit_t v;
+    m2_expect_t ex;
+    int unsigned id;
+    phase_name = "two-module 68b";
+    $display("[%0d] two-module rules: 68B groups", cycle);
+    m2_link(`LK_FMT_68B);
+    stack_rx_open = 2'b11;
+    stack_rx_consume = 2'b00;
+
+    // Both groups carry the number; lanes keep their positions
+    id = next_id++;
+    u = m2_blank();
+    u = m2_group(u, 0, 4'b1111, 4'b0101, m2_e, 8'd70, 3'd2, id, 16'd0);
+    u = m2_group(u, 1, 4'b1111, 4'b1010, m2_e, 8'd71, 3'd3, id, 16'd0);
+    ex = m2_quiet();
+    ex.slot_present = 8'hFF;
+    ex.slot_valid = 8'hFF;
+    ex.lanes = 8'hFF;
+    ex.stacks = 8'hA5;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd71;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd3, 3'd2};
+    m2_e = m2_e + 8'd1;
+    m2_step("68b accept", u, ex);
+
+    // The number is module 0's; a group with NOP lanes returns its full count
+    id = next_id++;
+    u = m2_blank();
+    u = m2_group(u, 0, 4'b0011, 4'b0000, m2_e, 8'd72, 3'd4, id, 16'h0C0C);
+    u = m2_group(u, 1, 4'b0110, 4'b0110, m2_e + 8'd5, 8'd72, 3'd5, id, 16'h0D0D);
+    ex.lanes = 8'h63;
+    ex.stacks = 8'h60;
+    ex.ack_num = 8'd72;
+    ex.credit_low = {3'd5, 3'd4};
+    ex.full_valid = 2'b11;
+    ex.full = {16'h0D0D, 16'h0C0C};
+    m2_e = m2_e + 8'd1;
+    m2_step("68b number of module 0", u, ex);
+    m2_settle(1'b0);
+
+    // The ack comes from flit 3 of module 1, flit 3 of module 0, flit 1 of
+    // module 1, flit 1 of module 0; each module's credit from its own group
+    u = m2_blank();
+    u = m2_group(u, 0, 4'b0000, 4'b0000, m2_e, 8'd0, 3'd0, 0, 16'h1111);
+    u = m2_group(u, 1, 4'b0000, 4'b0000, m2_e, 8'd0, 3'd0, 0, 16'h2222);
+    u.hdr[1*16+:16] = m2_nop(NumAck, 8'd81, 3'd1);
+    u.hdr[3*16+:16] = m2_nop(NumAck, 8'd83, 3'd3);
+    u.hdr[5*16+:16] = m2_nop(NumAck, 8'd85, 3'd5);
+    u.hdr[7*16+:16] = m2_nop(NumAck, 8'd87, 3'd7);
+    ex = m2_quiet();
+    ex.slot_present = 8'hFF;
+    ex.slot_valid = 8'hFF;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd87;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd7, 3'd3};
+    ex.full_valid = 2'b11;
+    ex.full = {16'h2222, 16'h1111};
+    m2_step("68b ack order, all good", u, ex);
+    u.ok[7] = 1'b0;
+    ex.slot_valid = 8'h7F;
+    ex.episode = 1'b1;
+    ex.nak = 1'b1;
+    ex.ack_num = 8'd83;
+    ex.credit_low = {3'd5, 3'd3};
+    ex.full_valid = 2'b01;
+    m2_step("68b ack order, flit 3 of module 1 failed", u, ex);
+    m2_settle(1'b1);
+    u.ok[3] = 1'b0;
+    ex.slot_valid = 8'h77;
+    ex.nak = 1'b0;
+    ex.ack_num = 8'd85;
+    ex.credit_low = {3'd5, 3'd1};
+    ex.full_valid = 2'b00;
+    m2_step("68b ack order, flits 3 failed", u, ex);
+    u.ok[5] = 1'b0;
+    ex.slot_valid = 8'h57;
+    ex.ack_num = 8'd81;
+    ex.credit_valid = 2'b01;
+    m2_step("68b ack order, only flit 1 of module 0", u, ex);
+    u.ok[1] = 1'b0;
+    ex.slot_valid = 8'h55;
+    ex.ack_valid = 1'b0;
+    ex.credit_valid = 2'b00;
+    m2_step("68b ack order, no ack", u, ex);
+    u.ok = '1;
+    u.hdr[7*16+:16] = m2_nop(NumSeq, 8'd87, 3'd7);
+    ex.slot_valid = 8'hFF;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd83;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd7, 3'd3};
+    ex.full_valid = 2'b11;
+    m2_step("68b ack order, flit 3 of module 1 without an ack", u, ex);
+
+    // One bad flit on module 1 fails the unit; module 0's full count stands
+    id = next_id++;
+    u = m2_blank();
+    u = m2_group(u, 0, 4'b0011, 4'b0000, m2_e, 8'd90, 3'd1, id, 16'h0E0E);
+    u = m2_group(u, 1, 4'b1111, 4'b0000, m2_e, 8'd91, 3'd2, id, 16'd0);
+    v = u;
+    v.ok[6] = 1'b0;
+    ex = m2_quiet();
+    ex.slot_present = 8'hFF;
+    ex.slot_valid = 8'hBF;
+    ex.episode = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd91;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    ex.full_valid = 2'b01;
+    ex.full = {16'h0000, 16'h0E0E};
+    m2_step("68b CRC module 1 flit 2", v, ex);
+    ex.slot_valid = 8'hFF;
+    ex.episode = 1'b0;
+    ex.lanes = 8'hF3;
+    ex.stacks = 8'h00;
+    m2_e = m2_e + 8'd1;
+    m2_step("68b replay", u, ex);
+    m2_settle(1'b0);
+
+    // A closed receiver on one lane of module 1 refuses the whole unit; a
+    // consumed one drops only its lanes
+    stack_rx_open = 2'b01;
+    id = next_id++;
+    u = m2_blank();
+    u = m2_group(u, 0, 4'b1111, 4'b0000, m2_e, 8'd92, 3'd1, id, 16'd0);
+    u = m2_group(u, 1, 4'b1111, 4'b0010, m2_e, 8'd92, 3'd2, id, 16'd0);
+    ex = m2_quiet();
+    ex.slot_present = 8'hFF;
+    ex.slot_valid = 8'hFF;
+    ex.refuse = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd92;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    m2_step("68b closed stack refuses the unit", u, ex);
+    stack_rx_consume = 2'b10;
+    ex.refuse = 1'b0;
+    ex.lanes = 8'hDF;
+    ex.stacks = 8'h20;
+    m2_e = m2_e + 8'd1;
+    m2_step("68b consumed stack", u, ex);
+    stack_rx_open = 2'b11;
+    stack_rx_consume = 2'b00;
+    m2_settle(1'b0);
+
+    // Static alternation runs across the module boundary and across units
+    cfg_mux = `LK_MUX_STATIC;
+    m2_68b_rule("68b rule", 8'b0101_0101, 8'hFF, 1'b0);
+    m2_68b_rule("68b rule", 8'b0101_0101, 8'hFF, 1'b0);
+    m2_68b_rule("68b rule at the module boundary", 8'b1010_0101, 8'hFF, 1'b1);
+    m2_68b_rule("68b rule across units", 8'b0101_0101, 8'hFF, 1'b1);
+    m2_68b_rule("68b rule, NOP lanes separate", 8'b0101_0101, 8'hF7, 1'b0);
+    m2_68b_rule("68b rule, NOP lanes separate", 8'b0101_0101, 8'h7F, 1'b0);
+    m2_68b_rule("68b rule, NOP lanes separate", 8'b0101_0101, 8'hFF, 1'b0);
+    cfg_mux = `LK_MUX_SINGLE;
+    m2_settle(1'b0);
+  endtask
+
+  // One good unit of two groups with the given lane stacks and payload lanes
+  task automatic m2_68b_rule(string name, logic [7:0] stacks, logic [7:0] pay, bit ue);
+    m2_unit_t u;
+    m2_expect_t ex;
+    int unsigned id;
+    id = next_id++;
+    u = m2_blank();
+    u = m2_group(u, 0, pay[3:0], stacks[3:0], m2_e, 8'd93, 3'd1, id, 16'd0);
+    u = m2_group(u, 1, pay[7:4], stacks[7:4], m2_e, 8'd93, 3'd2, id, 16'd0);
+    ex = m2_quiet();
+    ex.slot_present = 8'hFF;
+    ex.slot_valid = 8'hFF;
+    ex.lanes = pay;
+    ex.stacks = stacks & pay;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd93;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    ex.full_valid = {pay[7:4] != 4'hF, pay[3:0] != 4'hF};
+    ex.full = '0;
+    ex.ue = ue;
+    m2_e = m2_e + 8'd1;
+    m2_step(name, u, ex);
+  endtask
+
+  task automatic two_module_rules();
+    string rows[];
+    m2_std_cases();
+    m2_lat_cases();
+    m2_68b_cases();
+    foreach (m2_cases[row])
+      $display("  two-module case %-50s checked %0d times", row, m2_cases[row]);
+    rows = '{
+        "std accept",
+        "std NOP on module 1",
+        "std NOP on module 0",
+        "std CRC module 0",
+        "std CRC module 1",
+        "std CRC both modules",
+        "std reserved type module 1",
+        "std duplicate",
+        "std gap",
+        "std number header with ack",
+        "std NOP unit, module 1 failed",
+        "std closed stack refuses the unit",
+        "std consumed stack",
+        "std rule inside a unit",
+        "std rule across units",
+        "lat first halves together",
+        "lat second half fails on module 1",
+        "lat first halves suppressed",
+        "lat first halves suppressed after a retrain",
+        "lat tail and head in one beat",
+        "lat split unit with a NOP slot",
+        "lat whole unit, second half fails on module 1",
+        "lat closed stack refuses the unit",
+        "68b ack order, no ack",
+        "68b CRC module 1 flit 2",
+        "68b closed stack refuses the unit",
+        "68b rule at the module boundary",
+        "68b rule across units"
+    };
+    foreach (rows[k])
+      if (!m2_cases.exists(rows[k])) fail($sformatf("two-module case %s not run", rows[k]));
+  endtask
+
   task automatic require(string what, int count);
     string padded;
     padded = what;
@@ -1739,7 +2892,7 @@ module tb_rxretry;
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    $display("tb_rxretry: receive retry stage");
+    $display("tb_rxretry: receive retry stage, %0d module(s)", MODULES);
     phase_name = "reset";
     set_defaults();
     partner_ack = 8'd0;
@@ -1751,6 +2904,15 @@ module tb_rxretry;
     ctl_rst = 1'b1;
     wait_cycles(4);
     ctl_rst = 1'b0;
+
+    // Two modules: directed cases only
+    if (MODULES > 1) begin
+      two_module_rules();
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", errors);
+      $finish;
+    end
+
     link_reset(`LK_FMT_STD, 1'b1, 2'b11);
 
     // Standard 256B format
