@@ -50,7 +50,7 @@ endtask
 class m2_test_parity_module extends test_parity;
   function new(tb_env env, string name);
     super.new(env, name);
-    count = 3000;
+    count = 6000;
   endfunction
 
   // Hit one parity byte of the next block on the modules given, then check the receiver's logs
@@ -232,7 +232,9 @@ class m2_test_module1_slot extends test_traffic;
     super.new(env, name);
     this.nop = nop;
     count = 60;
-    load = 100;
+
+    // Lone flits leave a NOP on module 1
+    load = nop ? 30 : 100;
     dirs = 2'b01;
     want_fmt = `LK_FMT_STD;
   endfunction
