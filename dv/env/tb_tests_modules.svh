@@ -223,32 +223,54 @@ class m2_test_half_modules extends test_parity_lat_episode;
   endtask
 endclass
 
-// A failure of module 1's slot alone, which leaves module 0's number readable: the whole unit
-// fails. Module 1 carries a payload flit or a NOP.
-class m2_test_module1_slot extends test_traffic;
-  bit nop;
+// One fault in one module slot of a numbered 256B unit fails the whole unit: a CRC error on
+// module 1 with a payload flit or a NOP there, so module 0's number stays readable, a reserved
+// type with a good CRC on either module, or an ack where module 0 must carry the number
+class m2_test_unit_fault extends test_traffic;
+  int fault;   // 0 CRC module 1 payload, 1 CRC module 1 NOP, 2 type module 1, 3 type module 0, 4 numkind module 0
 
-  function new(tb_env env, string name, bit nop);
+  function new(tb_env env, string name, int fault);
     super.new(env, name);
-    this.nop = nop;
+    this.fault = fault;
     count = 60;
 
     // Lone flits leave a NOP on module 1
-    load = nop ? 30 : 100;
+    load = (fault == 1) ? 30 : 100;
     dirs = 2'b01;
     want_fmt = `LK_FMT_STD;
+  endfunction
+
+  function int fault_module();
+    return (fault >= 3) ? 0 : 1;
+  endfunction
+
+  // Rewrite one header of the beat taken at this edge with a good CRC
+  function void rewrite_header(int m, hdr_t hdr);
+    tb_beat_rec rec;
+    beat_t      slot;
+    rec = env.chan[0].line[$];
+    slot = slot_of(rec.data, m);
+    slot[15:0] = hdr;
+    slot = put_crc32(slot, 0, 252, 252);
+    rec.data[m*SLOT_BITS+:SLOT_BITS] = slot;
+    if (!rec.corrupted) env.chan[0].corrupted++;
+    rec.corrupted = 1'b1;
+    env.chan[0].corrupted_slots[m]++;
+    tb_log::note(name, $sformatf("module %0d header rewritten to %h with a good CRC", m, hdr));
   endfunction
 
   virtual task body();
     int        n;
     bit        found;
     bit [7:0]  unit;
+    int        m;
     bit [31:0] data;
     if (!m2_two_modules(name)) return;
+    m = fault_module();
     start_reset();
     bring_up();
     expect_negotiated(want_fmt, -1);
-    env.proto[0][0].flits_256 = nop ? 1 : 2;
+    env.proto[0][0].flits_256 = (fault == 1) ? 1 : 2;
     env.start_traffic(0, 0, count, load);
 
     // The first numbered unit whose module 1 slot is the kind wanted
@@ -262,19 +284,31 @@ class m2_test_module1_slot extends test_traffic;
         hdr_t h1;
         h0 = m2_header(env.chan[0].obs_beat, 0);
         h1 = m2_header(env.chan[0].obs_beat, 1);
-        if (h0.typ == `LK_TYPE_PAYLOAD && h1.typ == (nop ? `LK_TYPE_NOP : `LK_TYPE_PAYLOAD)) begin
+        if (h0.typ == `LK_TYPE_PAYLOAD && h1.typ == ((fault == 1) ? `LK_TYPE_NOP : `LK_TYPE_PAYLOAD)) begin
+          hdr_t h;
           found = 1'b1;
           unit = h0.num;
-          m2_corrupt_taken(env.chan[0], 1, $urandom_range(255));
+          h = (m == 0) ? h0 : h1;
+          case (fault)
+            0, 1: m2_corrupt_taken(env.chan[0], 1, $urandom_range(255));
+            2, 3: begin
+              h.typ = 2'($urandom_range(3, 2));
+              rewrite_header(m, h);
+            end
+            default: begin
+              h.numkind = `LK_NUMKIND_ACK;
+              rewrite_header(0, h);
+            end
+          endcase
         end
       end
     end
     if (!found) begin
       tb_log::error(name, $sformatf("no numbered unit with a %s on module 1, so the case was not reached",
-                                    nop ? "NOP" : "payload flit"));
+                                    (fault == 1) ? "NOP" : "payload flit"));
       return;
     end
-    tb_log::note(name, $sformatf("unit %0d: module 1's %s corrupted", unit, nop ? "NOP" : "payload flit"));
+    tb_log::note(name, $sformatf("unit %0d: fault %0d on module %0d", unit, fault, m));
     env.wait_delivered(drain_limit);
     env.cycles(200);
 
@@ -284,14 +318,17 @@ class m2_test_module1_slot extends test_traffic;
     expect_true(data == 1, $sformatf("A started %0d replays for one failed unit", data));
     log_bit_expect(1, REG_CE_LOG, `LK_CE_CRC, 1'b1, "CRC log at B");
     log_bit_expect(1, REG_CE_LOG, `LK_CE_SEQ_GAP, 1'b0, "sequence gap log at B, the gaps are inside the episode");
+    env.apb[1].read(REG_UE_LOG, data);
+    expect_true(data == 0, $sformatf("B UE_LOG reads %h", data));
     env.apb[1].read(REG_MOD_LOG, data);
-    expect_true(data == 32'h2, $sformatf("B MOD_LOG reads %h, expected 2 (CRC on module 1)", data));
+    expect_true(data == (32'h1 << m), $sformatf("B MOD_LOG reads %h, expected %h (CRC on module %0d)", data,
+                                                32'h1 << m, m));
     env.apb[0].read(REG_MOD_LOG, data);
     expect_true(data == 32'h0, $sformatf("A MOD_LOG reads %h with no error towards A", data));
     expect_true(env.mon[0].replayed_units > 0, "A replayed nothing");
-    expect_true(env.chan[0].corrupted_slots[0] == 0 && env.chan[0].corrupted_slots[MODULES - 1] == 1,
-                $sformatf("modules 0 and 1 corrupted %0d and %0d times, the case needs module 1 once",
-                          env.chan[0].corrupted_slots[0], env.chan[0].corrupted_slots[MODULES - 1]));
+    expect_true(env.chan[0].corrupted == 1 && env.chan[0].corrupted_slots[m] == 1,
+                $sformatf("%0d beats and module %0d %0d times corrupted, the case needs one", env.chan[0].corrupted, m,
+                          env.chan[0].corrupted_slots[m]));
   endtask
 endclass
 
@@ -587,9 +624,18 @@ function automatic tb_test make_modules_test(tb_env env, string name);
       set_caps(env, 12'h124);
       return q;
     end
-    "m2_retry2_module1_crc", "m2_module1_nop_crc": begin
-      m2_test_module1_slot q;
-      q = new(env, name, name == "m2_module1_nop_crc");
+    "m2_retry2_module1_crc", "m2_module1_nop_crc", "m2_reserved_type_module1", "m2_reserved_type_module0",
+    "m2_module0_numkind_ack": begin
+      m2_test_unit_fault q;
+      int fault;
+      case (name)
+        "m2_retry2_module1_crc":    fault = 0;
+        "m2_module1_nop_crc":       fault = 1;
+        "m2_reserved_type_module1": fault = 2;
+        "m2_reserved_type_module0": fault = 3;
+        default:                    fault = 4;
+      endcase
+      q = new(env, name, fault);
       return q;
     end
     "m2_retry2_nop_module0_number": begin
