@@ -820,9 +820,10 @@ class tb_monitor;
       tb_log::error(name, "numbered unit without its explicit number on module 0");
     if (hdr[1].numkind != `LK_NUMKIND_ACK) tb_log::error(name, "module 1 flit without an ack");
     if (npay == 0 && hdr[0].numkind != `LK_NUMKIND_ACK) tb_log::error(name, "NOP unit without an ack on module 0");
-    if (rev != null)
-      for (int m = 0; m < 2; m++)
-        if (hdr[m].numkind == `LK_NUMKIND_ACK) rev.ack_in(hdr[m].num, hdr[m].nak, tb_log::cyc);
+    if (npay == 0 && {hdr[0].num, hdr[0].nak} != {hdr[1].num, hdr[1].nak})
+      tb_log::error(name, $sformatf("NOP unit headers carry acks %0d/%0d and %0d/%0d", hdr[0].num, hdr[0].nak,
+                                    hdr[1].num, hdr[1].nak));
+    if (rev != null && hdr[1].numkind == `LK_NUMKIND_ACK) rev.ack_in(hdr[1].num, hdr[1].nak, tb_log::cyc);
     if (npay == 0) begin
       if (trace) tb_log::note(name, $sformatf("NOP unit ack %0d nak %0d", hdr[1].num, hdr[1].nak));
       nop_seen();
@@ -890,8 +891,12 @@ class tb_monitor;
     if (hdr[0].num != hdr[2].num || hdr[4].num != hdr[6].num || hdr[0].num != hdr[4].num)
       tb_log::error(name, $sformatf("68B unit numbers differ: %0d %0d %0d %0d", hdr[0].num, hdr[2].num, hdr[4].num,
                                     hdr[6].num));
-    if (rev != null)
-      for (int f = 1; f < 8; f += 2) rev.ack_in(hdr[f].num, hdr[f].nak, tb_log::cyc);
+    // Every ack header of a unit carries the same ack or NAK
+    for (int f = 3; f < 8; f += 2)
+      if ({hdr[f].num, hdr[f].nak} != {hdr[1].num, hdr[1].nak})
+        tb_log::error(name, $sformatf("68B unit: flit %0d of module %0d acks %0d/%0d, flit 1 of module 0 acks %0d/%0d",
+                                      f % 4, f / 4, hdr[f].num, hdr[f].nak, hdr[1].num, hdr[1].nak));
+    if (rev != null) rev.ack_in(hdr[7].num, hdr[7].nak, tb_log::cyc);
     if (parity_on && unit_left < `LK_68B_GROUP_BYTES) near_block_groups++;
     if (npay == 0) begin
       if (entry_phase && !entry_bound_valid) begin

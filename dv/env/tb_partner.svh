@@ -22,6 +22,7 @@ class tb_partner;
   bit                streaming;
   bit                link_en = 1'b1;
   int                modules = MODULES;  // module count that the partner advertises
+  bit                wide_refused;
   bit                adv_override_en;
   capword_t         adv_override;
   bit                fin_override_en;
@@ -276,6 +277,12 @@ class tb_partner;
     end
     rx_valid = (in.s_raw_valid === 1'b1);
     rx_data = in.s_raw_data;
+
+    // The partner's flit and credit streams are those of one module
+    if (MODULES > 1 && (raw_taken || rx_valid) && !wide_refused) begin
+      wide_refused = 1'b1;
+      tb_log::error(name, "the scripted partner carries raw beats of one module only, so a two-module link cannot use it");
+    end
     sb_rx_valid = (in.s_sb_valid === 1'b1);
     sb_rx_data = in.s_sb_data;
     raw_sts = in.raw_state_sts;
@@ -297,9 +304,6 @@ class tb_partner;
   endfunction
 
   function void apply(tb_link_cfg r);
-    // The partner's flit and credit streams are those of one module
-    if (MODULES > 1)
-      tb_log::error(name, "the scripted partner carries traffic of one module only, so a two-module link cannot use it");
     res = r;
     cfg_valid = 1;
     cap_state = CAP_DONE;

@@ -137,6 +137,9 @@ class test_parity_latency_partial extends test_parity_latency;
     codes = '{`LK_PAR_N1, `LK_PAR_N2, `LK_PAR_N4};
     env.max_cycles = 3000000;
     min_blocks = 2;
+
+    // Let every configuration print its figures
+    tb_log::max_errors = 200;
     start_reset();
     foreach (caps[f])
       foreach (codes[c]) begin
@@ -156,13 +159,76 @@ class test_parity_latency_partial extends test_parity_latency;
   endtask
 endclass
 
+// Traffic that must leave no uncorrectable error, so the receivers saw no slot rule broken
+class test_traffic_clean extends test_traffic;
+  function new(tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task check_targets();
+    bit [31:0] data;
+    super.check_targets();
+    for (int s = 0; s < 2; s++) begin
+      if (env.use_partner[s]) continue;
+      env.apb[s].read(REG_UE_LOG, data);
+      if (data != 0) tb_log::error(name, $sformatf("%s: UE_LOG reads %h after error-free slot rules", side_name(s), data));
+    end
+  endtask
+endclass
+
+// Caps of a format and a mode named as mix_<format>_<mode>
+function automatic bit mix_caps(string name, output bit [11:0] cap, output int fmt, output int mux);
+  string rest;
+  string fmt_part;
+  string mode;
+  int    cut;
+  if (name.len() < 5 || name.substr(0, 3) != "mix_") return 1'b0;
+  rest = name.substr(4, name.len() - 1);
+  cut = -1;
+  for (int i = 0; i < rest.len(); i++) if (rest[i] == "_") cut = i;
+  if (cut <= 0) return 1'b0;
+  fmt_part = rest.substr(0, cut - 1);
+  mode = rest.substr(cut + 1, rest.len() - 1);
+  case (fmt_part)
+    "std":      begin cap = 12'h022; fmt = `LK_FMT_STD; end
+    "lat":      begin cap = 12'h024; fmt = `LK_FMT_LAT; end
+    "latspare": begin cap = 12'h028; fmt = `LK_FMT_LATSPARE; end
+    "68b":      begin cap = 12'h030; fmt = `LK_FMT_68B; end
+    default: return 1'b0;
+  endcase
+  case (mode)
+    "single":  begin cap |= 12'h100; mux = `LK_MUX_SINGLE; end
+    "static":  begin cap |= 12'h340; mux = `LK_MUX_STATIC; end
+    "dynamic": begin cap |= 12'h380; mux = `LK_MUX_DYNAMIC; end
+    "limit50": begin cap |= 12'hF80; mux = `LK_MUX_DYNAMIC; end
+    default: return 1'b0;
+  endcase
+  return 1'b1;
+endfunction
+
 // Traffic in the formats and modes that the module count changes
 function automatic test_traffic aggregate_traffic(tb_env env, string name);
-  test_traffic t;
+  test_traffic_clean t;
+  bit [11:0] cap;
+  int        fmt;
+  int        mux;
   t = new(env, name);
   t.stacks = 2'b11;
   t.count = 800;
   t.load = 70;
+
+  // Random traffic in every format and mode, with errors and backpressure both ways
+  if (mix_caps(name, cap, fmt, mux)) begin
+    set_caps(env, cap);
+    t.want_fmt = fmt;
+    t.want_mux = mux;
+    for (int d = 0; d < 2; d++) begin
+      env.chan[d].ready_mode = READY_RANDOM;
+      env.chan[d].ready_pct = 75 + 10 * d;
+      env.chan[d].err_ppm = 1500;
+    end
+    return t;
+  end
   case (name)
     "fmt_lat_static_random": begin
       set_caps(env, 12'h364);
@@ -197,6 +263,18 @@ function automatic test_traffic aggregate_traffic(tb_env env, string name);
       set_caps(env, 12'h370);
       t.want_fmt = `LK_FMT_68B;
       t.want_mux = `LK_MUX_STATIC;
+      env.chan[0].ready_mode = READY_15_OF_16;
+      env.chan[1].ready_mode = READY_15_OF_16;
+      t.count = 20000;
+      t.load = 100;
+      t.perf_window = 5000;
+      t.lanes_68b = 2 * MODULES;
+      t.lanes_target = 3.70 * MODULES;
+    end
+    "perf_68b_limit50": begin
+      set_caps(env, 12'hFB0);
+      t.want_fmt = `LK_FMT_68B;
+      t.want_mux = `LK_MUX_DYNAMIC;
       env.chan[0].ready_mode = READY_15_OF_16;
       env.chan[1].ready_mode = READY_15_OF_16;
       t.count = 20000;
