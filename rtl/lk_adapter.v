@@ -1,6 +1,8 @@
 // Larkspur-D2D adapter top level
 
-module lk_adapter (
+module lk_adapter #(
+    parameter MODULES = 1
+) (
     clk,
     rst,
     tick_toggle,
@@ -64,6 +66,16 @@ module lk_adapter (
 
   `include "lk_defs.vh"
 
+  // Sizes of the build
+  localparam DATA_W = MODULES * `LK_DATA_W;
+  localparam LANES = MODULES * `LK_LANES;
+  localparam KIND_W = LANES * `LK_KIND_W;
+  localparam CHARGE_W = (MODULES == 1) ? 5 : 6;
+  localparam HDR_W = LANES * `LK_HDR_W;
+  localparam PART_W = MODULES * 512;
+  localparam LOW_W = MODULES * 3;
+  localparam FULL_W = MODULES * `LK_NOP_CREDIT_W;
+
   input wire clk;
   input wire rst;
   input wire tick_toggle;
@@ -71,11 +83,11 @@ module lk_adapter (
   // Stack 0 flit port
   input wire s_flit0_valid;
   output wire s_flit0_ready;
-  input wire [`LK_DATA_W-1:0] s_flit0_data;
-  input wire [`LK_LANES-1:0] s_flit0_lane_valid;
+  input wire [DATA_W-1:0] s_flit0_data;
+  input wire [LANES-1:0] s_flit0_lane_valid;
   output wire m_flit0_valid;
-  output wire [`LK_DATA_W-1:0] m_flit0_data;
-  output wire [`LK_LANES-1:0] m_flit0_lane_valid;
+  output wire [DATA_W-1:0] m_flit0_data;
+  output wire [LANES-1:0] m_flit0_lane_valid;
   input wire [`LK_STATE_W-1:0] flit0_state_req;
   output wire [`LK_STATE_W-1:0] flit0_state_sts;
   output wire flit0_rx_active_req;
@@ -87,11 +99,11 @@ module lk_adapter (
   // Stack 1 flit port
   input wire s_flit1_valid;
   output wire s_flit1_ready;
-  input wire [`LK_DATA_W-1:0] s_flit1_data;
-  input wire [`LK_LANES-1:0] s_flit1_lane_valid;
+  input wire [DATA_W-1:0] s_flit1_data;
+  input wire [LANES-1:0] s_flit1_lane_valid;
   output wire m_flit1_valid;
-  output wire [`LK_DATA_W-1:0] m_flit1_data;
-  output wire [`LK_LANES-1:0] m_flit1_lane_valid;
+  output wire [DATA_W-1:0] m_flit1_data;
+  output wire [LANES-1:0] m_flit1_lane_valid;
   input wire [`LK_STATE_W-1:0] flit1_state_req;
   output wire [`LK_STATE_W-1:0] flit1_state_sts;
   output wire flit1_rx_active_req;
@@ -103,9 +115,9 @@ module lk_adapter (
   // Raw PHY port
   output wire m_raw_valid;
   input wire m_raw_ready;
-  output wire [`LK_DATA_W-1:0] m_raw_data;
+  output wire [DATA_W-1:0] m_raw_data;
   input wire s_raw_valid;
-  input wire [`LK_DATA_W-1:0] s_raw_data;
+  input wire [DATA_W-1:0] s_raw_data;
   output wire [`LK_STATE_W-1:0] raw_state_req;
   output wire raw_linkerror_req;
   input wire [`LK_STATE_W-1:0] raw_state_sts;
@@ -198,28 +210,28 @@ module lk_adapter (
 
   // T1
   wire                     t1_valid;
-  wire [   `LK_DATA_W-1:0] t1_data;
-  wire [              7:0] t1_kind;
-  wire [              3:0] t1_stack;
+  wire [       DATA_W-1:0] t1_data;
+  wire [       KIND_W-1:0] t1_kind;
+  wire [        LANES-1:0] t1_stack;
   wire [              1:0] t1_unit_stack;
   wire                     credit_ok;
 
   // T2
   wire                     t2_valid;
-  wire [   `LK_DATA_W-1:0] t2_data;
-  wire [              7:0] t2_kind;
-  wire [              3:0] t2_stack;
+  wire [       DATA_W-1:0] t2_data;
+  wire [       KIND_W-1:0] t2_kind;
+  wire [        LANES-1:0] t2_stack;
   wire                     t2_unit;
   wire [    `LK_SEQ_W-1:0] t2_seq;
   wire                     t2_explicit;
-  wire [            511:0] t2_crc_part;
+  wire [       PART_W-1:0] t2_crc_part;
   wire [    `LK_WIN_W-1:0] win_used;
   wire                     replay_busy;
   wire                     replay_tail;
   wire                     trail_near;
   wire                     fill_ok;
   wire                     charge_valid;
-  wire [              4:0] charge_chunks;
+  wire [     CHARGE_W-1:0] charge_chunks;
   wire [              1:0] stack_unacked;
   wire                     retry_retrain_req;
   wire                     ev_replay;
@@ -237,31 +249,31 @@ module lk_adapter (
 
   // R2
   wire                     r2_valid;
-  wire [   `LK_DATA_W-1:0] r2_data;
-  wire [             63:0] r2_hdr;
-  wire [              3:0] r2_crc_ok;
+  wire [       DATA_W-1:0] r2_data;
+  wire [        HDR_W-1:0] r2_hdr;
+  wire [        LANES-1:0] r2_crc_ok;
   wire [              1:0] r2_part;
-  wire                     ce_crc;
+  wire [      MODULES-1:0] ce_crc;
 
   // R3
   wire                     r3_valid;
-  wire [   `LK_DATA_W-1:0] r3_data;
-  wire [              3:0] r3_lane_deliver;
-  wire [              3:0] r3_lane_stack;
-  wire [              3:0] r3_slot_present;
-  wire [              3:0] r3_slot_valid;
-  wire [              7:0] r3_slot_kind;
-  wire [              3:0] r3_slot_stack;
+  wire [       DATA_W-1:0] r3_data;
+  wire [        LANES-1:0] r3_lane_deliver;
+  wire [        LANES-1:0] r3_lane_stack;
+  wire [        LANES-1:0] r3_slot_present;
+  wire [        LANES-1:0] r3_slot_valid;
+  wire [       KIND_W-1:0] r3_slot_kind;
+  wire [        LANES-1:0] r3_slot_stack;
   wire [    `LK_SEQ_W-1:0] ack_num;
   wire                     ack_nak;
   wire                     ack_req;
   wire                     rx_ack_valid;
   wire [    `LK_SEQ_W-1:0] rx_ack_num;
   wire                     rx_ack_nak;
-  wire                     rx_credit_valid;
-  wire [              2:0] rx_credit_low;
-  wire                     rx_credit_full_valid;
-  wire [             15:0] rx_credit_full;
+  wire [      MODULES-1:0] rx_credit_valid;
+  wire [        LOW_W-1:0] rx_credit_low;
+  wire [      MODULES-1:0] rx_credit_full_valid;
+  wire [       FULL_W-1:0] rx_credit_full;
   wire                     ce_seq_gap;
   wire                     ue_closed_stack;
   wire                     ev_nak_sent;
@@ -303,6 +315,7 @@ module lk_adapter (
   // Error logs
   wire [    `LK_ERR_W-1:0] ce_set;
   wire [    `LK_ERR_W-1:0] ue_set;
+  wire [    `LK_ERR_W-1:0] mod_ce_set;
 
   // Parity between the gearboxes and lk_parity
   wire [  `LK_PAR_N_W-1:0] par_tx_n;
@@ -312,13 +325,15 @@ module lk_adapter (
   wire [`LK_PAR_TAG_W-1:0] par_tx_tag;
   wire [`LK_PAR_TAG_W-1:0] rx_par_tag;
   wire                     rx_par_beat_valid;
-  wire [   `LK_DATA_W-1:0] rx_par_beat;
+  wire [       DATA_W-1:0] rx_par_beat;
   wire                     rx_par_block;
   wire [  `LK_PHASE_W-1:0] rx_par_block_chunk;
-  wire                     ce_parity;
+  wire [      MODULES-1:0] ce_parity;
 
   // Parity negotiation and receive check
-  lk_parity u_parity (
+  lk_parity #(
+      .MODULES(MODULES)
+  ) u_parity (
       .clk               (clk),
       .rst               (rst),
       .tick              (tick),
@@ -352,8 +367,11 @@ module lk_adapter (
   );
 
   assign ce_set = {
-    1'b0, raw_phy_ce, ce_sb, ce_parity, ce_replay_roll, ce_replay_timeout, ce_seq_gap, ce_crc
+    1'b0, raw_phy_ce, ce_sb, |ce_parity, ce_replay_roll, ce_replay_timeout, ce_seq_gap, |ce_crc
   };
+
+  // Per-module CRC and parity logs
+  assign mod_ce_set = {{(4 - MODULES) {1'b0}}, ce_parity, {(4 - MODULES) {1'b0}}, ce_crc};
 
   assign ue_set = {
     1'b0,
@@ -373,7 +391,9 @@ module lk_adapter (
   assign flit1_mux = cfg_mux;
 
   // Transmit arbiter
-  lk_txarb u_txarb (
+  lk_txarb #(
+      .MODULES(MODULES)
+  ) u_txarb (
       .clk                 (clk),
       .rst                 (rst),
       .s_flit0_valid       (s_flit0_valid),
@@ -425,7 +445,9 @@ module lk_adapter (
   );
 
   // Transmit retry
-  lk_txretry u_txretry (
+  lk_txretry #(
+      .MODULES(MODULES)
+  ) u_txretry (
       .clk              (clk),
       .rst              (rst),
       .t1_valid         (t1_valid),
@@ -468,7 +490,9 @@ module lk_adapter (
   );
 
   // Transmit formatter
-  lk_txfmt u_txfmt (
+  lk_txfmt #(
+      .MODULES(MODULES)
+  ) u_txfmt (
       .clk            (clk),
       .rst            (rst),
       .t2_valid       (t2_valid),
@@ -497,7 +521,9 @@ module lk_adapter (
   );
 
   // Receive deformatter
-  lk_rxdefmt u_rxdefmt (
+  lk_rxdefmt #(
+      .MODULES(MODULES)
+  ) u_rxdefmt (
       .clk               (clk),
       .rst               (rst),
       .s_raw_valid       (s_raw_valid),
@@ -519,7 +545,9 @@ module lk_adapter (
   );
 
   // Receive retry
-  lk_rxretry u_rxretry (
+  lk_rxretry #(
+      .MODULES(MODULES)
+  ) u_rxretry (
       .clk                 (clk),
       .rst                 (rst),
       .r2_valid            (r2_valid),
@@ -561,7 +589,9 @@ module lk_adapter (
   );
 
   // Receive demultiplexer
-  lk_rxdemux u_rxdemux (
+  lk_rxdemux #(
+      .MODULES(MODULES)
+  ) u_rxdemux (
       .clk               (clk),
       .rst               (rst),
       .r3_valid          (r3_valid),
@@ -629,7 +659,9 @@ module lk_adapter (
   );
 
   // Capability exchange
-  lk_capx u_capx (
+  lk_capx #(
+      .MODULES(MODULES)
+  ) u_capx (
       .clk               (clk),
       .rst               (rst),
       .tick              (tick),
@@ -717,7 +749,9 @@ module lk_adapter (
   );
 
   // Registers
-  lk_regs u_regs (
+  lk_regs #(
+      .MODULES(MODULES)
+  ) u_regs (
       .clk              (clk),
       .rst              (rst),
       .s_apb_psel       (s_apb_psel),
@@ -732,6 +766,7 @@ module lk_adapter (
       .s_apb_pslverr    (s_apb_pslverr),
       .ce_set           (ce_set),
       .ue_set           (ue_set),
+      .mod_ce_set       (mod_ce_set),
       .ev_replay        (ev_replay),
       .ev_nak_sent      (ev_nak_sent),
       .cfg_fmt          (cfg_fmt),
