@@ -38,7 +38,9 @@ module tb_slot (
   assign use_partner = env.use_partner;
   assign dut_rst = env.rst | use_partner;
 
-  lk_adapter u_adapter (
+  lk_adapter #(
+      .MODULES(MODULES)
+  ) u_adapter (
       .clk                  (clk),
       .rst                  (dut_rst),
       .tick_toggle          (env.tick_toggle),

@@ -270,7 +270,9 @@ module lk_adapter_chk #(
 
 endmodule
 
-bind lk_adapter lk_adapter_chk u_lk_adapter_chk (
+bind lk_adapter lk_adapter_chk #(
+    .MODULES(MODULES)
+) u_lk_adapter_chk (
     .clk(clk),
     .rst(rst),
     .cfg_valid(cfg_valid),
