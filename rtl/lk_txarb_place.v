@@ -77,7 +77,6 @@ module lk_txarb_place #(
 
   reg [PLACE_W-1:0] placed;
   integer index0;
-  integer index1;
 
   wire [COUNTS*COUNTS*PLACE_W-1:0] place_table;
   (* dont_touch = "true" *)
@@ -254,15 +253,40 @@ module lk_txarb_place #(
   assign onehot0 = head_onehot0;
   assign onehot1 = head_onehot1;
 
-  always @* begin
-    placed = {PLACE_W{1'b0}};
-    for (index0 = 0; index0 < COUNTS; index0 = index0 + 1) begin
-      for (index1 = 0; index1 < COUNTS; index1 = index1 + 1) begin
-        placed = placed | ({PLACE_W{onehot0[index0] && onehot1[index1]}} &
-            place_table[(index0*COUNTS+index1)*PLACE_W+:PLACE_W]);
+  generate
+    if (MODULES == 1) begin : g_pick
+      integer index1;
+
+      always @* begin
+        placed = {PLACE_W{1'b0}};
+        for (index0 = 0; index0 < COUNTS; index0 = index0 + 1) begin
+          for (index1 = 0; index1 < COUNTS; index1 = index1 + 1) begin
+            placed = placed | ({PLACE_W{onehot0[index0] && onehot1[index1]}} &
+                place_table[(index0*COUNTS+index1)*PLACE_W+:PLACE_W]);
+          end
+        end
+      end
+    end else begin : g_pair_pick
+      // Decode the pair of head counts before the pick, as the data slices do
+      (* dont_touch = "true" *)
+      wire [COUNTS*COUNTS-1:0] pair;
+
+      genvar pair0;
+      genvar pair1;
+      for (pair0 = 0; pair0 < COUNTS; pair0 = pair0 + 1) begin : g_pair0
+        for (pair1 = 0; pair1 < COUNTS; pair1 = pair1 + 1) begin : g_pair1
+          assign pair[pair0*COUNTS+pair1] = onehot0[pair0] && onehot1[pair1];
+        end
+      end
+
+      always @* begin
+        placed = {PLACE_W{1'b0}};
+        for (index0 = 0; index0 < COUNTS * COUNTS; index0 = index0 + 1) begin
+          placed = placed | ({PLACE_W{pair[index0]}} & place_table[index0*PLACE_W+:PLACE_W]);
+        end
       end
     end
-  end
+  endgenerate
 
   assign take0 = placed[PLACE_TAKE0+:LANES];
   assign take1 = placed[PLACE_TAKE1+:LANES];

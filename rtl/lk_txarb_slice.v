@@ -38,7 +38,6 @@ module lk_txarb_slice #(
   reg [SELECT_W-1:0] select0;
   reg [SELECT_W-1:0] select1;
   integer index0;
-  integer index1;
 
   wire [DATA_W-1:0] word_data;
 
@@ -56,18 +55,49 @@ module lk_txarb_slice #(
 
   // Pick the selects of the head counts
   // The gate zeroes the selects of a word that carries no payload.
-  always @* begin
-    select0 = {SELECT_W{1'b0}};
-    select1 = {SELECT_W{1'b0}};
-    for (index0 = 0; index0 < COUNTS; index0 = index0 + 1) begin
-      for (index1 = 0; index1 < COUNTS; index1 = index1 + 1) begin
-        select0 = select0 | ({SELECT_W{payload_gate && onehot0[index0] && onehot1[index1]}} &
-            select_table[(index0*COUNTS+index1)*ENTRY_W+:SELECT_W]);
-        select1 = select1 | ({SELECT_W{payload_gate && onehot0[index0] && onehot1[index1]}} &
-            select_table[(index0*COUNTS+index1)*ENTRY_W+SELECT_W+:SELECT_W]);
+  generate
+    if (MODULES == 1) begin : g_pick
+      integer index1;
+
+      always @* begin
+        select0 = {SELECT_W{1'b0}};
+        select1 = {SELECT_W{1'b0}};
+        for (index0 = 0; index0 < COUNTS; index0 = index0 + 1) begin
+          for (index1 = 0; index1 < COUNTS; index1 = index1 + 1) begin
+            select0 = select0 | ({SELECT_W{payload_gate && onehot0[index0] && onehot1[index1]}} &
+                select_table[(index0*COUNTS+index1)*ENTRY_W+:SELECT_W]);
+            select1 = select1 | ({SELECT_W{payload_gate && onehot0[index0] && onehot1[index1]}} &
+                select_table[(index0*COUNTS+index1)*ENTRY_W+SELECT_W+:SELECT_W]);
+          end
+        end
+      end
+    end else begin : g_pair_pick
+      // Decode the pair of head counts before the pick
+      // With two modules a head count bit would drive the selects of nine placements of 72 bits
+      // each, several hundred loads on the latest path of T1. Each pair of counts therefore
+      // gets its own kept signal, which drives the selects of one placement only.
+      (* dont_touch = "true" *)
+      wire [COUNTS*COUNTS-1:0] pair;
+
+      genvar pair0;
+      genvar pair1;
+      for (pair0 = 0; pair0 < COUNTS; pair0 = pair0 + 1) begin : g_pair0
+        for (pair1 = 0; pair1 < COUNTS; pair1 = pair1 + 1) begin : g_pair1
+          assign pair[pair0*COUNTS+pair1] = payload_gate && onehot0[pair0] && onehot1[pair1];
+        end
+      end
+
+      always @* begin
+        select0 = {SELECT_W{1'b0}};
+        select1 = {SELECT_W{1'b0}};
+        for (index0 = 0; index0 < COUNTS * COUNTS; index0 = index0 + 1) begin
+          select0 = select0 | ({SELECT_W{pair[index0]}} & select_table[index0*ENTRY_W+:SELECT_W]);
+          select1 = select1 | ({SELECT_W{pair[index0]}} &
+              select_table[index0*ENTRY_W+SELECT_W+:SELECT_W]);
+        end
       end
     end
-  end
+  endgenerate
 
   // Steer head lanes into word positions
   genvar word_lane;
