@@ -2047,13 +2047,13 @@ module tb_rxretry;
   endtask
 
   // Take the raw interface through RESET into a format
-  task automatic m2_link(logic [2:0] fmt);
+  task automatic m2_link(logic [2:0] fmt, logic retry = 1'b1, logic [1:0] stacks = 2'b11);
     ctl_link_up   = 1'b0;
     ctl_raw_reset = 1'b1;
     wait_cycles(3);
     cfg_fmt = fmt;
-    cfg_retry = 1'b1;
-    cfg_stack_en = 2'b11;
+    cfg_retry = retry;
+    cfg_stack_en = stacks;
     wait_cycles(1);
     ctl_raw_reset = 1'b0;
     wait_cycles(2);
@@ -2813,6 +2813,50 @@ module tb_rxretry;
     m2_68b_rule("68b rule, NOP lanes separate", 8'b0101_0101, 8'hFF, 1'b0);
     cfg_mux = `LK_MUX_SINGLE;
     m2_settle(1'b0);
+
+    // A gap is judged on module 0's number, whatever module 1's group says
+    id = next_id++;
+    u = m2_blank();
+    u = m2_group(u, 0, 4'b1111, 4'b0000, m2_e + 8'd2, 8'd94, 3'd1, id, 16'd0);
+    u = m2_group(u, 1, 4'b1111, 4'b0000, m2_e, 8'd94, 3'd2, id, 16'd0);
+    ex = m2_quiet();
+    ex.slot_present = 8'hFF;
+    ex.slot_valid = 8'hFF;
+    ex.episode = 1'b1;
+    ex.nak = 1'b1;
+    ex.gap = 1'b1;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = 8'd94;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = {3'd2, 3'd1};
+    m2_step("68b gap on module 0's number", u, ex);
+    m2_settle(1'b1);
+    u = m2_group(u, 0, 4'b1111, 4'b0000, m2_e, 8'd94, 3'd1, id, 16'd0);
+    ex.episode = 1'b0;
+    ex.nak = 1'b0;
+    ex.gap = 1'b0;
+    ex.lanes = 8'hFF;
+    m2_e = m2_e + 8'd1;
+    m2_step("68b replay", u, ex);
+    m2_settle(1'b0);
+  endtask
+
+  // Raw format: a beat of both modules goes to the one stack, unnumbered
+  task automatic m2_raw_cases();
+    m2_unit_t   u;
+    m2_expect_t ex;
+    phase_name = "two-module raw";
+    $display("[%0d] two-module rules: raw format", cycle);
+    m2_link(`LK_FMT_RAW, 1'b0, 2'b10);
+    u = m2_blank();
+    for (int lane = 0; lane < AllLanes; lane++) begin
+      u.data[lane*LaneW+:LaneW] = lane_pattern(next_id, lane, 1'b1);
+    end
+    next_id++;
+    ex = m2_flits(2'b11);
+    ex.lanes = 8'hFF;
+    ex.stacks = 8'hFF;
+    m2_step("raw beat", u, ex);
   endtask
 
   // One good unit of two groups with the given lane stacks and payload lanes
@@ -2845,6 +2889,7 @@ module tb_rxretry;
     m2_std_cases();
     m2_lat_cases();
     m2_68b_cases();
+    m2_raw_cases();
     foreach (m2_cases[row])
       $display("  two-module case %-50s checked %0d times", row, m2_cases[row]);
     rows = '{
@@ -2875,7 +2920,9 @@ module tb_rxretry;
         "68b CRC module 1 flit 2",
         "68b closed stack refuses the unit",
         "68b rule at the module boundary",
-        "68b rule across units"
+        "68b rule across units",
+        "68b gap on module 0's number",
+        "raw beat"
     };
     foreach (rows[k])
       if (!m2_cases.exists(rows[k])) fail($sformatf("two-module case %s not run", rows[k]));
