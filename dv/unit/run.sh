@@ -35,7 +35,7 @@ build_jobs=${UNIT_BUILD_JOBS:-$(( (cores + jobs - 1) / jobs ))}
 # The C++ of the model is compiled file by file at -O1. The default -Os takes
 # minutes on each of the large sequential functions of the gearbox slices,
 # where -O1 takes seconds, and the tests ran no slower.
-# The rx testbench is compiled at -O0 instead. Its initial block becomes one
+# The rx testbench, at both sizes, is compiled at -O0 instead. Its initial block becomes one
 # function of about 92,000 lines, and its build took about 540 s of processor
 # time at -O1 against about 190 s at -O0. Each of its seeds then runs for
 # about 30 s instead of 3 s, which costs less than the build saves.
@@ -43,7 +43,7 @@ build_unit() {
   local name=$1 top=$2 files=$3 dpi=$4
   local dir=$out/unit-$name src="" level=-O1
   test "$dpi" = "-" || src=$dpi
-  test "$name" != rx || level=-O0
+  case $name in rx | rx2) level=-O0 ;; esac
   rm -rf "$dir" && mkdir -p "$dir"
   echo "unit: building $name at $level"
   verilator --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
