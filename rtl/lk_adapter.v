@@ -275,6 +275,8 @@ module lk_adapter #(
   wire [      MODULES-1:0] rx_credit_full_valid;
   wire [       FULL_W-1:0] rx_credit_full;
   wire                     ce_seq_gap;
+  wire                     ce_numkind;
+  wire [      MODULES-1:0] crc_log;
   wire                     ue_closed_stack;
   wire                     ev_nak_sent;
   wire                     ue_slot_rule;
@@ -366,12 +368,21 @@ module lk_adapter #(
       .ce_parity         (ce_parity)
   );
 
+  // Log a numbered unit whose module 0 header holds an ack as a CRC failure
+  // of module 0
+  assign crc_log[0] = ce_crc[0] || ce_numkind;
+  generate
+    if (MODULES > 1) begin : g_crc_log
+      assign crc_log[MODULES-1:1] = ce_crc[MODULES-1:1];
+    end
+  endgenerate
+
   assign ce_set = {
-    1'b0, raw_phy_ce, ce_sb, |ce_parity, ce_replay_roll, ce_replay_timeout, ce_seq_gap, |ce_crc
+    1'b0, raw_phy_ce, ce_sb, |ce_parity, ce_replay_roll, ce_replay_timeout, ce_seq_gap, |crc_log
   };
 
   // Per-module CRC and parity logs
-  assign mod_ce_set = {{(4 - MODULES) {1'b0}}, ce_parity, {(4 - MODULES) {1'b0}}, ce_crc};
+  assign mod_ce_set = {{(4 - MODULES) {1'b0}}, ce_parity, {(4 - MODULES) {1'b0}}, crc_log};
 
   assign ue_set = {
     1'b0,
@@ -584,6 +595,7 @@ module lk_adapter #(
       .rx_credit_full_valid(rx_credit_full_valid),
       .rx_credit_full      (rx_credit_full),
       .ce_seq_gap          (ce_seq_gap),
+      .ce_numkind          (ce_numkind),
       .ue_closed_stack     (ue_closed_stack),
       .ev_nak_sent         (ev_nak_sent)
   );

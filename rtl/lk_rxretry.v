@@ -39,6 +39,7 @@ module lk_rxretry #(
     rx_credit_full_valid,
     rx_credit_full,
     ce_seq_gap,
+    ce_numkind,
     ue_closed_stack,
     ev_nak_sent
 );
@@ -113,6 +114,7 @@ module lk_rxretry #(
   output wire [MODULES-1:0] rx_credit_full_valid;
   output wire [CREDIT_FULL_VEC_W-1:0] rx_credit_full;
   output wire ce_seq_gap;
+  output wire ce_numkind;
   output wire ue_closed_stack;
   output wire ev_nak_sent;
 
@@ -159,6 +161,7 @@ module lk_rxretry #(
   reg [MODULES-1:0] rx_credit_full_valid_reg;
   reg [CREDIT_FULL_VEC_W-1:0] rx_credit_full_reg;
   reg ce_seq_gap_reg;
+  reg ce_numkind_reg;
   reg ue_closed_stack_reg;
   reg ev_nak_sent_reg;
 
@@ -645,6 +648,7 @@ module lk_rxretry #(
       rx_credit_valid_reg <= {MODULES{1'b0}};
       rx_credit_full_valid_reg <= {MODULES{1'b0}};
       ce_seq_gap_reg <= 1'b0;
+      ce_numkind_reg <= 1'b0;
       ue_closed_stack_reg <= 1'b0;
       ev_nak_sent_reg <= 1'b0;
     end else begin
@@ -659,6 +663,7 @@ module lk_rxretry #(
       rx_credit_valid_reg <= credit_valid;
       rx_credit_full_valid_reg <= credit_full_valid;
       ce_seq_gap_reg <= head_gap && !mid_episode;
+      ce_numkind_reg <= head && head_numkind_bad;
       ue_closed_stack_reg <= head_refuse;
       ev_nak_sent_reg <= nak_clear;
     end
@@ -698,6 +703,7 @@ module lk_rxretry #(
   assign rx_credit_full_valid = rx_credit_full_valid_reg;
   assign rx_credit_full = rx_credit_full_reg;
   assign ce_seq_gap = ce_seq_gap_reg;
+  assign ce_numkind = ce_numkind_reg;
   assign ue_closed_stack = ue_closed_stack_reg;
   assign ev_nak_sent = ev_nak_sent_reg;
 
