@@ -863,8 +863,10 @@ which the raw beat carrying the flit's last byte is valid on ``m_raw_data``, on 
 link is idle when, in the cycle the beat is taken, every earlier flit, group and NOP has entered
 the output buffer (a fill NOP tail may wait in the gearbox), the output buffer is empty and
 ``m_raw_ready`` stays high. The latency is at most 5 cycles in every format and phase, parity on
-or off, for every 256-byte flit and every 64-byte flit of a 68B group. The first byte leaves 4
-cycles after the handshake, or 5 when a parity block fills the rest of the first beat.
+or off, for every 256-byte flit and every 64-byte flit of a 68B group. The first byte of the
+first flit of a flit port beat leaves 4 cycles after the handshake, or 5 when a parity block fills
+the rest of the raw beat ahead of it. The other flits of the beat follow it in stream order, so in
+68B format a later flit of the beat can start in the next raw beat.
 
 Receive latency is measured from the cycle in which ``s_raw_valid`` carries the raw beat holding
 the flit's last byte to the cycle in which the flit is valid on the flit port. It is at most 7
