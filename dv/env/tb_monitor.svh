@@ -583,12 +583,14 @@ class tb_monitor;
     end
   endfunction
 
-  // First byte 4 cycles after the handshake, 5 when a block filled the rest of that beat
+  // First byte 4 cycles after the handshake, 5 when a block filled the rest of that beat. The rule
+  // is about the first byte of a flit port beat, so later flits of the same beat are not checked.
   function void note_first_byte(int stack_id, int idx, int part);
     int lat;
     if (src_proto[stack_id] == null) return;
     foreach (src_proto[stack_id].queue_idx[i]) begin
       if (src_proto[stack_id].queue_idx[i] != idx) continue;
+      if (!src_proto[stack_id].queue_first[i]) return;
       lat = first_edge[part] - src_proto[stack_id].queue_lat[i];
       if (lat > first_lat_max) first_lat_max = lat;
       if (lat > (first_late_ok[part] ? 5 : 4)) begin

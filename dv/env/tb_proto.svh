@@ -382,6 +382,7 @@ class tb_proto;
   int                active_breaks;
   int                queue_lat[$];     // accept edges of items in flight, for transmit latency
   int                queue_idx[$];
+  bit                queue_first[$];   // the item was the first of its flit port beat
   int                tx_lat_max;
   int                tx_lat_n;
   int                tx_lat_sum;
@@ -506,6 +507,7 @@ class tb_proto;
         sb_tx.offer(cur_items[i]);
         queue_lat.push_back(tb_log::cyc);
         queue_idx.push_back(cur_items[i].idx);
+        queue_first.push_back(i == 0);
       end
       sent += cur_items.size();
       cur_valid = 1'b0;
@@ -524,11 +526,13 @@ class tb_proto;
     while (queue_idx.size() != 0 && queue_idx[0] != idx) begin
       void'(queue_idx.pop_front());
       void'(queue_lat.pop_front());
+      void'(queue_first.pop_front());
     end
     if (queue_idx.size() == 0) return;
     lat = edge_last - queue_lat[0];
     void'(queue_idx.pop_front());
     void'(queue_lat.pop_front());
+    void'(queue_first.pop_front());
     if (!tx_lat_measure) return;
     if (lat > tx_lat_max) tx_lat_max = lat;
     tx_lat_n++;

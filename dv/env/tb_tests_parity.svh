@@ -261,9 +261,25 @@ class test_parity_latency extends test_parity;
     end
   endfunction
 
+  // Flits of one sparse beat. With more than one module the beat holds one flit up to all that
+  // the stack may offer, in one beat so that every flit of it starts on an idle link.
+  function int sparse_beat(int d);
+    int n;
+    if (MODULES == 1) return 1;
+    n = $urandom_range(1, (env.cfg.fmt == `LK_FMT_68B) ? env.proto[d][0].max_lanes() :
+                          (env.proto[d][0].partial ? 1 : MODULES));
+    env.proto[d][0].flits_256 = n;
+    env.proto[d][0].lanes_68b = n;
+    return n;
+  endfunction
+
   // Load one side until its stream is a margin before the target
   task automatic run_loaded(int d, longint target);
     int n;
+    if (MODULES > 1) begin
+      env.proto[d][0].flits_256 = 0;
+      env.proto[d][0].lanes_68b = 0;
+    end
     env.proto[d][0].load_pct = 100;
     env.proto[d][0].to_send = env.proto[d][0].sent + 1000000;
     n = 0;
@@ -292,7 +308,7 @@ class test_parity_latency extends test_parity;
       if (env.proto[d][0].cur_valid || env.proto[d][0].sent < env.proto[d][0].to_send) continue;
       if (gap == 0) gap = $urandom_range(50, 20);
       gap--;
-      if (gap == 0) env.start_traffic(d, 0, MODULES, 100);
+      if (gap == 0) env.start_traffic(d, 0, sparse_beat(d), 100);
     end
     env.cycles(60);
     env.set_measure(1'b0);
@@ -596,7 +612,9 @@ class test_parity_negotiation extends test_parity;
   function new(tb_env env, string name, int scenario);
     super.new(env, name);
     this.scenario = scenario;
-    count = 1200;
+
+    // A beat of several modules carries as many flits, so the streams need as many times the count
+    count = 1200 * MODULES;
   endfunction
 
   // Traffic both ways, enough that each side's own N would have placed a block
@@ -2159,7 +2177,7 @@ function automatic tb_test make_parity_test(tb_env env, string name);
       env.chan[0].ready_mode = READY_RANDOM;
       env.chan[1].ready_mode = READY_15_OF_16;
       t.stacks = 2'b11;
-      t.count = 3000;
+      t.count = 3000 * MODULES;
       t.err_ppm = 2000;
       t.block_hits = 2;
       t.need_inside = 1'b1;
