@@ -887,7 +887,7 @@ moves 512 bytes per clock in each direction. The PHY trains both modules, deskew
 presents one raw state machine and one beat per cycle, so the adapter still sees one raw
 interface, twice as wide. Everything above holds at ``MODULES`` = 2 except where this section
 says otherwise. The one-module build is unchanged by the parameter, apart from the flit port rule
-under `Partial units`_, which holds in both builds.
+for partial units below, which holds in both builds.
 
 Ports
    Only the data and lane valid ports change width. The sideband, APB, interrupt, timebase and
@@ -1000,7 +1000,7 @@ Latency-optimized halves
    both first halves when the unit is replayed. The two second halves are delivered together when
    both second-half CRCs pass. If either second half fails, neither is delivered, an error
    episode starts if none is open, and the marker stays, so the replayed unit delivers both second
-   halves only. The tables under `Latency-optimized halves`_ apply with "first half" read as
+   halves only. The tables of latency-optimized halves under `Retry`_ apply with "first half" read as
    both first halves of the unit and "CRC failure" as a failure of either.
 
 Replay
