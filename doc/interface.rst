@@ -996,12 +996,13 @@ Latency-optimized halves
    The two first halves of a unit are released together, when both first-half CRCs pass and the
    unit carries the expected number. A pair of first halves ends an episode, or is dropped
    because the marker holds its number, only when both first-half CRCs pass. A pair with either
-   first half failing starts an episode and is dropped, even when the marker holds its number. One first-half marker covers the unit, and it suppresses
-   both first halves when the unit is replayed. The two second halves are delivered together when
-   both second-half CRCs pass. If either second half fails, neither is delivered, an error
-   episode starts if none is open, and the marker stays, so the replayed unit delivers both second
-   halves only. The tables of latency-optimized halves under `Retry`_ apply with "first half" read as
-   both first halves of the unit and "CRC failure" as a failure of either.
+   first half failing starts an episode and is dropped, even when the marker holds its number.
+   One first-half marker covers the unit, and it suppresses both first halves when the unit is
+   replayed. The two second halves are delivered together when both second-half CRCs pass. If
+   either second half fails, neither is delivered, an error episode starts if none is open, and
+   the marker stays, so the replayed unit delivers both second halves only. The tables of
+   latency-optimized halves under `Retry`_ apply with "first half" read as both first halves of
+   the unit and "CRC failure" as a failure of either.
 
 Replay
    A replay resends whole units. The NOP slots that a replay sends before the first replayed
