@@ -369,3 +369,55 @@ hang. It found the two wording faults N-5 and N-6.
      - The specification says that an answer decided in the first RETRAIN cycle takes effect after that cycle's clear.
      - The held-request cases of the parity unit testbench.
      - Passed in ``make test`` of the release pass
+
+Two-module aggregation
+----------------------
+
+The plan for two bonded modules (``MODULES`` = 2) was read by a reader who had only the
+requirements and the plan. It worked a CRC error on one module, a NAK during a replay, a retrain
+with a released first half, parity blocks inside 68B groups, the 50% limit across the module
+boundary, one idle stack, L1 beside a streaming stack, credit exhaustion and a module-count
+mismatch, and recomputed the RAM, ack loop, goodput and 68B figures. Rows DR-13 to DR-16 are what
+it found. Row DR-17 was found later by the latency tests of DR-14, and its proposed fix was read by
+a second reader with no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 9 26 21 10
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+     - State
+   * - DR-13
+     - A one-module adapter built from the new RTL meets a release 1.0 partner, whose advertisement has zero in the new module field. A plain module count reads that as a mismatch and the link goes to LINKERROR. A new module register would also read nonzero at a reserved offset.
+     - hang
+     - The capability bit and the MODULES register hold the module count minus one. At one module the two new offsets stay reserved.
+     - ``cap_modules_mismatch_dp``, ``cap_modules_mismatch_up`` and ``regs_modules`` in both builds, the existing DP/UP and register tests at one module, the ctl unit testbench at both sizes and the module count of the capability exchange model.
+     - Passed in ``make test`` of both sizes and ``make test UNITS=ctl2``
+   * - DR-14
+     - Two modules, static mode, standard 256B, parity N=1, idle link. A stack offers two flits in one beat, alternation puts them in two units, and the second flit's last byte leaves at cycle 6. The one-module build has the same miss in 68B static mode with four flits in a beat.
+     - target miss
+     - A stack that can use only part of a unit offers at most that part per beat, in both builds, and the arbiter's checker asserts it (``a_partial0``, ``a_partial1``).
+     - ``latency_parity_static`` and ``latency_parity_limit50`` in both builds, and the partial-unit stimulus of the arbiter unit testbench.
+     - Rule built and asserted. The tests pass at two modules and are known failures at one module for the cause of DR-17
+   * - DR-15
+     - Two modules, 68B, static mode. Alternation over lanes gives each stack four of a unit's eight lanes, but the plan said one slot per unit, so a receiver checking the plan's sentence would flag every unit of a compliant partner.
+     - rule violation, throughput
+     - The rule is alternation over the slot order, which gives each stack one slot of a unit in the 256B formats and four lanes of eight in 68B.
+     - ``m2_static_boundary_std``, ``m2_static_boundary_68b``, ``m2_limit50_boundary_std``, ``m2_limit50_boundary_68b``, ``perf_68b_static`` and ``perf_68b_limit50`` at two modules.
+     - Passed in ``make test`` at two modules
+   * - DR-16
+     - With the window full at two modules, 64 units hold 128 flits, which a checker of unacknowledged flits would flag.
+     - rule conflict
+     - The window invariant is held per retry unit, and each replay entry holds 512 bytes.
+     - The window assertion of the transmit retry checker counts units in both builds, with ``window_stalled_acks`` at two modules and the full window of the ``txretry2`` unit testbench.
+     - Passed in ``make test`` at two modules and ``make test UNITS=txretry2``
+   * - DR-17
+     - Static mode or a 50% limit, one module, 256B formats, idle link whose last slot carried stack 0. A lone stack 0 flit must follow a NOP slot, so its last byte leaves at cycle 6. The same tests at two modules showed no last byte later than cycle 5.
+     - target miss
+     - Proposed: when the last slot of a unit carries such a stack and, in the next cycle in which the transmitter advances, neither stack has a flit waiting, the transmitter sends one NOP unit behind it. The reading of the proposal found four faults in its first wording, now part of it: the trigger must not count held or stalled cycles, or the 98% and 7.40 targets fail; the NOP that completes a unit not ending on a beat boundary is a fill NOP paid from the credit reserve; a lone flit is placed in module 0's slot only on an idle link; the rule is needed in the 256B formats only. It also found that the idle-link definition should require credit for two units beyond the reserve and room in the window.
+     - ``latency_parity_static`` and ``latency_parity_limit50`` at one module.
+     - Open, a known issue. The proposed rule is not built
