@@ -2073,6 +2073,95 @@ module tb_rxretry;
     return ex;
   endfunction
 
+  // A 256B unit heard on its good modules: each gives its credit, and the
+  // ack is expected when ack_valid is set
+  function automatic m2_expect_t m2_heard(logic [MODULES-1:0] good, bit ack_valid, logic [7:0] ack,
+                                          logic [3*MODULES-1:0] credit_low);
+    m2_expect_t ex;
+    ex = m2_flits(good);
+    ex.ack_valid = ack_valid;
+    ex.ack_num = ack;
+    ex.credit_valid = good;
+    ex.credit_low = credit_low;
+    return ex;
+  endfunction
+
+  // A 256B unit good on both modules, delivered on the given lanes
+  function automatic m2_expect_t m2_good(logic [AllLanes-1:0] lanes, logic [AllLanes-1:0] stacks,
+                                         logic [7:0] ack, logic [3*MODULES-1:0] credit_low);
+    m2_expect_t ex;
+    ex = m2_heard(2'b11, 1'b1, ack, credit_low);
+    ex.lanes = lanes;
+    ex.stacks = stacks;
+    return ex;
+  endfunction
+
+  // Released first halves, with the marker left for their tails
+  function automatic m2_expect_t m2_halves(logic [AllLanes-1:0] lanes, logic [AllLanes-1:0] stacks,
+                                           logic [7:0] ack, logic [3*MODULES-1:0] credit_low);
+    m2_expect_t ex;
+    ex = m2_good(lanes, stacks, ack, credit_low);
+    ex.marker = 1'b1;
+    return ex;
+  endfunction
+
+  // A 256B unit failed on the modules not in good, opening an episode
+  function automatic m2_expect_t m2_failed(logic [MODULES-1:0] good, bit ack_valid, logic [7:0] ack,
+                                           logic [3*MODULES-1:0] credit_low);
+    m2_expect_t ex;
+    ex = m2_heard(good, ack_valid, ack, credit_low);
+    ex.episode = 1'b1;
+    ex.nak = 1'b1;
+    return ex;
+  endfunction
+
+  // Second halves held back by a failure, opening an episode
+  function automatic m2_expect_t m2_lost_tails(bit marker);
+    m2_expect_t ex;
+    ex = m2_tail(8'h00, 8'h00);
+    ex.marker = marker;
+    ex.episode = 1'b1;
+    ex.nak = 1'b1;
+    return ex;
+  endfunction
+
+  // Add the full credit counts of the NOP slots
+  function automatic m2_expect_t m2_full(m2_expect_t ex, logic [MODULES-1:0] valid,
+                                         logic [16*MODULES-1:0] full);
+    ex.full_valid = valid;
+    ex.full = full;
+    return ex;
+  endfunction
+
+  // Add a check of the owed ack
+  function automatic m2_expect_t m2_owes(m2_expect_t ex, bit req);
+    ex.check_req = 1'b1;
+    ex.req = req;
+    return ex;
+  endfunction
+
+  // A unit of two 68B groups with every flit good
+  function automatic m2_expect_t m2_groups(logic [AllLanes-1:0] lanes, logic [AllLanes-1:0] stacks,
+                                           logic [7:0] ack, logic [3*MODULES-1:0] credit_low);
+    m2_expect_t ex;
+    ex = m2_quiet();
+    ex.slot_present = 8'hFF;
+    ex.slot_valid = 8'hFF;
+    ex.lanes = lanes;
+    ex.stacks = stacks;
+    ex.ack_valid = 1'b1;
+    ex.ack_num = ack;
+    ex.credit_valid = 2'b11;
+    ex.credit_low = credit_low;
+    return ex;
+  endfunction
+
+  // Step a unit that is accepted, so the expected number moves on first
+  task automatic m2_next(string name, m2_unit_t u, m2_expect_t ex);
+    m2_e = m2_e + 8'd1;
+    m2_step(name, u, ex);
+  endtask
+
   // Two payload flits, module 0 with the number and module 1 with an ack
   function automatic m2_unit_t m2_pair(logic [7:0] num, logic stack0, logic stack1, logic [7:0] ack,
                                        logic [2:0] credit0, logic [2:0] credit1, int unsigned id);
@@ -2088,16 +2177,16 @@ module tb_rxretry;
     m2_unit_t   u;
     m2_expect_t ex;
     u = m2_pair(m2_e, stack0, stack1, 8'd9, 3'd1, 3'd2, next_id++);
-    ex = m2_flits(2'b11);
-    ex.lanes = 8'hFF;
-    ex.stacks = {{4{stack1}}, {4{stack0}}};
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd9;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
+    ex = m2_good(8'hFF, {{4{stack1}}, {4{stack0}}}, 8'd9, {3'd2, 3'd1});
     ex.ue = ue;
-    m2_e = m2_e + 8'd1;
-    m2_step(name, u, ex);
+    m2_next(name, u, ex);
+  endtask
+
+  // Send the NAK owed, then take the replayed pair and settle
+  task automatic m2_replay();
+    m2_settle(1'b1);
+    m2_accept_pair("std replay", 1'b0, 1'b1, 1'b0);
+    m2_settle(1'b0);
   endtask
 
   task automatic m2_std_cases();
@@ -2111,92 +2200,45 @@ module tb_rxretry;
     stack_rx_consume = 2'b00;
 
     // Both slots delivered on their own lanes; the ack comes from module 1
-    id = next_id++;
-    u = m2_pair(m2_e, 1'b0, 1'b1, 8'd40, 3'd2, 3'd5, id);
-    ex = m2_flits(2'b11);
-    ex.lanes = 8'hFF;
-    ex.stacks = 8'hF0;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd40;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd5, 3'd2};
-    ex.check_req = 1'b1;
-    ex.req = 1'b1;
-    m2_e = m2_e + 8'd1;
-    m2_step("std accept", u, ex);
+    u = m2_pair(m2_e, 1'b0, 1'b1, 8'd40, 3'd2, 3'd5, next_id++);
+    ex = m2_good(8'hFF, 8'hF0, 8'd40, {3'd5, 3'd2});
+    m2_next("std accept", u, m2_owes(ex, 1'b1));
     m2_settle(1'b0);
 
     // A NOP on module 1 returns its full count and is not delivered
     id = next_id++;
-    u = m2_blank();
-    u = m2_flit(u, 0, m2_pay(1'b1, NumSeq, m2_e, 3'd1), id, 16'd0);
-    u = m2_flit(u, 1, m2_nop(NumAck, 8'd41, 3'd6), id, 16'h1234);
-    ex = m2_flits(2'b11);
-    ex.lanes = 8'h0F;
-    ex.stacks = 8'h0F;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd41;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd6, 3'd1};
-    ex.full_valid = 2'b10;
-    ex.full = {16'h1234, 16'h0000};
-    m2_e = m2_e + 8'd1;
-    m2_step("std NOP on module 1", u, ex);
+    u  = m2_blank();
+    u  = m2_flit(u, 0, m2_pay(1'b1, NumSeq, m2_e, 3'd1), id, 16'd0);
+    u  = m2_flit(u, 1, m2_nop(NumAck, 8'd41, 3'd6), id, 16'h1234);
+    ex = m2_good(8'h0F, 8'h0F, 8'd41, {3'd6, 3'd1});
+    m2_next("std NOP on module 1", u, m2_full(ex, 2'b10, {16'h1234, 16'h0000}));
 
     // A NOP on module 0 of a numbered unit carries the number; module 1's
     // flit leaves alone on lanes 4 to 7
     id = next_id++;
-    u = m2_blank();
-    u = m2_flit(u, 0, m2_nop(NumSeq, m2_e, 3'd3), id, 16'h0102);
-    u = m2_flit(u, 1, m2_pay(1'b0, NumAck, 8'd42, 3'd4), id, 16'd0);
-    ex = m2_flits(2'b11);
-    ex.lanes = 8'hF0;
-    ex.stacks = 8'h00;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd42;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd4, 3'd3};
-    ex.full_valid = 2'b01;
-    ex.full = {16'h0000, 16'h0102};
-    m2_e = m2_e + 8'd1;
-    m2_step("std NOP on module 0", u, ex);
+    u  = m2_blank();
+    u  = m2_flit(u, 0, m2_nop(NumSeq, m2_e, 3'd3), id, 16'h0102);
+    u  = m2_flit(u, 1, m2_pay(1'b0, NumAck, 8'd42, 3'd4), id, 16'd0);
+    ex = m2_good(8'hF0, 8'h00, 8'd42, {3'd4, 3'd3});
+    m2_next("std NOP on module 0", u, m2_full(ex, 2'b01, {16'h0000, 16'h0102}));
     m2_settle(1'b0);
 
     // A CRC failure on module 0 only fails the unit; module 1 still gives the ack
-    id = next_id++;
-    u = m2_pair(m2_e, 1'b0, 1'b1, 8'd43, 3'd1, 3'd2, id);
+    u = m2_pair(m2_e, 1'b0, 1'b1, 8'd43, 3'd1, 3'd2, next_id++);
     u.ok[0] = 1'b0;
-    ex = m2_flits(2'b10);
-    ex.episode = 1'b1;
-    ex.nak = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd43;
-    ex.credit_valid = 2'b10;
-    ex.credit_low = {3'd2, 3'd0};
-    m2_step("std CRC module 0", u, ex);
-    m2_settle(1'b1);
-    m2_accept_pair("std replay", 1'b0, 1'b1, 1'b0);
-    m2_settle(1'b0);
+    m2_step("std CRC module 0", u, m2_failed(2'b10, 1'b1, 8'd43, {3'd2, 3'd0}));
+    m2_replay();
 
     // A CRC failure on module 1 only: module 0 holds the number, so no ack
     u = m2_pair(m2_e, 1'b1, 1'b0, 8'd44, 3'd3, 3'd4, next_id++);
     u.ok[4] = 1'b0;
-    ex = m2_flits(2'b01);
-    ex.episode = 1'b1;
-    ex.nak = 1'b1;
-    ex.credit_valid = 2'b01;
-    ex.credit_low = {3'd0, 3'd3};
-    m2_step("std CRC module 1", u, ex);
+    m2_step("std CRC module 1", u, m2_failed(2'b01, 1'b0, 8'd0, {3'd0, 3'd3}));
     m2_settle(1'b1);
 
     // A gap inside the episode is not logged and keeps it open
     u = m2_pair(m2_e + 8'd1, 1'b1, 1'b0, 8'd44, 3'd3, 3'd4, next_id++);
-    ex = m2_flits(2'b11);
+    ex = m2_heard(2'b11, 1'b1, 8'd44, {3'd4, 3'd3});
     ex.episode = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd44;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd4, 3'd3};
     m2_step("std gap in episode", u, ex);
     m2_accept_pair("std replay", 1'b1, 1'b0, 1'b0);
     m2_settle(1'b0);
@@ -2205,19 +2247,14 @@ module tb_rxretry;
     u = m2_pair(m2_e, 1'b0, 1'b0, 8'd45, 3'd3, 3'd4, next_id++);
     u.ok[0] = 1'b0;
     u.ok[4] = 1'b0;
-    ex = m2_flits(2'b00);
-    ex.episode = 1'b1;
-    ex.nak = 1'b1;
-    m2_step("std CRC both modules", u, ex);
+    m2_step("std CRC both modules", u, m2_failed(2'b00, 1'b0, 8'd0, '0));
     m2_settle(1'b1);
 
     // A second failure inside the episode owes no second NAK
     u = m2_pair(m2_e, 1'b0, 1'b0, 8'd45, 3'd3, 3'd4, next_id++);
     u.ok[4] = 1'b0;
-    ex = m2_flits(2'b01);
+    ex = m2_heard(2'b01, 1'b0, 8'd0, {3'd0, 3'd3});
     ex.episode = 1'b1;
-    ex.credit_valid = 2'b01;
-    ex.credit_low = {3'd0, 3'd3};
     m2_step("std CRC in episode", u, ex);
     m2_accept_pair("std replay", 1'b0, 1'b1, 1'b0);
     m2_settle(1'b0);
@@ -2225,25 +2262,12 @@ module tb_rxretry;
     // A reserved type on module 1 fails the unit as a CRC failure does
     u = m2_pair(m2_e, 1'b0, 1'b1, 8'd46, 3'd1, 3'd2, next_id++);
     u.hdr[65:64] = 2'b11;
-    ex = m2_flits(2'b01);
-    ex.episode = 1'b1;
-    ex.nak = 1'b1;
-    ex.credit_valid = 2'b01;
-    ex.credit_low = {3'd0, 3'd1};
-    m2_step("std reserved type module 1", u, ex);
-    m2_settle(1'b1);
-    m2_accept_pair("std replay", 1'b0, 1'b1, 1'b0);
-    m2_settle(1'b0);
+    m2_step("std reserved type module 1", u, m2_failed(2'b01, 1'b0, 8'd0, {3'd0, 3'd1}));
+    m2_replay();
 
     // A duplicate is dropped without a log and owes an ack
-    u = m2_pair(m2_e - 8'd1, 1'b0, 1'b1, 8'd47, 3'd1, 3'd2, next_id++);
-    ex = m2_flits(2'b11);
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd47;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
-    ex.check_req = 1'b1;
-    ex.req = 1'b1;
+    u  = m2_pair(m2_e - 8'd1, 1'b0, 1'b1, 8'd47, 3'd1, 3'd2, next_id++);
+    ex = m2_owes(m2_heard(2'b11, 1'b1, 8'd47, {3'd2, 3'd1}), 1'b1);
     m2_step("std duplicate", u, ex);
     m2_settle(1'b0);
     u = m2_pair(m2_e + 8'd128, 1'b0, 1'b1, 8'd47, 3'd1, 3'd2, next_id++);
@@ -2252,112 +2276,57 @@ module tb_rxretry;
 
     // A gap is logged and opens an episode
     u = m2_pair(m2_e + 8'd3, 1'b0, 1'b1, 8'd48, 3'd1, 3'd2, next_id++);
-    ex = m2_flits(2'b11);
-    ex.episode = 1'b1;
-    ex.nak = 1'b1;
+    ex = m2_failed(2'b11, 1'b1, 8'd48, {3'd2, 3'd1});
     ex.gap = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd48;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
     m2_step("std gap", u, ex);
-    m2_settle(1'b1);
-    m2_accept_pair("std replay", 1'b0, 1'b1, 1'b0);
-    m2_settle(1'b0);
+    m2_replay();
 
     // A numbered unit whose module 0 header holds an ack counts as failed,
     // payload or NOP on module 0 alike; module 1 still gives the ack
-    u = m2_blank();
+    u  = m2_blank();
     id = next_id++;
-    u = m2_flit(u, 0, m2_pay(1'b0, NumAck, 8'd49, 3'd1), id, 16'd0);
-    u = m2_flit(u, 1, m2_pay(1'b1, NumAck, 8'd50, 3'd2), id, 16'd0);
-    ex = m2_flits(2'b11);
-    ex.episode = 1'b1;
-    ex.nak = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd50;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
+    u  = m2_flit(u, 0, m2_pay(1'b0, NumAck, 8'd49, 3'd1), id, 16'd0);
+    u  = m2_flit(u, 1, m2_pay(1'b1, NumAck, 8'd50, 3'd2), id, 16'd0);
+    ex = m2_failed(2'b11, 1'b1, 8'd50, {3'd2, 3'd1});
     m2_step("std number header with ack", u, ex);
-    m2_settle(1'b1);
-    m2_accept_pair("std replay", 1'b0, 1'b1, 1'b0);
-    m2_settle(1'b0);
+    m2_replay();
     u = m2_blank();
     u = m2_flit(u, 0, m2_nop(NumAck, 8'd51, 3'd1), id, 16'h0055);
     u = m2_flit(u, 1, m2_pay(1'b1, NumAck, 8'd52, 3'd2), id, 16'd0);
     ex.ack_num = 8'd52;
-    ex.full_valid = 2'b01;
-    ex.full = {16'h0000, 16'h0055};
-    m2_step("std number header with ack", u, ex);
-    m2_settle(1'b1);
-    m2_accept_pair("std replay", 1'b0, 1'b1, 1'b0);
-    m2_settle(1'b0);
+    m2_step("std number header with ack", u, m2_full(ex, 2'b01, {16'h0000, 16'h0055}));
+    m2_replay();
 
     // A NOP unit is dropped after its ack, read from module 1 first, then 0
-    u = m2_blank();
-    u = m2_flit(u, 0, m2_nop(NumAck, 8'd53, 3'd5), 0, 16'h0A0A);
-    u = m2_flit(u, 1, m2_nop(NumAck, 8'd54, 3'd6), 0, 16'h0B0B);
-    ex = m2_flits(2'b11);
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd54;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd6, 3'd5};
-    ex.full_valid = 2'b11;
-    ex.full = {16'h0B0B, 16'h0A0A};
-    ex.check_req = 1'b1;
-    ex.req = 1'b0;
-    m2_step("std NOP unit", u, ex);
+    u  = m2_blank();
+    u  = m2_flit(u, 0, m2_nop(NumAck, 8'd53, 3'd5), 0, 16'h0A0A);
+    u  = m2_flit(u, 1, m2_nop(NumAck, 8'd54, 3'd6), 0, 16'h0B0B);
+    ex = m2_heard(2'b11, 1'b1, 8'd54, {3'd6, 3'd5});
+    ex = m2_full(ex, 2'b11, {16'h0B0B, 16'h0A0A});
+    m2_step("std NOP unit", u, m2_owes(ex, 1'b0));
     u.ok[4] = 1'b0;
-    ex = m2_flits(2'b01);
-    ex.episode = 1'b1;
-    ex.nak = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd53;
-    ex.credit_valid = 2'b01;
-    ex.credit_low = {3'd0, 3'd5};
-    ex.full_valid = 2'b01;
-    ex.full = {16'h0000, 16'h0A0A};
-    m2_step("std NOP unit, module 1 failed", u, ex);
-    m2_settle(1'b1);
-    m2_accept_pair("std replay", 1'b0, 1'b1, 1'b0);
-    m2_settle(1'b0);
+    ex = m2_failed(2'b01, 1'b1, 8'd53, {3'd0, 3'd5});
+    m2_step("std NOP unit, module 1 failed", u, m2_full(ex, 2'b01, {16'h0000, 16'h0A0A}));
+    m2_replay();
 
     // A payload for a closed receiver refuses the whole unit, whichever module
     // holds it; a consumed stack's flit is dropped and the rest delivered
     stack_rx_open = 2'b01;
     u = m2_pair(m2_e, 1'b0, 1'b1, 8'd55, 3'd1, 3'd2, next_id++);
-    ex = m2_flits(2'b11);
+    ex = m2_owes(m2_heard(2'b11, 1'b1, 8'd55, {3'd2, 3'd1}), 1'b0);
     ex.refuse = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd55;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
-    ex.check_req = 1'b1;
-    ex.req = 1'b0;
     m2_step("std closed stack refuses the unit", u, ex);
     u = m2_pair(m2_e, 1'b1, 1'b0, 8'd55, 3'd1, 3'd2, next_id++);
     m2_step("std closed stack refuses the unit", u, ex);
     u = m2_blank();
     u = m2_flit(u, 0, m2_nop(NumSeq, m2_e, 3'd1), 0, 16'h0000);
     u = m2_flit(u, 1, m2_pay(1'b1, NumAck, 8'd55, 3'd2), next_id++, 16'd0);
-    ex.full_valid = 2'b01;
-    ex.full = 32'd0;
-    m2_step("std closed stack refuses the unit", u, ex);
+    m2_step("std closed stack refuses the unit", u, m2_full(ex, 2'b01, 32'd0));
     stack_rx_consume = 2'b10;
     u = m2_pair(m2_e, 1'b0, 1'b1, 8'd56, 3'd1, 3'd2, next_id++);
-    ex = m2_flits(2'b11);
-    ex.lanes = 8'h0F;
-    ex.stacks = 8'hF0;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd56;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
-    m2_e = m2_e + 8'd1;
-    m2_step("std consumed stack", u, ex);
+    m2_next("std consumed stack", u, m2_good(8'h0F, 8'hF0, 8'd56, {3'd2, 3'd1}));
     u = m2_pair(m2_e, 1'b1, 1'b1, 8'd56, 3'd1, 3'd2, next_id++);
-    ex.lanes = 8'h00;
-    m2_e = m2_e + 8'd1;
-    m2_step("std consumed stack", u, ex);
+    m2_next("std consumed stack", u, m2_good(8'h00, 8'hF0, 8'd56, {3'd2, 3'd1}));
     m2_settle(1'b0);
     stack_rx_open = 2'b11;
     stack_rx_consume = 2'b00;
@@ -2368,30 +2337,14 @@ module tb_rxretry;
     m2_accept_pair("std rule inside a unit", 1'b0, 1'b0, 1'b1);
     m2_accept_pair("std rule", 1'b1, 1'b0, 1'b0);
     m2_accept_pair("std rule across units", 1'b0, 1'b1, 1'b1);
-    u = m2_blank();
-    u = m2_flit(u, 0, m2_nop(NumSeq, m2_e, 3'd1), 0, 16'h0000);
-    u = m2_flit(u, 1, m2_pay(1'b1, NumAck, 8'd57, 3'd2), next_id++, 16'd0);
-    ex = m2_flits(2'b11);
-    ex.lanes = 8'hF0;
-    ex.stacks = 8'hF0;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd57;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
-    ex.full_valid = 2'b01;
-    ex.full = 32'd0;
-    m2_e = m2_e + 8'd1;
-    m2_step("std rule, NOP slot separates", u, ex);
+    u  = m2_blank();
+    u  = m2_flit(u, 0, m2_nop(NumSeq, m2_e, 3'd1), 0, 16'h0000);
+    u  = m2_flit(u, 1, m2_pay(1'b1, NumAck, 8'd57, 3'd2), next_id++, 16'd0);
+    ex = m2_good(8'hF0, 8'hF0, 8'd57, {3'd2, 3'd1});
+    m2_next("std rule, NOP slot separates", u, m2_full(ex, 2'b01, 32'd0));
     u = m2_pair(m2_e, 1'b1, 1'b1, 8'd58, 3'd1, 3'd2, next_id++);
     u.ok[0] = 1'b0;
-    ex = m2_flits(2'b10);
-    ex.episode = 1'b1;
-    ex.nak = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd58;
-    ex.credit_valid = 2'b10;
-    ex.credit_low = {3'd2, 3'd0};
-    m2_step("std rule, failed slot separates", u, ex);
+    m2_step("std rule, failed slot separates", u, m2_failed(2'b10, 1'b1, 8'd58, {3'd2, 3'd0}));
     m2_settle(1'b1);
     m2_accept_pair("std replay", 1'b0, 1'b1, 1'b0);
     cfg_mux = `LK_MUX_DYNAMIC;
@@ -2441,52 +2394,26 @@ module tb_rxretry;
 
     // Both first halves leave together, then both second halves
     a = m2_pair(m2_e, 1'b0, 1'b1, 8'd60, 3'd1, 3'd2, next_id++);
-    ex = m2_flits(2'b11);
-    ex.lanes = 8'h33;
-    ex.stacks = 8'hF0;
-    ex.marker = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd60;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
+    ex = m2_halves(8'h33, 8'hF0, 8'd60, {3'd2, 3'd1});
     m2_step("lat first halves together", m2_part(a, 2'b01), ex);
-    m2_e = m2_e + 8'd1;
-    m2_step("lat second halves together", m2_part(a, 2'b10), m2_tail(8'hCC, 8'hF0));
+    m2_next("lat second halves together", m2_part(a, 2'b10), m2_tail(8'hCC, 8'hF0));
 
     // A NOP slot: only module 0's halves leave
-    b = m2_blank();
-    b = m2_flit(b, 0, m2_pay(1'b1, NumSeq, m2_e, 3'd1), next_id++, 16'd0);
-    b = m2_flit(b, 1, m2_nop(NumAck, 8'd61, 3'd2), 0, 16'h0707);
-    ex = m2_flits(2'b11);
-    ex.lanes = 8'h0F;
-    ex.stacks = 8'h0F;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd61;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
-    ex.full_valid = 2'b10;
-    ex.full = {16'h0707, 16'h0000};
-    m2_e = m2_e + 8'd1;
-    m2_step("lat whole unit with a NOP slot", b, ex);
+    b  = m2_blank();
+    b  = m2_flit(b, 0, m2_pay(1'b1, NumSeq, m2_e, 3'd1), next_id++, 16'd0);
+    b  = m2_flit(b, 1, m2_nop(NumAck, 8'd61, 3'd2), 0, 16'h0707);
+    ex = m2_good(8'h0F, 8'h0F, 8'd61, {3'd2, 3'd1});
+    m2_next("lat whole unit with a NOP slot", b, m2_full(ex, 2'b10, {16'h0707, 16'h0000}));
     m2_settle(1'b0);
 
     // Split, the NOP slot's second half stays out as well
-    b = m2_blank();
-    b = m2_flit(b, 0, m2_nop(NumSeq, m2_e, 3'd1), 0, 16'h0808);
-    b = m2_flit(b, 1, m2_pay(1'b0, NumAck, 8'd61, 3'd2), next_id++, 16'd0);
-    ex = m2_flits(2'b11);
-    ex.lanes = 8'h30;
-    ex.stacks = 8'h00;
-    ex.marker = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd61;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
-    ex.full_valid = 2'b01;
-    ex.full = {16'h0000, 16'h0808};
+    b  = m2_blank();
+    b  = m2_flit(b, 0, m2_nop(NumSeq, m2_e, 3'd1), 0, 16'h0808);
+    b  = m2_flit(b, 1, m2_pay(1'b0, NumAck, 8'd61, 3'd2), next_id++, 16'd0);
+    ex = m2_halves(8'h30, 8'h00, 8'd61, {3'd2, 3'd1});
+    ex = m2_full(ex, 2'b01, {16'h0000, 16'h0808});
     m2_step("lat split unit with a NOP slot", m2_part(b, 2'b01), ex);
-    m2_e = m2_e + 8'd1;
-    m2_step("lat split unit with a NOP slot", m2_part(b, 2'b10), m2_tail(8'hC0, 8'h00));
+    m2_next("lat split unit with a NOP slot", m2_part(b, 2'b10), m2_tail(8'hC0, 8'h00));
     m2_settle(1'b0);
 
     // A whole unit whose second half fails on module 1 releases only the
@@ -2494,159 +2421,79 @@ module tb_rxretry;
     a = m2_pair(m2_e, 1'b1, 1'b1, 8'd62, 3'd1, 3'd2, next_id++);
     b = a;
     b.ok[5] = 1'b0;
-    ex = m2_flits(2'b11);
-    ex.lanes = 8'h33;
-    ex.stacks = 8'hFF;
-    ex.marker = 1'b1;
+    ex = m2_halves(8'h33, 8'hFF, 8'd62, {3'd2, 3'd1});
     ex.episode = 1'b1;
     ex.nak = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd62;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
     m2_step("lat whole unit, second half fails on module 1", b, ex);
     m2_settle(1'b1);
-    ex.lanes = 8'hCC;
-    ex.marker = 1'b0;
-    ex.episode = 1'b0;
-    ex.nak = 1'b0;
-    m2_e = m2_e + 8'd1;
-    m2_step("lat whole replay delivers second halves", a, ex);
+    ex = m2_good(8'hCC, 8'hFF, 8'd62, {3'd2, 3'd1});
+    m2_next("lat whole replay delivers second halves", a, ex);
     m2_settle(1'b0);
 
     // A first half failing on module 1 holds back both first halves
     a = m2_pair(m2_e, 1'b0, 1'b1, 8'd62, 3'd1, 3'd2, next_id++);
     b = m2_part(a, 2'b01);
     b.ok[4] = 1'b0;
-    ex = m2_flits(2'b01);
-    ex.episode = 1'b1;
-    ex.nak = 1'b1;
-    ex.credit_valid = 2'b01;
-    ex.credit_low = {3'd0, 3'd1};
-    m2_step("lat first half fails on module 1", b, ex);
-    ex = m2_tail(8'h00, 8'h00);
-    ex.episode = 1'b1;
-    ex.nak = 1'b1;
-    m2_step("lat second halves dropped", m2_part(a, 2'b10), ex);
+    m2_step("lat first half fails on module 1", b, m2_failed(2'b01, 1'b0, 8'd0, {3'd0, 3'd1}));
+    m2_step("lat second halves dropped", m2_part(a, 2'b10), m2_lost_tails(1'b0));
     m2_settle(1'b1);
 
     // The replay releases both first halves and ends the episode; then a
     // second half fails on module 1 only, so neither second half leaves
-    ex = m2_flits(2'b11);
-    ex.lanes = 8'h33;
-    ex.stacks = 8'hF0;
-    ex.marker = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd62;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
+    ex = m2_halves(8'h33, 8'hF0, 8'd62, {3'd2, 3'd1});
     m2_step("lat first halves together", m2_part(a, 2'b01), ex);
     b = m2_part(a, 2'b10);
     b.ok[5] = 1'b0;
-    ex = m2_tail(8'h00, 8'h00);
-    ex.marker = 1'b1;
-    ex.episode = 1'b1;
-    ex.nak = 1'b1;
-    m2_step("lat second half fails on module 1", b, ex);
+    m2_step("lat second half fails on module 1", b, m2_lost_tails(1'b1));
     m2_settle(1'b1);
 
     // The replayed first halves are suppressed together and end the episode,
     // and both second halves follow
-    ex = m2_flits(2'b11);
-    ex.marker = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd62;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
+    ex = m2_halves(8'h00, 8'h00, 8'd62, {3'd2, 3'd1});
     m2_step("lat first halves suppressed", m2_part(a, 2'b01), ex);
-    m2_e = m2_e + 8'd1;
-    m2_step("lat second halves together", m2_part(a, 2'b10), m2_tail(8'hCC, 8'hF0));
+    m2_next("lat second halves together", m2_part(a, 2'b10), m2_tail(8'hCC, 8'hF0));
     m2_settle(1'b0);
 
     // The same with module 0's second half failing, and the replay whole
-    a = m2_pair(m2_e, 1'b1, 1'b0, 8'd63, 3'd1, 3'd2, next_id++);
-    ex = m2_flits(2'b11);
-    ex.lanes = 8'h33;
-    ex.stacks = 8'h0F;
-    ex.marker = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd63;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
+    a  = m2_pair(m2_e, 1'b1, 1'b0, 8'd63, 3'd1, 3'd2, next_id++);
+    ex = m2_halves(8'h33, 8'h0F, 8'd63, {3'd2, 3'd1});
     m2_step("lat first halves together", m2_part(a, 2'b01), ex);
     b = m2_part(a, 2'b10);
     b.ok[1] = 1'b0;
-    ex = m2_tail(8'h00, 8'h00);
-    ex.marker = 1'b1;
-    ex.episode = 1'b1;
-    ex.nak = 1'b1;
-    m2_step("lat second half fails on module 0", b, ex);
+    m2_step("lat second half fails on module 0", b, m2_lost_tails(1'b1));
     m2_settle(1'b1);
-    ex = m2_flits(2'b11);
-    ex.lanes = 8'hCC;
-    ex.stacks = 8'h0F;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd63;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
-    m2_e = m2_e + 8'd1;
-    m2_step("lat whole replay delivers second halves", a, ex);
+    ex = m2_good(8'hCC, 8'h0F, 8'd63, {3'd2, 3'd1});
+    m2_next("lat whole replay delivers second halves", a, ex);
     m2_settle(1'b0);
 
     // A tail and the next head in one beat, with the stacks swapped
-    a = m2_pair(m2_e, 1'b0, 1'b1, 8'd64, 3'd1, 3'd2, next_id++);
-    b = m2_pair(m2_e + 8'd1, 1'b1, 1'b0, 8'd65, 3'd3, 3'd4, next_id++);
-    ex = m2_flits(2'b11);
-    ex.lanes = 8'h33;
-    ex.stacks = 8'hF0;
-    ex.marker = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd64;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
+    a  = m2_pair(m2_e, 1'b0, 1'b1, 8'd64, 3'd1, 3'd2, next_id++);
+    b  = m2_pair(m2_e + 8'd1, 1'b1, 1'b0, 8'd65, 3'd3, 3'd4, next_id++);
+    ex = m2_halves(8'h33, 8'hF0, 8'd64, {3'd2, 3'd1});
     m2_step("lat first halves together", m2_part(a, 2'b01), ex);
-    ex.lanes = 8'hFF;
-    ex.stacks = 8'hC3;
-    ex.ack_num = 8'd65;
-    ex.credit_low = {3'd4, 3'd3};
-    m2_e = m2_e + 8'd1;
-    m2_step("lat tail and head in one beat", m2_join(a, m2_part(b, 2'b01)), ex);
-    m2_e = m2_e + 8'd1;
-    m2_step("lat second halves together", m2_part(b, 2'b10), m2_tail(8'hCC, 8'h0F));
+    ex = m2_halves(8'hFF, 8'hC3, 8'd65, {3'd4, 3'd3});
+    m2_next("lat tail and head in one beat", m2_join(a, m2_part(b, 2'b01)), ex);
+    m2_next("lat second halves together", m2_part(b, 2'b10), m2_tail(8'hCC, 8'h0F));
     m2_settle(1'b0);
 
     // A retrain loses the second halves; the replay suppresses both first halves
-    a = m2_pair(m2_e, 1'b0, 1'b1, 8'd66, 3'd1, 3'd2, next_id++);
-    ex = m2_flits(2'b11);
-    ex.lanes = 8'h33;
-    ex.stacks = 8'hF0;
-    ex.marker = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd66;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
+    a  = m2_pair(m2_e, 1'b0, 1'b1, 8'd66, 3'd1, 3'd2, next_id++);
+    ex = m2_halves(8'h33, 8'hF0, 8'd66, {3'd2, 3'd1});
     m2_step("lat first halves together", m2_part(a, 2'b01), ex);
     retrain_left = 8;
     wait (!raw_active);
     wait (raw_active);
     wait_cycles(2);
-    ex.lanes = 8'h00;
-    ex.check_req = 1'b1;
-    ex.req = 1'b0;
+    ex = m2_owes(m2_halves(8'h00, 8'hF0, 8'd66, {3'd2, 3'd1}), 1'b0);
     m2_step("lat first halves suppressed after a retrain", m2_part(a, 2'b01), ex);
-    m2_e = m2_e + 8'd1;
-    m2_step("lat second halves together", m2_part(a, 2'b10), m2_tail(8'hCC, 8'hF0));
+    m2_next("lat second halves together", m2_part(a, 2'b10), m2_tail(8'hCC, 8'hF0));
     m2_settle(1'b0);
 
     // A closed receiver on module 1 refuses both first halves
     stack_rx_open = 2'b01;
     a = m2_pair(m2_e, 1'b0, 1'b1, 8'd67, 3'd1, 3'd2, next_id++);
-    ex = m2_flits(2'b11);
+    ex = m2_heard(2'b11, 1'b1, 8'd67, {3'd2, 3'd1});
     ex.refuse = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd67;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
     m2_step("lat closed stack refuses the unit", m2_part(a, 2'b01), ex);
     m2_step("lat second halves dropped", m2_part(a, 2'b10), m2_tail(8'h00, 8'h00));
     stack_rx_open = 2'b11;
@@ -2668,31 +2515,15 @@ module tb_rxretry;
     u = m2_blank();
     u = m2_group(u, 0, 4'b1111, 4'b0101, m2_e, 8'd70, 3'd2, id, 16'd0);
     u = m2_group(u, 1, 4'b1111, 4'b1010, m2_e, 8'd71, 3'd3, id, 16'd0);
-    ex = m2_quiet();
-    ex.slot_present = 8'hFF;
-    ex.slot_valid = 8'hFF;
-    ex.lanes = 8'hFF;
-    ex.stacks = 8'hA5;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd71;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd3, 3'd2};
-    m2_e = m2_e + 8'd1;
-    m2_step("68b accept", u, ex);
+    m2_next("68b accept", u, m2_groups(8'hFF, 8'hA5, 8'd71, {3'd3, 3'd2}));
 
     // The number is module 0's; a group with NOP lanes returns its full count
     id = next_id++;
-    u = m2_blank();
-    u = m2_group(u, 0, 4'b0011, 4'b0000, m2_e, 8'd72, 3'd4, id, 16'h0C0C);
-    u = m2_group(u, 1, 4'b0110, 4'b0110, m2_e + 8'd5, 8'd72, 3'd5, id, 16'h0D0D);
-    ex.lanes = 8'h63;
-    ex.stacks = 8'h60;
-    ex.ack_num = 8'd72;
-    ex.credit_low = {3'd5, 3'd4};
-    ex.full_valid = 2'b11;
-    ex.full = {16'h0D0D, 16'h0C0C};
-    m2_e = m2_e + 8'd1;
-    m2_step("68b number of module 0", u, ex);
+    u  = m2_blank();
+    u  = m2_group(u, 0, 4'b0011, 4'b0000, m2_e, 8'd72, 3'd4, id, 16'h0C0C);
+    u  = m2_group(u, 1, 4'b0110, 4'b0110, m2_e + 8'd5, 8'd72, 3'd5, id, 16'h0D0D);
+    ex = m2_groups(8'h63, 8'h60, 8'd72, {3'd5, 3'd4});
+    m2_next("68b number of module 0", u, m2_full(ex, 2'b11, {16'h0D0D, 16'h0C0C}));
     m2_settle(1'b0);
 
     // The ack comes from flit 3 of module 1, flit 3 of module 0, flit 1 of
@@ -2704,15 +2535,8 @@ module tb_rxretry;
     u.hdr[3*16+:16] = m2_nop(NumAck, 8'd83, 3'd3);
     u.hdr[5*16+:16] = m2_nop(NumAck, 8'd85, 3'd5);
     u.hdr[7*16+:16] = m2_nop(NumAck, 8'd87, 3'd7);
-    ex = m2_quiet();
-    ex.slot_present = 8'hFF;
-    ex.slot_valid = 8'hFF;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd87;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd7, 3'd3};
-    ex.full_valid = 2'b11;
-    ex.full = {16'h2222, 16'h1111};
+    ex = m2_groups(8'h00, 8'h00, 8'd87, {3'd7, 3'd3});
+    ex = m2_full(ex, 2'b11, {16'h2222, 16'h1111});
     m2_step("68b ack order, all good", u, ex);
     u.ok[7] = 1'b0;
     ex.slot_valid = 8'h7F;
@@ -2757,23 +2581,13 @@ module tb_rxretry;
     u = m2_group(u, 1, 4'b1111, 4'b0000, m2_e, 8'd91, 3'd2, id, 16'd0);
     v = u;
     v.ok[6] = 1'b0;
-    ex = m2_quiet();
-    ex.slot_present = 8'hFF;
+    ex = m2_groups(8'h00, 8'h00, 8'd91, {3'd2, 3'd1});
+    ex = m2_full(ex, 2'b01, {16'h0000, 16'h0E0E});
     ex.slot_valid = 8'hBF;
     ex.episode = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd91;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
-    ex.full_valid = 2'b01;
-    ex.full = {16'h0000, 16'h0E0E};
     m2_step("68b CRC module 1 flit 2", v, ex);
-    ex.slot_valid = 8'hFF;
-    ex.episode = 1'b0;
-    ex.lanes = 8'hF3;
-    ex.stacks = 8'h00;
-    m2_e = m2_e + 8'd1;
-    m2_step("68b replay", u, ex);
+    ex = m2_groups(8'hF3, 8'h00, 8'd91, {3'd2, 3'd1});
+    m2_next("68b replay", u, m2_full(ex, 2'b01, {16'h0000, 16'h0E0E}));
     m2_settle(1'b0);
 
     // A closed receiver on one lane of module 1 refuses the whole unit; a
@@ -2783,21 +2597,11 @@ module tb_rxretry;
     u = m2_blank();
     u = m2_group(u, 0, 4'b1111, 4'b0000, m2_e, 8'd92, 3'd1, id, 16'd0);
     u = m2_group(u, 1, 4'b1111, 4'b0010, m2_e, 8'd92, 3'd2, id, 16'd0);
-    ex = m2_quiet();
-    ex.slot_present = 8'hFF;
-    ex.slot_valid = 8'hFF;
+    ex = m2_groups(8'h00, 8'h00, 8'd92, {3'd2, 3'd1});
     ex.refuse = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd92;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
     m2_step("68b closed stack refuses the unit", u, ex);
     stack_rx_consume = 2'b10;
-    ex.refuse = 1'b0;
-    ex.lanes = 8'hDF;
-    ex.stacks = 8'h20;
-    m2_e = m2_e + 8'd1;
-    m2_step("68b consumed stack", u, ex);
+    m2_next("68b consumed stack", u, m2_groups(8'hDF, 8'h20, 8'd92, {3'd2, 3'd1}));
     stack_rx_open = 2'b11;
     stack_rx_consume = 2'b00;
     m2_settle(1'b0);
@@ -2819,25 +2623,14 @@ module tb_rxretry;
     u = m2_blank();
     u = m2_group(u, 0, 4'b1111, 4'b0000, m2_e + 8'd2, 8'd94, 3'd1, id, 16'd0);
     u = m2_group(u, 1, 4'b1111, 4'b0000, m2_e, 8'd94, 3'd2, id, 16'd0);
-    ex = m2_quiet();
-    ex.slot_present = 8'hFF;
-    ex.slot_valid = 8'hFF;
+    ex = m2_groups(8'h00, 8'h00, 8'd94, {3'd2, 3'd1});
     ex.episode = 1'b1;
     ex.nak = 1'b1;
     ex.gap = 1'b1;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd94;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
     m2_step("68b gap on module 0's number", u, ex);
     m2_settle(1'b1);
     u = m2_group(u, 0, 4'b1111, 4'b0000, m2_e, 8'd94, 3'd1, id, 16'd0);
-    ex.episode = 1'b0;
-    ex.nak = 1'b0;
-    ex.gap = 1'b0;
-    ex.lanes = 8'hFF;
-    m2_e = m2_e + 8'd1;
-    m2_step("68b replay", u, ex);
+    m2_next("68b replay", u, m2_groups(8'hFF, 8'h00, 8'd94, {3'd2, 3'd1}));
     m2_settle(1'b0);
   endtask
 
@@ -2868,20 +2661,10 @@ module tb_rxretry;
     u = m2_blank();
     u = m2_group(u, 0, pay[3:0], stacks[3:0], m2_e, 8'd93, 3'd1, id, 16'd0);
     u = m2_group(u, 1, pay[7:4], stacks[7:4], m2_e, 8'd93, 3'd2, id, 16'd0);
-    ex = m2_quiet();
-    ex.slot_present = 8'hFF;
-    ex.slot_valid = 8'hFF;
-    ex.lanes = pay;
-    ex.stacks = stacks & pay;
-    ex.ack_valid = 1'b1;
-    ex.ack_num = 8'd93;
-    ex.credit_valid = 2'b11;
-    ex.credit_low = {3'd2, 3'd1};
-    ex.full_valid = {pay[7:4] != 4'hF, pay[3:0] != 4'hF};
-    ex.full = '0;
+    ex = m2_groups(pay, stacks & pay, 8'd93, {3'd2, 3'd1});
+    ex = m2_full(ex, {pay[7:4] != 4'hF, pay[3:0] != 4'hF}, '0);
     ex.ue = ue;
-    m2_e = m2_e + 8'd1;
-    m2_step(name, u, ex);
+    m2_next(name, u, ex);
   endtask
 
   task automatic two_module_rules();
