@@ -22,7 +22,6 @@ class tb_partner;
   bit                streaming;
   bit                link_en = 1'b1;
   int                modules = MODULES;  // module count that the partner advertises
-  bit                wide_refused;
   bit                adv_override_en;
   capword_t         adv_override;
   bit                fin_override_en;
@@ -66,7 +65,7 @@ class tb_partner;
   bit                raw_taken;
   bit                sb_taken;
   bit                rx_valid;
-  beat_t             rx_data;
+  wide_t             rx_data;
   bit                sb_rx_valid;
   sbmsg_t            sb_rx_data;
   bit [3:0]          raw_sts;
@@ -106,8 +105,10 @@ class tb_partner;
 
   // Transmit retry
   beat_t             txq[2][$];
-  beat_t             rb_data[256];
+  beat_t             rb_data[256][MODULES];
   bit                rb_stack[256];
+  bit [MODULES-1:0]  rb_slot_stack[256];  // per module slot of a unit
+  bit [MODULES-1:0]  rb_slot_pay[256];
   bit                rb_sep[256];
   bit [7:0]          next_seq;
   bit [7:0]          ack_ptr;
@@ -127,17 +128,20 @@ class tb_partner;
 
   // Output beat and transmit gearbox
   bit                ob_valid;
-  beat_t             ob_data;
-  bit [7:0]          gb[$];
+  wide_t             ob_data;
+  bit [7:0]          gb[MODULES][$];  // one byte queue per module, always of equal length
+  bit [7:0]          unit_buf[MODULES][$];
   longint            gb_pushed;
   longint            gb_taken;
   longint            unit_end[$];
   bit [8:0]          unit_ack[$];     // {has ack, ack number}
   bit                unit_nak[$];
   beat_t             txl[2][$];       // 68B lanes waiting
-  beat_t             rb_lanes[256];
-  bit [3:0]          rb_kinds[256];
-  bit [3:0]          rb_lstacks[256];
+  beat_t             rb_lanes[256][MODULES];
+  bit [3:0]          rb_kinds[256][MODULES];
+  bit [3:0]          rb_lstacks[256][MODULES];
+  bit                ack_hold_en;     // one ack for every header of a unit
+  bit [7:0]          ack_hold;
 
   // Parity per direction
   bit                par_req_sent;
@@ -156,12 +160,12 @@ class tb_partner;
   int                par_rx_n = 1;
   int                par_rx_n_next = 1;
   longint            tx_data_count;
-  bit [255:0]        tx_par_acc;
+  bit [255:0]        tx_par_acc[MODULES];
   longint            rx_data_count;
-  bit [255:0]        rx_par_acc;
+  bit [255:0]        rx_par_acc[MODULES];
   int                rx_par_left;
   int                rx_par_pos;
-  bit [7:0]          rx_bytes[$];
+  bit [7:0]          rx_bytes[MODULES][$];
   int                parity_errors;
 
   // Receive retry
@@ -185,11 +189,15 @@ class tb_partner;
   int                rt_big_returns;
   int                rt_max_step;
   int                par_wait_ticks;
+  int                rt_ret_m[MODULES];   // per module counts of a two-module link
+  int                rt_rep_m[MODULES];
+  int                rt_hdr_m[MODULES];
+  int                rt_next_mod;
 
   // Flit port receive
   bit [1:0]          mf_valid;
-  beat_t             mf_data[2];
-  bit [3:0]          mf_lanes[2];
+  wide_t             mf_data[2];
+  lanes_t            mf_lanes[2];
 
   // Counters
   int                crc_errors;
@@ -230,7 +238,17 @@ class tb_partner;
     rt_pending = 0;
     rt_chunks = 0;
     rt_hdr_count = 0;
+    rt_counts_clear();
     gearbox_clear();
+  endfunction
+
+  function void rt_counts_clear();
+    for (int m = 0; m < MODULES; m++) begin
+      rt_ret_m[m] = 0;
+      rt_rep_m[m] = 0;
+      rt_hdr_m[m] = 0;
+    end
+    rt_next_mod = 0;
   endfunction
 
   function void reset_all();
@@ -269,20 +287,21 @@ class tb_partner;
     sb_taken = out.m_sb_valid && (in.m_sb_ready === 1'b1);
     for (int s = 0; s < 2; s++) begin
       if (in.s_flit_valid[s] === 1'b1 && out.s_flit_ready[s]) begin
-        if (cfg_valid && res.fmt == `LK_FMT_68B) begin
-          for (int l = 0; l < 4; l++)
-            if (in.s_flit_lane_valid[s][l]) txl[s].push_back({1536'b0, in.s_flit_data[s][l*512+:512]});
-        end else txq[s].push_back(in.s_flit_data[s]);
+        // Take each module slot of the beat in lane order
+        for (int m = 0; m < MODULES; m++) begin
+          beat_t    slot;
+          bit [3:0] valid;
+          slot = slot_of(in.s_flit_data[s], m);
+          valid = in.s_flit_lane_valid[s][m*4+:4];
+          if (cfg_valid && res.fmt == `LK_FMT_68B) begin
+            for (int l = 0; l < 4; l++)
+              if (valid[l]) txl[s].push_back({1536'b0, slot[l*512+:512]});
+          end else if (MODULES == 1 || valid != 0) txq[s].push_back(slot);
+        end
       end
     end
     rx_valid = (in.s_raw_valid === 1'b1);
     rx_data = in.s_raw_data;
-
-    // The partner's flit and credit streams are those of one module
-    if (MODULES > 1 && (raw_taken || rx_valid) && !wide_refused) begin
-      wide_refused = 1'b1;
-      tb_log::error(name, "the scripted partner carries raw beats of one module only, so a two-module link cannot use it");
-    end
     sb_rx_valid = (in.s_sb_valid === 1'b1);
     sb_rx_data = in.s_sb_data;
     raw_sts = in.raw_state_sts;
@@ -520,20 +539,21 @@ class tb_partner;
   endfunction
 
   // Header of a NOP or payload flit with the live ack
-  function beat_t make_flit(bit nop, bit stack_id, bit explicit_num, bit [7:0] seq, beat_t body);
+  function beat_t make_flit(bit nop, bit stack_id, bit explicit_num, bit [7:0] seq, beat_t body, int m = 0);
     hdr_t  hdr;
     beat_t flit;
+    int    count;
+    count = rt_count(m);
     hdr = '0;
     hdr.typ = nop ? `LK_TYPE_NOP : `LK_TYPE_PAYLOAD;
     hdr.stack_id = nop ? 1'b0 : stack_id;
     hdr.numkind = explicit_num ? `LK_NUMKIND_SEQ : `LK_NUMKIND_ACK;
-    hdr.num = explicit_num ? seq : 8'(expected - 1 + ack_skew);
-    if (!explicit_num) ack_skew = 0;
+    hdr.num = explicit_num ? seq : next_ack();
     hdr.nak = explicit_num ? 1'b0 : nak_pending;
-    if (retimer) hdr.credit = rt_returned[2:0];
+    if (retimer) hdr.credit = count[2:0];
     flit = nop ? '0 : (body & owned_mask(res.fmt));
-    if (nop && retimer) flit[31:16] = rt_returned[15:0];
-    if (retimer && res.fmt != `LK_FMT_RAW) note_credit_header(nop);
+    if (nop && retimer) flit[31:16] = count[15:0];
+    if (retimer && res.fmt != `LK_FMT_RAW) note_credit_header(nop, m);
     flit[15:0] = hdr;
     if (res.fmt == `LK_FMT_STD) flit = put_crc32(flit, 0, 252, 252);
     else if (res.fmt == `LK_FMT_RAW) return body;
@@ -547,6 +567,34 @@ class tb_partner;
       flit = put_crc32(flit, 0, 252, 252);
     end
     return flit;
+  endfunction
+
+  // Ack of the next header, or the one ack sampled for the unit being built
+  function bit [7:0] next_ack();
+    bit [7:0] ack;
+    if (ack_hold_en) return ack_hold;
+    ack = 8'(expected - 1 + ack_skew);
+    ack_skew = 0;
+    return ack;
+  endfunction
+
+  // Credits returned on module m
+  function int rt_count(int m);
+    return (MODULES == 1) ? rt_returned : rt_ret_m[m];
+  endfunction
+
+  // A returned count that no NOP has reported in full yet
+  function bit rt_changed();
+    if (MODULES == 1) return rt_returned != rt_reported;
+    for (int m = 0; m < MODULES; m++) if (rt_ret_m[m] != rt_rep_m[m]) return 1;
+    return 0;
+  endfunction
+
+  // Four credits returned on a module since its last full count
+  function bit rt_full_due();
+    if (MODULES == 1) return 0;
+    for (int m = 0; m < MODULES; m++) if (rt_rep_m[m] >= 0 && rt_ret_m[m] - rt_rep_m[m] >= 4) return 1;
+    return 0;
   endfunction
 
   function void ack_rx(bit [7:0] num, bit nak);
@@ -605,7 +653,7 @@ class tb_partner;
     hdr = flit[15:0];
     if (hdr.numkind == `LK_NUMKIND_ACK) ack_rx(hdr.num, hdr.nak);
     if (hdr.typ != `LK_TYPE_PAYLOAD) return;
-    rx_unit(hdr.numkind == `LK_NUMKIND_SEQ, hdr.num, {3'b000, hdr.stack_id}, 4'b0001, flit);
+    rx_unit(hdr.numkind == `LK_NUMKIND_SEQ, hdr.num, {4{hdr.stack_id}}, 4'b1111, flit);
   endfunction
 
   // Latency-optimized flit: the first half decides it and the second half completes it. This
@@ -657,10 +705,161 @@ class tb_partner;
       rx_crc_bad();
       return;
     end
-    fault_count++;
-    mf_valid[hdr.stack_id] = !(fault == 3 && fault_count % 50 == 0);
-    mf_data[hdr.stack_id] = flit;
-    mf_lanes[hdr.stack_id] = 4'b1111;
+    deliver({4{hdr.stack_id}}, 4'b1111, flit);
+    expected++;
+    delivered++;
+  endfunction
+
+  // Payload lanes of a unit to the flit port of their stacks, each on its own module slot
+  function void deliver(lanes_t stacks, lanes_t lanes, wide_t data);
+    for (int k = 0; k < 2; k++) begin
+      lanes_t mine;
+      for (int l = 0; l < LANES; l++) mine[l] = lanes[l] && stacks[l] == k;
+      if (mine != 0) begin
+        fault_count++;
+        mf_valid[k] = !(fault == 3 && fault_count % 50 == 0);
+        mf_data[k] = data;
+        mf_lanes[k] = mine;
+      end
+    end
+  endfunction
+
+  // Ack of a two-module unit from the first good ack header in the order of the specification
+  function void unit_ack_rx(hdr_t hdr[], bit good[]);
+    foreach (hdr[i]) begin
+      if (good[i] && hdr[i].typ inside {`LK_TYPE_NOP, `LK_TYPE_PAYLOAD} && hdr[i].numkind == `LK_NUMKIND_ACK) begin
+        ack_rx(hdr[i].num, hdr[i].nak);
+        return;
+      end
+    end
+  endfunction
+
+  // One received unit of a two-module link: a flit or a 68B group on each module
+  function void rx_unit_wide();
+    beat_t    slot[MODULES];
+    hdr_t     hdr[MODULES];
+    hdr_t     ack_hdr[];
+    bit       ack_good[];
+    bit       first_ok;
+    bit       second_ok;
+    lanes_t   stacks;
+    lanes_t   pay;
+    wide_t    data;
+    bit [7:0] d;
+    first_ok = 1;
+    second_ok = 1;
+    stacks = '0;
+    pay = '0;
+    data = '0;
+
+    // Check every CRC of both slots
+    for (int m = 0; m < MODULES; m++) begin
+      retimer_take(res.fmt == `LK_FMT_68B ? 17 : 16);
+      slot[m] = '0;
+      if (res.fmt == `LK_FMT_68B) begin
+        for (int f = 0; f < 4; f++) begin
+          beat_t fl;
+          hdr_t  h;
+          fl = '0;
+          for (int i = 0; i < 68; i++) fl[i*8+:8] = rx_bytes[m][f*68+i];
+          h = fl[15:0];
+          if (tb_crc16(fl, 0, 66) != crc16_field(fl, 66) || !(h.typ inside {`LK_TYPE_NOP, `LK_TYPE_PAYLOAD})) first_ok = 0;
+          if (f == 0) hdr[m] = h;
+          data[m*2048+f*512+:512] = fl[16+:512];
+          pay[m*4+f] = (h.typ == `LK_TYPE_PAYLOAD);
+          stacks[m*4+f] = h.stack_id;
+        end
+      end else begin
+        for (int i = 0; i < 256; i++) slot[m][i*8+:8] = rx_bytes[m][i];
+        hdr[m] = slot[m][15:0];
+        data[m*2048+:2048] = slot[m];
+        pay[m*4+:4] = {4{hdr[m].typ == `LK_TYPE_PAYLOAD}};
+        stacks[m*4+:4] = {4{hdr[m].stack_id}};
+        if (res.fmt == `LK_FMT_STD) begin
+          if (tb_crc32(slot[m], 0, 252) != crc32_field(slot[m], 252) || !(hdr[m].typ inside {`LK_TYPE_NOP, `LK_TYPE_PAYLOAD}))
+            first_ok = 0;
+        end else begin
+          if (tb_crc32(slot[m], 0, 124) != crc32_field(slot[m], 124) || !(hdr[m].typ inside {`LK_TYPE_NOP, `LK_TYPE_PAYLOAD}))
+            first_ok = 0;
+          if (tb_crc32(slot[m], 128, 124) != crc32_field(slot[m], 252)) second_ok = 0;
+        end
+      end
+    end
+
+    // Read the ack: module 1 then module 0, and in 68B flit 3 before flit 1
+    if (res.fmt == `LK_FMT_68B) begin
+      ack_hdr = new[2 * MODULES];
+      ack_good = new[2 * MODULES];
+      for (int j = 0; j < 2; j++) begin
+        for (int m = MODULES - 1; m >= 0; m--) begin
+          beat_t fl;
+          int    f;
+          int    idx;
+          f = 3 - 2 * j;
+          idx = j * MODULES + (MODULES - 1 - m);
+          fl = '0;
+          for (int i = 0; i < 68; i++) fl[i*8+:8] = rx_bytes[m][f*68+i];
+          ack_hdr[idx] = fl[15:0];
+          ack_good[idx] = (tb_crc16(fl, 0, 66) == crc16_field(fl, 66));
+        end
+      end
+    end else begin
+      ack_hdr = new[MODULES];
+      ack_good = new[MODULES];
+      for (int m = MODULES - 1; m >= 0; m--) begin
+        ack_hdr[MODULES - 1 - m] = hdr[m];
+        ack_good[MODULES - 1 - m] = (res.fmt == `LK_FMT_STD) ? (tb_crc32(slot[m], 0, 252) == crc32_field(slot[m], 252)) :
+                                                              (tb_crc32(slot[m], 0, 124) == crc32_field(slot[m], 124));
+      end
+    end
+    unit_ack_rx(ack_hdr, ack_good);
+
+    // Any failure fails the whole unit
+    if (!first_ok || (res.fmt == `LK_FMT_STD && !second_ok)) begin
+      rx_crc_bad();
+      return;
+    end
+    if (pay == 0) begin
+      if (!second_ok) rx_crc_bad();
+      return;
+    end
+    if (hdr[0].numkind != `LK_NUMKIND_SEQ) begin
+      rx_crc_bad();
+      return;
+    end
+    if (res.fmt == `LK_FMT_STD || res.fmt == `LK_FMT_68B) begin
+      rx_unit(1'b1, hdr[0].num, stacks, pay, data);
+      return;
+    end
+
+    // Latency-optimized unit: both first halves decide it, both second halves complete it
+    d = hdr[0].num - expected;
+    if (d >= 128) begin
+      ack_force = 1;
+      last_num = hdr[0].num;
+      if (!second_ok) rx_crc_bad();
+      return;
+    end
+    if (d != 0) begin
+      if (!episode) begin
+        episode = 1;
+        nak_pending = 1;
+      end
+      return;
+    end
+    for (int l = 0; l < LANES; l++) begin
+      if (pay[l] && !rx_open[stacks[l]]) begin
+        refused++;
+        return;
+      end
+    end
+    episode = 0;
+    last_num = hdr[0].num;
+    if (!second_ok) begin
+      rx_crc_bad();
+      return;
+    end
+    deliver(stacks, pay, data);
     expected++;
     delivered++;
   endfunction
@@ -725,7 +924,7 @@ class tb_partner;
   endfunction
 
   // Sequence check of one CRC-good payload unit and its delivery
-  function void rx_unit(bit explicit_num, bit [7:0] num, bit [3:0] stacks, bit [3:0] lanes, beat_t data);
+  function void rx_unit(bit explicit_num, bit [7:0] num, lanes_t stacks, lanes_t lanes, wide_t data);
     bit [7:0] n;
     bit [7:0] d;
     n = explicit_num ? num : 8'(last_num + 1);
@@ -735,29 +934,13 @@ class tb_partner;
     end
     d = n - expected;
     if (d == 0) begin
-      for (int l = 0; l < 4; l++) begin
+      for (int l = 0; l < LANES; l++) begin
         if (lanes[l] && !rx_open[stacks[l]]) begin
           refused++;
           return;
         end
       end
-      if (res.fmt == `LK_FMT_68B) begin
-        for (int k = 0; k < 2; k++) begin
-          bit [3:0] mine;
-          for (int l = 0; l < 4; l++) mine[l] = lanes[l] && stacks[l] == k;
-          if (mine != 0) begin
-            fault_count++;
-            mf_valid[k] = !(fault == 3 && fault_count % 50 == 0);
-            mf_data[k] = data;
-            mf_lanes[k] = mine;
-          end
-        end
-      end else begin
-        fault_count++;
-        mf_valid[stacks[0]] = !(fault == 3 && fault_count % 50 == 0);
-        mf_data[stacks[0]] = data;
-        mf_lanes[stacks[0]] = 4'b1111;
-      end
+      deliver(stacks, lanes, data);
       expected++;
       last_num = n;
       delivered++;
@@ -771,90 +954,109 @@ class tb_partner;
   endfunction
 
   // Receive one raw beat: parity removal, then units
-  function void rx_beat(beat_t beat);
+  function void rx_beat(wide_t beat);
     int ulen;
     if (res.fmt == `LK_FMT_RAW) begin
       int s;
       s = res.stack_en[0] ? 0 : 1;
       mf_valid[s] = 1;
       mf_data[s] = beat;
-      mf_lanes[s] = 4'b1111;
+      mf_lanes[s] = '1;
       delivered++;
       return;
     end
     ulen = (res.fmt == `LK_FMT_68B) ? 272 : 256;
     for (int i = 0; i < 256; i++) begin
-      bit [7:0] b;
-      b = beat[i*8+:8];
+      bit [MODULES-1:0][7:0] b;
+      for (int m = 0; m < MODULES; m++) b[m] = beat[m*SLOT_BITS+i*8+:8];
+
+      // Check each module's parity block on its own
       if (rx_par_left > 0) begin
-        if (b != {7'b0, rx_par_acc[rx_par_pos]}) parity_errors++;
+        for (int m = 0; m < MODULES; m++) if (b[m] != {7'b0, rx_par_acc[m][rx_par_pos]}) parity_errors++;
         rx_par_pos++;
         rx_par_left--;
-        if (rx_par_left == 0) rx_par_acc = '0;
+        if (rx_par_left == 0) for (int m = 0; m < MODULES; m++) rx_par_acc[m] = '0;
         continue;
       end
       if (par_rx_on) begin
-        rx_par_acc[rx_data_count % (64 * par_rx_n)] ^= ^b;
+        for (int m = 0; m < MODULES; m++) rx_par_acc[m][rx_data_count % (64 * par_rx_n)] ^= ^b[m];
         rx_data_count++;
         if (rx_data_count % (65536 * par_rx_n) == 0) begin
           rx_par_left = 64 * par_rx_n;
           rx_par_pos = 0;
         end
       end
-      rx_bytes.push_back(b);
-      if (rx_bytes.size() == ulen) begin
-        if (ulen == 256) begin
+      for (int m = 0; m < MODULES; m++) rx_bytes[m].push_back(b[m]);
+      if (rx_bytes[0].size() == ulen) begin
+        if (MODULES > 1) rx_unit_wide();
+        else if (ulen == 256) begin
           beat_t flit;
-          for (int k = 0; k < 256; k++) flit[k*8+:8] = rx_bytes[k];
+          for (int k = 0; k < 256; k++) flit[k*8+:8] = rx_bytes[0][k];
           rx_flit(flit);
         end else begin
           bit [7:0] ub[272];
-          for (int k = 0; k < 272; k++) ub[k] = rx_bytes[k];
+          for (int k = 0; k < 272; k++) ub[k] = rx_bytes[0][k];
           rx_group(ub);
         end
-        rx_bytes.delete();
+        for (int m = 0; m < MODULES; m++) rx_bytes[m].delete();
       end
     end
   endfunction
 
   // Gearbox: data bytes with parity insertion
-  function void gb_push_data(bit [7:0] b);
-    gb.push_back(b);
+  // Gearbox: one data byte per module, with parity insertion at the same place on every module
+  function void gb_push_data(bit [MODULES-1:0][7:0] b);
+    for (int m = 0; m < MODULES; m++) gb[m].push_back(b[m]);
     gb_pushed++;
     if (!par_tx_on) return;
-    tx_par_acc[tx_data_count % (64 * par_tx_n)] ^= ^b;
+    for (int m = 0; m < MODULES; m++) tx_par_acc[m][tx_data_count % (64 * par_tx_n)] ^= ^b[m];
     tx_data_count++;
     if (tx_data_count % (65536 * par_tx_n) == 0) begin
       for (int k = 0; k < 64 * par_tx_n; k++) begin
-        gb.push_back({7'b0, tx_par_acc[k] ^ (fault == 10 && k == 5)});
+        for (int m = 0; m < MODULES; m++) gb[m].push_back({7'b0, tx_par_acc[m][k] ^ (fault == 10 && k == 5)});
         gb_pushed++;
       end
-      tx_par_acc = '0;
+      for (int m = 0; m < MODULES; m++) tx_par_acc[m] = '0;
     end
   endfunction
 
-  // Append one unit and note where its header's ack ends
-  function void gb_push_unit(bit [7:0] bytes[$], bit has_ack, bit [7:0] ack, bit nak);
-    foreach (bytes[i]) gb_push_data(bytes[i]);
+  // Append the unit built in unit_buf and note where its header's ack ends
+  function void gb_push_unit(bit has_ack, bit [7:0] ack, bit nak);
+    for (int i = 0; i < unit_buf[0].size(); i++) begin
+      bit [MODULES-1:0][7:0] b;
+      for (int m = 0; m < MODULES; m++) b[m] = unit_buf[m][i];
+      gb_push_data(b);
+    end
+    for (int m = 0; m < MODULES; m++) unit_buf[m].delete();
     unit_end.push_back(gb_pushed);
     unit_ack.push_back({has_ack, ack});
     unit_nak.push_back(nak);
   endfunction
 
+  function void add_flit(int m, beat_t flit);
+    for (int i = 0; i < 256; i++) unit_buf[m].push_back(flit[i*8+:8]);
+  endfunction
+
   function void push_flit(beat_t flit);
-    bit [7:0] bytes[$];
     hdr_t hdr;
     hdr = flit[15:0];
-    for (int i = 0; i < 256; i++) bytes.push_back(flit[i*8+:8]);
-    gb_push_unit(bytes, hdr.numkind == `LK_NUMKIND_ACK, hdr.num, hdr.nak);
+    add_flit(0, flit);
+    gb_push_unit(hdr.numkind == `LK_NUMKIND_ACK, hdr.num, hdr.nak);
   endfunction
 
   // 68B group from four lanes, kinds one bit per lane
   function void push_group(beat_t lanes, bit [3:0] pay, bit [3:0] stacks, bit [7:0] seq);
-    bit [7:0] bytes[$];
     bit [7:0] ack;
     ack = 8'(expected - 1 + ack_skew);
     ack_skew = 0;
+    add_group(0, lanes, pay, stacks, seq, ack);
+    gb_push_unit(1'b1, ack, nak_pending);
+  endfunction
+
+  // One module's 68B group into unit_buf
+  function void add_group(int m, beat_t lanes, bit [3:0] pay, bit [3:0] stacks, bit [7:0] seq, bit [7:0] ack);
+    int count;
+    count = rt_count(m);
     for (int f = 0; f < 4; f++) begin
       hdr_t  hdr;
       beat_t fl;
@@ -864,22 +1066,40 @@ class tb_partner;
       hdr.numkind = (f % 2 == 0) ? `LK_NUMKIND_SEQ : `LK_NUMKIND_ACK;
       hdr.num = (f % 2 == 0) ? seq : ack;
       hdr.nak = (f % 2 == 0) ? 1'b0 : nak_pending;
-      if (retimer) hdr.credit = rt_returned[2:0];
+      if (retimer) hdr.credit = count[2:0];
       fl = '0;
       fl[15:0] = hdr;
       if (pay[f]) fl[16+:512] = lanes[f*512+:512];
-      else if (retimer) fl[16+:16] = rt_returned[15:0];
+      else if (retimer) fl[16+:16] = count[15:0];
       fl[66*8+:8] = tb_crc16(fl, 0, 66) >> 8;
       fl[67*8+:8] = tb_crc16(fl, 0, 66);
-      for (int i = 0; i < 68; i++) bytes.push_back(fl[i*8+:8]);
+      for (int i = 0; i < 68; i++) unit_buf[m].push_back(fl[i*8+:8]);
     end
-    if (retimer) note_credit_header(pay != 4'b1111);
-    gb_push_unit(bytes, 1'b1, ack, nak_pending);
+    if (retimer) note_credit_header(pay != 4'b1111, m);
   endfunction
 
   // Credits returned since the last header, and whether a NOP carried the full count
-  function void note_credit_header(bit full_count);
+  function void note_credit_header(bit full_count, int m = 0);
     int step;
+    if (MODULES > 1) begin
+      step = rt_ret_m[m] - rt_hdr_m[m];
+      if (step > rt_max_step) rt_max_step = step;
+      if (step >= 8) begin
+        rt_big_returns++;
+        if (!full_count)
+          tb_log::info(name, $sformatf("%0d credits returned on module %0d in a header without the full count", step, m));
+      end
+      rt_hdr_m[m] = rt_ret_m[m];
+      if (full_count) rt_rep_m[m] = rt_ret_m[m];
+      rt_hdr_count = 0;
+      rt_reported = 0;
+      for (int k = 0; k < MODULES; k++) begin
+        rt_hdr_count += rt_hdr_m[k];
+        if (rt_rep_m[k] < 0 || rt_reported < 0) rt_reported = -1;
+        else rt_reported += rt_rep_m[k];
+      end
+      return;
+    end
     step = rt_returned - rt_hdr_count;
     if (step > rt_max_step) rt_max_step = step;
     if (step >= 8) begin
@@ -914,10 +1134,12 @@ class tb_partner;
         emit_nop();
         return 1;
       end else begin
-        if (res.fmt == `LK_FMT_68B) push_group(rb_lanes[replay_ptr], rb_kinds[replay_ptr], rb_lstacks[replay_ptr], replay_ptr);
-        else push_flit(make_flit(0, rb_stack[replay_ptr], explicit_next, replay_ptr, rb_data[replay_ptr]));
+        if (MODULES > 1) push_wide_unit(replay_ptr);
+        else if (res.fmt == `LK_FMT_68B) push_group(rb_lanes[replay_ptr][0], rb_kinds[replay_ptr][0], rb_lstacks[replay_ptr][0], replay_ptr);
+        else push_flit(make_flit(0, rb_stack[replay_ptr], explicit_next, replay_ptr, rb_data[replay_ptr][0]));
         explicit_next = !explicit_next;
         prev_slot = rb_stack[replay_ptr];
+        if (MODULES > 1) prev_slot = wide_last_stack(replay_ptr);
         replay_ptr++;
         sep_done = 0;
         return 1;
@@ -930,7 +1152,11 @@ class tb_partner;
     end
 
     // Report a changed count in a NOP before new payload
-    if (retimer && (credit_nop_first || rt_reported < 0) && rt_returned != rt_reported) begin
+    if (retimer && (credit_nop_first || rt_reported < 0) && rt_changed()) begin
+      emit_nop();
+      return 1;
+    end
+    if (retimer && rt_full_due()) begin
       emit_nop();
       return 1;
     end
@@ -938,41 +1164,18 @@ class tb_partner;
     // New payload by the slot rules of the mode
     pick = -1;
     if (unacked < ((fault == 2) ? 70 : 64)) begin
-      bit [1:0] has;
-      for (int s = 0; s < 2; s++)
-        has[s] = ((res.fmt == `LK_FMT_68B) ? txl[s].size() != 0 : txq[s].size() != 0) &&
-                 st_sts[s] == `LK_ST_ACTIVE && res.stack_en[s];
-      case (res.mux)
-        `LK_MUX_SINGLE: pick = has[0] ? 0 : (has[1] ? 1 : -1);
-        `LK_MUX_STATIC: begin
-          if (has[0] && prev_slot != 0 && (!has[1] || rr == 0 || prev_slot == 1)) pick = 0;
-          else if (has[1] && prev_slot != 1) pick = 1;
-          else if (has != 0) pick = -2;
-        end
-        default: begin
-          bit [1:0] ok;
-          for (int s = 0; s < 2; s++) ok[s] = has[s] && !(prev_slot == s && res.stack_en == 2'b11 && partner_word[`LK_CAP_LIMIT0 + s]);
-          if (ok == 2'b11) pick = rr;
-          else if (ok[0]) pick = 0;
-          else if (ok[1]) pick = 1;
-          else if (has != 0) pick = -2;
-        end
-      endcase
+      if (MODULES > 1) begin
+        pick = pick_wide_unit();
+        if (pick >= 0) return 1;
+      end else pick = pick_stack();
     end
     if (pick >= 0 && res.fmt == `LK_FMT_68B) begin
       beat_t    lanes;
       bit [3:0] pay;
-      lanes = '0;
-      pay = '0;
-      for (int l = 0; l < 4 && txl[pick].size() != 0; l++) begin
-        beat_t lane;
-        lane = txl[pick].pop_front();
-        lanes[l*512+:512] = lane[511:0];
-        pay[l] = 1'b1;
-      end
-      rb_lanes[next_seq] = lanes;
-      rb_kinds[next_seq] = pay;
-      rb_lstacks[next_seq] = pick ? pay : 4'b0000;
+      take_lanes(pick, lanes, pay);
+      rb_lanes[next_seq][0] = lanes;
+      rb_kinds[next_seq][0] = pay;
+      rb_lstacks[next_seq][0] = pick ? pay : 4'b0000;
       rb_stack[next_seq] = pick;
       rb_sep[next_seq] = nops_since;
       push_group(lanes, pay, pick ? pay : 4'b0000, next_seq);
@@ -984,7 +1187,7 @@ class tb_partner;
     if (pick >= 0) begin
       beat_t body;
       body = txq[pick].pop_front();
-      rb_data[next_seq] = body;
+      rb_data[next_seq][0] = body;
       rb_stack[next_seq] = pick;
       rb_sep[next_seq] = nops_since;
       push_flit(make_flit(0, pick, explicit_next || fault == 5, next_seq, body));
@@ -997,8 +1200,8 @@ class tb_partner;
     end
     ack_req = (8'(expected - 1) != last_done_ack) || nak_pending || ack_force;
     // A retimer reports returned credits even when it has nothing else to send
-    if (retimer && !credit_nop_first && rt_returned != rt_reported) begin
-      rt_reported = rt_returned;
+    if (retimer && !credit_nop_first && rt_changed()) begin
+      if (MODULES == 1) rt_reported = rt_returned;
       ack_req = 1;
     end
     if (pick == -2 || ack_req || need_fill) begin
@@ -1015,10 +1218,135 @@ class tb_partner;
   endfunction
 
   function void emit_nop();
-    if (res.fmt == `LK_FMT_68B) push_group('0, 4'b0000, 4'b0000, next_seq);
+    if (MODULES > 1) begin
+      // A unit of NOPs: every header carries the one ack of the unit
+      ack_hold = next_ack();
+      ack_hold_en = 1;
+      for (int m = 0; m < MODULES; m++) begin
+        if (res.fmt == `LK_FMT_68B) add_group(m, '0, 4'b0000, 4'b0000, next_seq, ack_hold);
+        else add_flit(m, make_flit(1, 0, 0, 0, '0, m));
+      end
+      ack_hold_en = 0;
+      gb_push_unit(1'b1, ack_hold, nak_pending);
+    end else if (res.fmt == `LK_FMT_68B) push_group('0, 4'b0000, 4'b0000, next_seq);
     else push_flit(make_flit(1, 0, 0, 0, '0));
     prev_slot = -1;
     nops_since = 1;
+  endfunction
+
+  // Stack for the next slot by the slot rules of the mode: -1 nothing to send, -2 held by a rule
+  function int pick_stack();
+    bit [1:0] has;
+    int       pick;
+    pick = -1;
+    for (int s = 0; s < 2; s++)
+      has[s] = ((res.fmt == `LK_FMT_68B) ? txl[s].size() != 0 : txq[s].size() != 0) &&
+               st_sts[s] == `LK_ST_ACTIVE && res.stack_en[s];
+    case (res.mux)
+      `LK_MUX_SINGLE: pick = has[0] ? 0 : (has[1] ? 1 : -1);
+      `LK_MUX_STATIC: begin
+        if (has[0] && prev_slot != 0 && (!has[1] || rr == 0 || prev_slot == 1)) pick = 0;
+        else if (has[1] && prev_slot != 1) pick = 1;
+        else if (has != 0) pick = -2;
+      end
+      default: begin
+        bit [1:0] ok;
+        for (int s = 0; s < 2; s++) ok[s] = has[s] && !(prev_slot == s && res.stack_en == 2'b11 && partner_word[`LK_CAP_LIMIT0 + s]);
+        if (ok == 2'b11) pick = rr;
+        else if (ok[0]) pick = 0;
+        else if (ok[1]) pick = 1;
+        else if (has != 0) pick = -2;
+      end
+    endcase
+    return pick;
+  endfunction
+
+  // Up to four waiting 68B lanes of a stack
+  function void take_lanes(int stack_id, output beat_t lanes, output bit [3:0] pay);
+    lanes = '0;
+    pay = '0;
+    for (int l = 0; l < 4 && txl[stack_id].size() != 0; l++) begin
+      beat_t lane;
+      lane = txl[stack_id].pop_front();
+      lanes[l*512+:512] = lane[511:0];
+      pay[l] = 1'b1;
+    end
+  endfunction
+
+  // New two-module unit: each module slot picked in slot order. Returns the first pick, or -1 or
+  // -2 with nothing taken when no slot gets payload.
+  function int pick_wide_unit();
+    int       picks[MODULES];
+    int       save_prev;
+    int       save_rr;
+    int       first;
+    bit       any;
+    bit [7:0] seq;
+    save_prev = prev_slot;
+    save_rr = rr;
+    any = 0;
+    first = -1;
+    seq = next_seq;
+    for (int m = 0; m < MODULES; m++) begin
+      picks[m] = pick_stack();
+      if (picks[m] == -2 && first == -1) first = -2;
+      rb_slot_pay[seq][m] = 0;
+      rb_slot_stack[seq][m] = 0;
+      rb_kinds[seq][m] = 4'b0000;
+      rb_lstacks[seq][m] = 4'b0000;
+      rb_lanes[seq][m] = '0;
+      rb_data[seq][m] = '0;
+      if (picks[m] < 0) begin
+        prev_slot = -1;
+        continue;
+      end
+      any = 1;
+      rb_slot_pay[seq][m] = 1;
+      rb_slot_stack[seq][m] = picks[m];
+      if (res.fmt == `LK_FMT_68B) begin
+        beat_t    lanes;
+        bit [3:0] pay;
+        take_lanes(picks[m], lanes, pay);
+        rb_lanes[seq][m] = lanes;
+        rb_kinds[seq][m] = pay;
+        rb_lstacks[seq][m] = picks[m] ? pay : 4'b0000;
+        prev_slot = pay[3] ? picks[m] : -1;
+      end else begin
+        rb_data[seq][m] = txq[picks[m]].pop_front();
+        prev_slot = picks[m];
+        rr = 1 - picks[m];
+      end
+    end
+    if (!any) begin
+      prev_slot = save_prev;
+      rr = save_rr;
+      return first;
+    end
+    rb_sep[seq] = nops_since;
+    push_wide_unit(seq);
+    next_seq++;
+    nops_since = 0;
+    return 0;
+  endfunction
+
+  // Stack of the last slot of a stored two-module unit, or -1 when that slot ends in a NOP
+  function int wide_last_stack(bit [7:0] seq);
+    if (res.fmt == `LK_FMT_68B) return rb_kinds[seq][MODULES-1][3] ? rb_slot_stack[seq][MODULES-1] : -1;
+    return rb_slot_pay[seq][MODULES-1] ? rb_slot_stack[seq][MODULES-1] : -1;
+  endfunction
+
+  // A numbered two-module unit from the replay buffer: module 0 carries the number and module 1
+  // the ack in the 256B formats, and every group carries both in 68B
+  function void push_wide_unit(bit [7:0] seq);
+    ack_hold = next_ack();
+    ack_hold_en = 1;
+    for (int m = 0; m < MODULES; m++) begin
+      if (res.fmt == `LK_FMT_68B) add_group(m, rb_lanes[seq][m], rb_kinds[seq][m], rb_lstacks[seq][m], seq, ack_hold);
+      else if (rb_slot_pay[seq][m]) add_flit(m, make_flit(0, rb_slot_stack[seq][m], m == 0, seq, rb_data[seq][m], m));
+      else add_flit(m, make_flit(1, 0, m == 0, seq, '0, m));
+    end
+    ack_hold_en = 0;
+    gb_push_unit(1'b1, ack_hold, nak_pending);
   endfunction
 
   // Choose the next transmit beat
@@ -1044,11 +1372,12 @@ class tb_partner;
     end
 
     // Fill the gearbox to one beat, completing any unit that is partly sent
-    while (gb.size() < 256) begin
-      if (!produce_unit(gb.size() != 0)) break;
+    while (gb[0].size() < 256) begin
+      if (!produce_unit(gb[0].size() != 0)) break;
     end
-    if (gb.size() >= 256) begin
-      for (int i = 0; i < 256; i++) ob_data[i*8+:8] = gb.pop_front();
+    if (gb[0].size() >= 256) begin
+      for (int m = 0; m < MODULES; m++)
+        for (int i = 0; i < 256; i++) ob_data[m*SLOT_BITS+i*8+:8] = gb[m].pop_front();
       ob_valid = 1;
     end
   endfunction
@@ -1074,17 +1403,20 @@ class tb_partner;
   endfunction
 
   function void gearbox_clear();
-    gb.delete();
+    for (int m = 0; m < MODULES; m++) begin
+      gb[m].delete();
+      unit_buf[m].delete();
+      tx_par_acc[m] = '0;
+      rx_bytes[m].delete();
+      rx_par_acc[m] = '0;
+    end
     unit_end.delete();
     unit_ack.delete();
     unit_nak.delete();
     gb_pushed = 0;
     gb_taken = 0;
     tx_data_count = 0;
-    tx_par_acc = '0;
-    rx_bytes.delete();
     rx_data_count = 0;
-    rx_par_acc = '0;
     rx_par_left = 0;
   endfunction
 
@@ -1174,6 +1506,8 @@ class tb_partner;
         rt_returned = 0;
         rt_hdr_count = 0;
         rt_reported = -1;
+        rt_counts_clear();
+        for (int m = 0; m < MODULES; m++) rt_rep_m[m] = -1;
       end
     end
     if (raw_sts != `LK_ST_ACTIVE && prev_raw == `LK_ST_ACTIVE) begin
@@ -1223,13 +1557,19 @@ class tb_partner;
       if (credit_cap >= 0 && rt_returned + step > credit_cap) step = (credit_cap > rt_returned) ? credit_cap - rt_returned : 0;
       rt_returned += step;
       rt_pending -= step;
+
+      // Spread the returned credits over the modules in turn
+      for (int k = 0; k < step; k++) begin
+        rt_ret_m[rt_next_mod]++;
+        rt_next_mod = (rt_next_mod + 1) % MODULES;
+      end
     end
 
     if (cfg_valid && res.fmt == `LK_FMT_RAW) begin
       int s;
       s = res.stack_en[0] ? 0 : 1;
-      if (!ob_valid && tx_may_send() && txq[s].size() != 0 && st_sts[s] == `LK_ST_ACTIVE) begin
-        ob_data = txq[s].pop_front();
+      if (!ob_valid && tx_may_send() && txq[s].size() >= MODULES && st_sts[s] == `LK_ST_ACTIVE) begin
+        for (int m = 0; m < MODULES; m++) ob_data[m*SLOT_BITS+:SLOT_BITS] = txq[s].pop_front();
         ob_valid = 1;
       end
     end else if (cfg_valid) tx_step();
@@ -1277,7 +1617,7 @@ class tb_partner;
       out.s_flit_ready[s] = !in.rst && st_sts[s] == `LK_ST_ACTIVE && txq[s].size() < 8 && txl[s].size() < 28;
       out.m_flit_valid[s] = mf_valid[s];
       out.m_flit_data[s] = mf_valid[s] ? mf_data[s] : '0;
-      out.m_flit_lane_valid[s] = mf_valid[s] ? mf_lanes[s] : 4'b0000;
+      out.m_flit_lane_valid[s] = mf_valid[s] ? mf_lanes[s] : '0;
       out.flit_state_sts[s] = st_sts[s];
       out.flit_rx_active_req[s] = rx_req[s] || rx_open[s];
       out.flit_pm_nak[s] = 1'b0;
