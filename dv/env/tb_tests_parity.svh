@@ -1903,7 +1903,7 @@ class test_parity_held extends test_parity;
   function new(tb_env env, string name, int mode);
     super.new(env, name);
     this.mode = mode;
-    count = 600;
+    count = 600 * MODULES;
   endfunction
 
   // Note A's answers and requests, the messages that reach A and A's exit request
