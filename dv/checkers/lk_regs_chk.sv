@@ -267,9 +267,15 @@ module lk_regs_chk #(
       mod_log_value
   )));
 
-  c_mod_set_and_clear :
-  cover property (@(posedge clk) disable iff (rst_sampled)
-      MOD_MAPPED && wr_mod_log && ((mod_ce_set & MOD_LOG_BITS) != 0));
+  // Cover the set-and-clear race only where MOD_LOG exists, so the one-module
+  // build has no cover point that can never be hit
+  generate
+    if (MODULES > 1) begin : g_mod_cover
+      c_mod_set_and_clear :
+      cover property (@(posedge clk) disable iff (rst_sampled)
+          wr_mod_log && ((mod_ce_set & MOD_LOG_BITS) != 0));
+    end
+  endgenerate
 
 endmodule
 

@@ -89,10 +89,15 @@ export -f run_row
 export out limit
 xargs -P "$jobs" -L 1 bash -c 'run_row "$@" || true' _ <<< "$rows"
 
-# Run the unit testbenches with coverage
-units=$(grep -v '^#' $unit_list | awk 'NF >= 5 {runs += NF - 4} END {print runs + 0}')
-echo "coverage: unit testbenches of $unit_list, $units runs"
-UNIT_VL_FLAGS="$cover" UNIT_COVERAGE_DIR="$out/data" dv/unit/run.sh "$out/runs" "$jobs" "$limit"
+# Run the one-module unit testbenches with coverage
+# The figures are those of the one-module build, so the rows of the two-module
+# testbenches (file lists ending in _m2.f) are left out.
+unit_rows=$(grep -v '^#' $unit_list | awk 'NF >= 5 && $3 !~ /_m2\.f$/')
+test -n "$unit_rows" || { echo "coverage: no one-module row in $unit_list"; exit 1; }
+units=$(awk '{runs += NF - 4} END {print runs + 0}' <<< "$unit_rows")
+echo "coverage: one-module unit testbenches of $unit_list, $units runs"
+UNIT_VL_FLAGS="$cover" UNIT_COVERAGE_DIR="$out/data" dv/unit/run.sh "$out/runs" "$jobs" "$limit" \
+  $(awk '{print $1}' <<< "$unit_rows")
 
 # Judge the runs
 # Only passing runs add coverage. The data of a failing run is moved aside.
