@@ -138,6 +138,15 @@ endif
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
+# Count the failed runs of the result files $(1) as known, when listed in $(2),
+# or failed; a "not in the list" result is counted by make test itself
+judge_failures = for row in $$(cat $(1) /dev/null 2>/dev/null | \
+	  awk '$$1 == "FAIL" && $$3 != "not" {sub(":", "", $$2); sub(":", "", $$3); print $$2 "." $$3}'); do \
+	  if awk '$$1 !~ /^\#/ {print $$1 "." $$2}' $(2) | grep -qx "$$row"; then \
+	    echo "known failure: $$row (listed in $(2))"; known=$$((known + 1)); \
+	  else failed=$$((failed + 1)); fi; \
+	done
+
 # Top-level tests of one size
 # The counts go to the size's folder as "passed failed" for the sum above.
 test-size:
@@ -153,17 +162,12 @@ ifneq ($(strip $(TEST_ROWS)),)
 	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=target test-runs || true
 endif
 	@expected=$(words $(TEST_ROWS)); \
-	results=$$(ls $(TEST_DIR) | grep -v '\.none\.result$$' | grep -c '\.result$$'); \
+	results=$$(ls $(TEST_DIR) | grep -v -e '\.none\.result$$' -e '^unit-' | grep -c '\.result$$'); \
 	passed=$$(cat $(TEST_DIR)/*.result /dev/null 2>/dev/null | grep -c '^PASS'); \
 	failed=0; known=0; \
-	if test $(TEST_DIR) = $(UNIT_DIR); then results=$$(ls $(TEST_DIR) | grep -v -e '\.none\.result$$' -e '^unit-' | grep -c '\.result$$'); fi; \
 	if test $$results -ne $$expected; then \
 	  echo "test: $$results results for $$expected runs"; failed=$$(( expected > results ? expected - results : 1 )); fi; \
-	for row in $$(cat $(TEST_DIR)/*.result /dev/null 2>/dev/null | awk '$$1 == "FAIL" && $$2 !~ /^unit-/ && $$3 != "not" {sub(":", "", $$2); sub(":", "", $$3); print $$2 "." $$3}'); do \
-	  if awk '$$1 !~ /^#/ {print $$1 "." $$2}' $(KNOWN_LIST) | grep -qx "$$row"; then \
-	    echo "known failure: $$row (listed in $(KNOWN_LIST))"; known=$$((known + 1)); \
-	  else failed=$$((failed + 1)); fi; \
-	done; \
+	$(call judge_failures,$$(ls $(TEST_DIR)/*.result 2>/dev/null | grep -v '/unit-'),$(KNOWN_LIST)); \
 	echo "test: MODULES=$(MODULES) has $$known known failures, which do not fail the run"; \
 	echo "test: MODULES=$(MODULES) gave $$passed passes and $$failed failures"; \
 	echo "$$passed $$failed" > $(TEST_DIR)/counts
@@ -176,11 +180,7 @@ test-units:
 	results=$$(ls $(UNIT_DIR) | grep '^unit-' | grep -v '\.none\.result$$' | grep -c '\.result$$'); \
 	passed=$$(cat $(UNIT_DIR)/unit-*.result /dev/null 2>/dev/null | grep -c '^PASS'); \
 	failed=0; known=0; \
-	for row in $$(cat $(UNIT_DIR)/unit-*.result /dev/null 2>/dev/null | awk '$$1 == "FAIL" && $$3 != "not" {sub(":", "", $$2); sub(":", "", $$3); print $$2 "." $$3}'); do \
-	  if awk '$$1 !~ /^#/ {print $$1 "." $$2}' dv/tests/known_failures.txt | grep -qx "$$row"; then \
-	    echo "known failure: $$row (listed in dv/tests/known_failures.txt)"; known=$$((known + 1)); \
-	  else failed=$$((failed + 1)); fi; \
-	done; \
+	$(call judge_failures,$$(ls $(UNIT_DIR)/unit-*.result 2>/dev/null),dv/tests/known_failures.txt); \
 	if test $$results -ne $$expected; then \
 	  echo "test: $$results unit results for $$expected runs"; failed=$$(( failed + (expected > results ? expected - results : 1) )); fi; \
 	echo "test: unit testbenches gave $$passed passes and $$failed failures"; \
