@@ -67,6 +67,13 @@ def children(sources, name):
     return found
 
 
+def module_count(sources, name, args):
+    """The module count that a unit takes, or "1" for a unit without the parameter."""
+    with open(module_file(sources, name)) as handle:
+        text = handle.read()
+    return str(args.modules) if re.search(r"\bparameter\s+MODULES\b", text) else "1"
+
+
 def ended(code, args):
     if code is None:
         return "was ended by an interrupt" if STOP.is_set() else f"ran past the unit's {args.timeout} s"
@@ -165,7 +172,7 @@ class Unit:
         say(f"{self.name}: FAIL {text}")
 
 
-def synthesize(unit, args, folder):
+def synthesize(unit, args, folder, sources):
     say(f"{unit.name}: synthesis")
     synth = os.path.join(folder, "synth")
     stages = os.path.join(folder, "eq", "in", "stages")
@@ -173,7 +180,7 @@ def synthesize(unit, args, folder):
     os.makedirs(os.path.dirname(stages))
     env = dict(os.environ, SYNTH_STAGES=stages, TMPDIR="/tmp")
     command = ["gatesyn", "tools/synth.tcl", unit.name, args.list, args.sdc, synth, "unit",
-               str(args.cores), args.dont_use, "1"] + args.libs
+               str(args.cores), args.dont_use, module_count(sources, unit.name, args)] + args.libs
     code = run(command, os.path.join(synth, "synth.log"), unit, args, env=env)
     summary = read_summary(os.path.join(synth, "summary.txt"))
     if code != 0:
@@ -205,6 +212,8 @@ def check_split(unit, args, folder, sources, includes, below, reason):
         command += ["--dont-use", pattern]
     for child in below:
         command += ["--blackbox", child]
+    if module_count(sources, unit.name, args) != "1":
+        command += ["-G", f"MODULES={args.modules}"]
     command.append(module_file(sources, unit.name))
     code = run(command, os.path.join(split, "synth.log"), unit, args, env=dict(os.environ, TMPDIR="/tmp"))
     if code != 0:
@@ -370,7 +379,7 @@ def failing_paths(text):
     return paths
 
 
-def prove(unit, args, folder, flow):
+def prove(unit, args, folder, flow, sources):
     say(f"{unit.name}: equivalence of the routed netlist with the RTL")
     job = os.path.join(folder, "eq")
     inputs = os.path.join(job, "in")
@@ -383,6 +392,8 @@ def prove(unit, args, folder, flow):
     ref = ["gatesyn", "ref", "--top", unit.name, "--blackbox", args.macro,
            "-o", os.path.join(inputs, "ref.v"), "--findings", os.path.join(job, "ref.found"),
            "-f", args.list, args.macro_model]
+    if module_count(sources, unit.name, args) != "1":
+        ref[2:2] = ["-G", f"MODULES={args.modules}"]
     code = run(ref, os.path.join(job, "ref.log"), unit, args)
     if code != 0:
         unit.fail(f"reference not written ({ended(code, args)})")
@@ -430,7 +441,7 @@ def first_steps(unit, args, sources, includes):
     if unit.name == args.top:
         reason = "top of the design"
     else:
-        if not synthesize(unit, args, folder):
+        if not synthesize(unit, args, folder, sources):
             unit.state = "FAIL"
             return []
         if unit.cells <= args.max_cells:
@@ -450,13 +461,13 @@ def first_steps(unit, args, sources, includes):
     return below
 
 
-def last_steps(unit, args):
+def last_steps(unit, args, sources):
     """Layout, its reports and the proof of a unit within the limit."""
     folder = os.path.abspath(os.path.join(args.out, unit.name))
     flow = lay_out(unit, args, folder)
     if flow is not None:
         judge_layout(unit, flow)
-        prove(unit, args, folder, flow)
+        prove(unit, args, folder, flow, sources)
     unit.state = "FAIL" if unit.faults else "PASS"
 
 
@@ -543,7 +554,7 @@ class Plan:
                 else:
                     say(f"{unit.name}: {self.busy} steps running, {self.used_gb:.1f} of "
                         f"{self.args.memory} GB planned")
-                    last_steps(unit, self.args)
+                    last_steps(unit, self.args, self.sources)
             except Exception as error:
                 unit.fail(f"script error in its {kind} steps: {error!r}")
                 unit.state = "FAIL"
@@ -636,6 +647,7 @@ def main():
     parser.add_argument("--macro", required=True)
     parser.add_argument("--macro-model", required=True)
     parser.add_argument("--lib", dest="libs", action="append", required=True)
+    parser.add_argument("--modules", type=int, choices=(1, 2), default=1)
     parser.add_argument("units", nargs="*")
     args = parser.parse_args()
     if args.jobs < 1 or args.cores < 1 or args.memory <= 0 or args.timeout < 1:
@@ -649,7 +661,7 @@ def main():
     if unknown:
         say(f"not in {args.list}: {' '.join(unknown)}")
         return 1
-    say(f"units: {' '.join(names)}")
+    say(f"units: {' '.join(names)}, at {args.modules} module{'s' if args.modules > 1 else ''}")
     say(f"{args.jobs} jobs of {args.cores} cores, layouts planned within {args.memory} GB, "
         f"{args.timeout} s for each unit")
 

@@ -146,7 +146,7 @@ define pnr_run
 	@mkdir -p $(PNR_DIR)
 	@python3 tools/pnr.py --list $(RTL_LIST) --top $(TOP) --sdc $(SYNTH_SDC) --config $(PNR_CONFIG) \
 	  --out $(PNR_DIR) --cores $(PNR_CORES) --jobs $(PNR_JOBS) --memory $(PNR_MEMORY) \
-	  --max-cells $(PNR_MAX_CELLS) --timeout $(PNR_TIMEOUT) \
+	  --max-cells $(PNR_MAX_CELLS) --timeout $(PNR_TIMEOUT) --modules $(MODULES) \
 	  --dont-use '$(SYNTH_DONT_USE)' --macro fakeram7_64x256 --macro-model $(MACRO_MODEL) $(addprefix --lib ,$(SYNTH_LIBS)) $(PNR_UNITS)
 endef
 
