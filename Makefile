@@ -314,7 +314,7 @@ coverage-build:
 # their planned memory fits in PNR_MEMORY (GB). PNR_TIMEOUT (s) holds for
 # each unit from its synthesis to its proof.
 PNR_UNITS     ?=
-PNR_DIR       := $(BUILD)/pnr
+PNR_DIR       := $(BUILD)/pnr$(SIZE_TAG)
 PNR_CONFIG    := syn/config.mk
 PNR_CORES     ?= 3
 PNR_JOBS      ?= 3
