@@ -121,6 +121,12 @@ prints its own counts, the unit testbenches print theirs, and the last line give
 ``dv/tests/known_failures_m2.txt`` (two modules) still runs, and its failure is printed as a known
 failure but does not fail the run.
 
+The log of each top-level run is ``build/test/NAME.SEED.log`` at one module and
+``build/test-m2/NAME.SEED.log`` at two modules, and the testbench build log is ``build.log`` in
+the same folder. A unit testbench logs to ``build/test/unit-NAME/run.SEED.log``. Every ``make
+test`` removes both folders before it starts, so copy a log that you want to keep before the next
+run.
+
 ``make unit-sim`` runs the unit testbenches (``UNITS`` and ``SEED`` as above) in the simulator of
 the top-level tests instead of Verilator, so that you can compare the two simulators. It is not
 part of CI. ``make unit-ram`` runs the RAM wrapper unit test alone, with seed ``RAM_UNIT_SEED``
