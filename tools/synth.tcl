@@ -50,9 +50,6 @@ set read_options {}
 foreach dir $includes {
   lappend read_options -include $dir
 }
-if {$modules ne "1"} {
-  lappend read_options -parameter MODULES=$modules
-}
 if {$scope eq "whole"} {
   set missing {}
   foreach file $sources {
@@ -82,6 +79,20 @@ if {$scope eq "whole"} {
   }
 } else {
   fail "scope must be whole or unit, not '$scope'"
+}
+
+# Set the module count where the top takes it
+# A unit without the parameter, such as a per-module slice, is the same at
+# every module count and is read as it is.
+if {$modules ne "1"} {
+  set handle [open [lindex $files 0]]
+  set text [read $handle]
+  close $handle
+  if {$scope eq "whole" || [regexp {\mparameter\s+MODULES\M} $text]} {
+    lappend read_options -parameter MODULES=$modules
+  } else {
+    say "$top takes no MODULES parameter and is read as it is"
+  }
 }
 
 # Read the libraries
