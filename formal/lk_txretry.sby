@@ -13,8 +13,8 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-prove: read_slang -I. lk_txretry.v lk_txretry_step.v lk_crc_s1.v lk_ram_1p_free.sv lk_txretry_prop.sv --top lk_txretry_prop
-cover: read_slang -DQUIET_DATA -I. lk_txretry.v lk_txretry_step.v lk_crc_s1.v lk_ram_1p_free.sv lk_txretry_prop.sv --top lk_txretry_prop
+prove: read_slang -I. lk_txretry.v lk_txretry_step.v lk_txretry_ctl.v lk_txretry_slice.v lk_crc_s1.v lk_ram_1p_free.sv lk_txretry_prop.sv --top lk_txretry_prop
+cover: read_slang -DQUIET_DATA -I. lk_txretry.v lk_txretry_step.v lk_txretry_ctl.v lk_txretry_slice.v lk_crc_s1.v lk_ram_1p_free.sv lk_txretry_prop.sv --top lk_txretry_prop
 memory_map -rom-only
 prep -top lk_txretry_prop
 
@@ -22,6 +22,8 @@ prep -top lk_txretry_prop
 ../rtl/lk_defs.vh
 ../rtl/lk_txretry.v
 ../rtl/lk_txretry_step.v
+../rtl/lk_txretry_ctl.v
+../rtl/lk_txretry_slice.v
 ../rtl/lk_crc_s1.v
 lk_ram_1p_free.sv
 lk_txretry_prop.sv

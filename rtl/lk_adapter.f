@@ -8,6 +8,8 @@ rtl/lk_txqueue.v
 rtl/lk_txcredit.v
 rtl/lk_txretry.v
 rtl/lk_txretry_step.v
+rtl/lk_txretry_ctl.v
+rtl/lk_txretry_slice.v
 rtl/lk_txfmt.v
 rtl/lk_txasm.v
 rtl/lk_txgearbox.v

@@ -239,37 +239,87 @@ bind lk_txretry lk_txretry_chk #(
     .clk           (clk),
     .rst           (rst),
     .raw_reset_seen(raw_reset_seen),
-    .retry_on      (retry_on),
-    .fmt_68b       (fmt_68b),
-    .ram_ce        (ram_ce),
-    .ram_we        (ram_we),
-    .ram_addr      (ram_addr),
-    .take_unit     (take_unit),
-    .next_seq      (next_seq_reg),
-    .una           (una_reg),
-    .acked         (acked_reg),
-    .win_used      (win_used_reg),
-    .progress      (progress),
+    .retry_on      (u_ctl.retry_on),
+    .fmt_68b       (u_ctl.fmt_68b),
+    .ram_ce        (g_module[0].u_slice.g_port[0].ram_ce),
+    .ram_we        (g_module[0].u_slice.g_port[0].ram_we),
+    .ram_addr      (g_module[0].u_slice.g_port[0].ram_addr),
+    .take_unit     (u_ctl.take_unit),
+    .next_seq      (u_ctl.next_seq_reg),
+    .una           (u_ctl.una_reg),
+    .acked         (u_ctl.acked_reg),
+    .win_used      (u_ctl.win_used_reg),
+    .progress      (u_ctl.progress),
     .rx_ack_num    (rx_ack_num),
-    .emit_unit     (emit_unit),
-    .rp_ptr        (rp_ptr_reg[5:0]),
-    .t2_load       (charge_valid_reg),
-    .t2_valid      (t2_valid_reg),
-    .t2_unit       (t2_unit_reg),
-    .t2_seq        (t2_seq_reg),
-    .t2_explicit   (t2_explicit_reg),
+    .emit_unit     (u_ctl.emit_unit),
+    .rp_ptr        (u_ctl.rp_ptr_reg[5:0]),
+    .t2_load       (u_ctl.charge_valid_reg),
+    .t2_valid      (u_ctl.t2_valid_reg),
+    .t2_unit       (u_ctl.t2_unit_reg),
+    .t2_seq        (u_ctl.t2_seq_reg),
+    .t2_explicit   (u_ctl.t2_explicit_reg),
     .raw_active    (raw_active),
-    .replay_start  (replay_start),
-    .resume        (resume),
-    .una_next      (una_next),
-    .emit_trail    (emit_trail),
+    .replay_start  (u_ctl.replay_start),
+    .resume        (u_ctl.resume),
+    .una_next      (u_ctl.una_next),
+    .emit_trail    (u_ctl.emit_trail),
     .trail_near    (trail_near),
-    .do_skip       (do_skip),
-    .rp_seq        (rp_ptr_reg),
+    .do_skip       (u_ctl.do_skip),
+    .rp_seq        (u_ctl.rp_ptr_reg),
     .t1_valid      (t1_valid),
-    .unit_phase    (phase_reg == 2'd3),
-    .load_t2       (load_t2),
-    .emit_nop      (emit_nop),
-    .charge_valid  (charge_valid_reg),
-    .charge_chunks (6'(charge_chunks_reg))
+    .unit_phase    (u_ctl.phase_reg == 2'd3),
+    .load_t2       (u_ctl.load_t2),
+    .emit_nop      (u_ctl.emit_nop),
+    .charge_valid  (u_ctl.charge_valid_reg),
+    .charge_chunks (6'(u_ctl.charge_chunks_reg))
+);
+
+// Transmit retry slice checker
+// The RAM ports of a slice must present the same enables and address, and
+// their register copies the same numbers.
+module lk_txretry_slice_chk #(
+    parameter int PORTS = 4
+) (
+    input logic             clk,
+    input logic [PORTS-1:0] ram_ce,
+    input logic [PORTS-1:0] ram_we,
+    input logic [PORTS*6-1:0] ram_addr,
+    input logic [PORTS*19-1:0] copies
+);
+
+  // Start once every copy has loaded, one clock after power-up
+  logic live_reg = 1'b0;
+
+  always_ff @(posedge clk) begin
+    live_reg <= 1'b1;
+  end
+
+  for (genvar port = 1; port < PORTS; port++) begin : g_port
+    a_port_alike :
+    assert property (@(posedge clk) disable iff (!live_reg)
+      (ram_ce[port] == ram_ce[0]) && (ram_we[port] == ram_we[0]) &&
+      (ram_addr[port*6+:6] == ram_addr[5:0]))
+    else $error("lk_txretry_slice: RAM port %0d differs from port 0", port);
+
+    a_copies_alike :
+    assert property (@(posedge clk) disable iff (!live_reg)
+      copies[port*19+:19] == copies[18:0])
+    else $error("lk_txretry_slice: register copies of RAM port %0d differ from port 0", port);
+  end
+
+endmodule
+
+bind lk_txretry_slice lk_txretry_slice_chk #(
+    .PORTS(4)
+) u_lk_txretry_slice_chk (
+    .clk     (clk),
+    .ram_ce  ({g_port[3].ram_ce, g_port[2].ram_ce, g_port[1].ram_ce, g_port[0].ram_ce}),
+    .ram_we  ({g_port[3].ram_we, g_port[2].ram_we, g_port[1].ram_we, g_port[0].ram_we}),
+    .ram_addr({g_port[3].ram_addr, g_port[2].ram_addr, g_port[1].ram_addr, g_port[0].ram_addr}),
+    .copies  ({
+      g_port[3].retry_on_reg, g_port[3].next_seq_reg, g_port[3].una_reg, g_port[3].rp_ptr_reg,
+      g_port[2].retry_on_reg, g_port[2].next_seq_reg, g_port[2].una_reg, g_port[2].rp_ptr_reg,
+      g_port[1].retry_on_reg, g_port[1].next_seq_reg, g_port[1].una_reg, g_port[1].rp_ptr_reg,
+      g_port[0].retry_on_reg, g_port[0].next_seq_reg, g_port[0].una_reg, g_port[0].rp_ptr_reg
+    })
 );
