@@ -3,42 +3,50 @@
 module lk_txretry_chk #(
     parameter MODULES = 1
 ) (
-    input logic       clk,
-    input logic       rst,
-    input logic       raw_reset_seen,
-    input logic       retry_on,
-    input logic       fmt_68b,
-    input logic       ram_ce,
-    input logic       ram_we,
-    input logic [5:0] ram_addr,
-    input logic       take_unit,
-    input logic [7:0] next_seq,
-    input logic [7:0] una,
-    input logic [7:0] acked,
-    input logic [6:0] win_used,
-    input logic       progress,
-    input logic [7:0] rx_ack_num,
-    input logic       emit_unit,
-    input logic [5:0] rp_ptr,
-    input logic       t2_load,
-    input logic       t2_valid,
-    input logic       t2_unit,
-    input logic [7:0] t2_seq,
-    input logic       t2_explicit,
-    input logic       raw_active,
-    input logic       replay_start,
-    input logic       resume,
-    input logic [7:0] una_next,
-    input logic       emit_trail,
-    input logic       trail_near,
-    input logic       do_skip,
-    input logic [7:0] rp_seq,
-    input logic       t1_valid,
-    input logic       unit_phase,
-    input logic       load_t2,
-    input logic       emit_nop,
-    input logic       charge_valid,
-    input logic [5:0] charge_chunks
+    input logic        clk,
+    input logic        rst,
+    input logic        raw_reset_seen,
+    input logic        retry_on,
+    input logic        fmt_68b,
+    input logic        ram_ce,
+    input logic        ram_we,
+    input logic [ 5:0] ram_addr,
+    input logic        take_unit,
+    input logic [ 7:0] next_seq,
+    input logic [ 7:0] una,
+    input logic [ 7:0] acked,
+    input logic [ 6:0] win_used,
+    input logic        progress,
+    input logic [ 7:0] rx_ack_num,
+    input logic        emit_unit,
+    input logic [ 5:0] rp_ptr,
+    input logic        t2_load,
+    input logic        t2_valid,
+    input logic        t2_unit,
+    input logic [ 7:0] t2_seq,
+    input logic        t2_explicit,
+    input logic        raw_active,
+    input logic        replay_start,
+    input logic        resume,
+    input logic [ 7:0] una_next,
+    input logic        emit_trail,
+    input logic        trail_near,
+    input logic        do_skip,
+    input logic [ 7:0] rp_seq,
+    input logic        t1_valid,
+    input logic        unit_phase,
+    input logic        load_t2,
+    input logic        emit_nop,
+    input logic        charge_valid,
+    input logic [ 5:0] charge_chunks,
+    input logic [ 3:0] first_ram_ce,
+    input logic [ 3:0] first_ram_we,
+    input logic [23:0] first_ram_addr,
+    input logic [75:0] first_copies,
+    input logic [ 3:0] last_ram_ce,
+    input logic [ 3:0] last_ram_we,
+    input logic [23:0] last_ram_addr,
+    input logic [75:0] last_copies
 );
 
   localparam int WINDOW = 64;
@@ -226,6 +234,24 @@ module lk_txretry_chk #(
     end
   end
 
+  // The RAM ports of the first and the last slice must present the same
+  // enables and address as port 0 of the first, and their register copies the
+  // numbers of the control.
+  for (genvar port = 0; port < 4; port++) begin : g_port
+    a_port_alike :
+    assert property (@(posedge clk) disable iff (rst || !live_reg)
+      (first_ram_ce[port] == ram_ce) && (first_ram_we[port] == ram_we) &&
+      (first_ram_addr[port*6+:6] == ram_addr) && (last_ram_ce[port] == ram_ce) &&
+      (last_ram_we[port] == ram_we) && (last_ram_addr[port*6+:6] == ram_addr))
+    else $error("lk_txretry: RAM port %0d of a slice differs from port 0", port);
+
+    a_copies_alike :
+    assert property (@(posedge clk) disable iff (rst || !live_reg)
+      (first_copies[port*19+:19] == {retry_on, next_seq[5:0], una[5:0], rp_ptr}) &&
+      (last_copies[port*19+:19] == {retry_on, next_seq[5:0], una[5:0], rp_ptr}))
+    else $error("lk_txretry: register copies of RAM port %0d of a slice differ", port);
+  end
+
   c_window_full :
   cover property (@(posedge clk) disable iff (rst) win_used == 7'(WINDOW));
   c_replay_unit :
@@ -236,90 +262,113 @@ endmodule
 bind lk_txretry lk_txretry_chk #(
     .MODULES(MODULES)
 ) u_lk_txretry_chk (
-    .clk           (clk),
-    .rst           (rst),
+    .clk(clk),
+    .rst(rst),
     .raw_reset_seen(raw_reset_seen),
-    .retry_on      (u_ctl.retry_on),
-    .fmt_68b       (u_ctl.fmt_68b),
-    .ram_ce        (g_module[0].u_slice.g_port[0].ram_ce),
-    .ram_we        (g_module[0].u_slice.g_port[0].ram_we),
-    .ram_addr      (g_module[0].u_slice.g_port[0].ram_addr),
-    .take_unit     (u_ctl.take_unit),
-    .next_seq      (u_ctl.next_seq_reg),
-    .una           (u_ctl.una_reg),
-    .acked         (u_ctl.acked_reg),
-    .win_used      (u_ctl.win_used_reg),
-    .progress      (u_ctl.progress),
-    .rx_ack_num    (rx_ack_num),
-    .emit_unit     (u_ctl.emit_unit),
-    .rp_ptr        (u_ctl.rp_ptr_reg[5:0]),
-    .t2_load       (u_ctl.charge_valid_reg),
-    .t2_valid      (u_ctl.t2_valid_reg),
-    .t2_unit       (u_ctl.t2_unit_reg),
-    .t2_seq        (u_ctl.t2_seq_reg),
-    .t2_explicit   (u_ctl.t2_explicit_reg),
-    .raw_active    (raw_active),
-    .replay_start  (u_ctl.replay_start),
-    .resume        (u_ctl.resume),
-    .una_next      (u_ctl.una_next),
-    .emit_trail    (u_ctl.emit_trail),
-    .trail_near    (trail_near),
-    .do_skip       (u_ctl.do_skip),
-    .rp_seq        (u_ctl.rp_ptr_reg),
-    .t1_valid      (t1_valid),
-    .unit_phase    (u_ctl.phase_reg == 2'd3),
-    .load_t2       (u_ctl.load_t2),
-    .emit_nop      (u_ctl.emit_nop),
-    .charge_valid  (u_ctl.charge_valid_reg),
-    .charge_chunks (6'(u_ctl.charge_chunks_reg))
-);
-
-// Transmit retry slice checker
-// The RAM ports of a slice must present the same enables and address, and
-// their register copies the same numbers.
-module lk_txretry_slice_chk #(
-    parameter int PORTS = 4
-) (
-    input logic             clk,
-    input logic [PORTS-1:0] ram_ce,
-    input logic [PORTS-1:0] ram_we,
-    input logic [PORTS*6-1:0] ram_addr,
-    input logic [PORTS*19-1:0] copies
-);
-
-  // Start once every copy has loaded, one clock after power-up
-  logic live_reg = 1'b0;
-
-  always_ff @(posedge clk) begin
-    live_reg <= 1'b1;
-  end
-
-  for (genvar port = 1; port < PORTS; port++) begin : g_port
-    a_port_alike :
-    assert property (@(posedge clk) disable iff (!live_reg)
-      (ram_ce[port] == ram_ce[0]) && (ram_we[port] == ram_we[0]) &&
-      (ram_addr[port*6+:6] == ram_addr[5:0]))
-    else $error("lk_txretry_slice: RAM port %0d differs from port 0", port);
-
-    a_copies_alike :
-    assert property (@(posedge clk) disable iff (!live_reg)
-      copies[port*19+:19] == copies[18:0])
-    else $error("lk_txretry_slice: register copies of RAM port %0d differ from port 0", port);
-  end
-
-endmodule
-
-bind lk_txretry_slice lk_txretry_slice_chk #(
-    .PORTS(4)
-) u_lk_txretry_slice_chk (
-    .clk     (clk),
-    .ram_ce  ({g_port[3].ram_ce, g_port[2].ram_ce, g_port[1].ram_ce, g_port[0].ram_ce}),
-    .ram_we  ({g_port[3].ram_we, g_port[2].ram_we, g_port[1].ram_we, g_port[0].ram_we}),
-    .ram_addr({g_port[3].ram_addr, g_port[2].ram_addr, g_port[1].ram_addr, g_port[0].ram_addr}),
-    .copies  ({
-      g_port[3].retry_on_reg, g_port[3].next_seq_reg, g_port[3].una_reg, g_port[3].rp_ptr_reg,
-      g_port[2].retry_on_reg, g_port[2].next_seq_reg, g_port[2].una_reg, g_port[2].rp_ptr_reg,
-      g_port[1].retry_on_reg, g_port[1].next_seq_reg, g_port[1].una_reg, g_port[1].rp_ptr_reg,
-      g_port[0].retry_on_reg, g_port[0].next_seq_reg, g_port[0].una_reg, g_port[0].rp_ptr_reg
+    .retry_on(u_ctl.retry_on),
+    .fmt_68b(u_ctl.fmt_68b),
+    .ram_ce(g_module[0].u_slice.g_port[0].ram_ce),
+    .ram_we(g_module[0].u_slice.g_port[0].ram_we),
+    .ram_addr(g_module[0].u_slice.g_port[0].ram_addr),
+    .take_unit(u_ctl.take_unit),
+    .next_seq(u_ctl.next_seq_reg),
+    .una(u_ctl.una_reg),
+    .acked(u_ctl.acked_reg),
+    .win_used(u_ctl.win_used_reg),
+    .progress(u_ctl.progress),
+    .rx_ack_num(rx_ack_num),
+    .emit_unit(u_ctl.emit_unit),
+    .rp_ptr(u_ctl.rp_ptr_reg[5:0]),
+    .t2_load(u_ctl.charge_valid_reg),
+    .t2_valid(u_ctl.t2_valid_reg),
+    .t2_unit(u_ctl.t2_unit_reg),
+    .t2_seq(u_ctl.t2_seq_reg),
+    .t2_explicit(u_ctl.t2_explicit_reg),
+    .raw_active(raw_active),
+    .replay_start(u_ctl.replay_start),
+    .resume(u_ctl.resume),
+    .una_next(u_ctl.una_next),
+    .emit_trail(u_ctl.emit_trail),
+    .trail_near(trail_near),
+    .do_skip(u_ctl.do_skip),
+    .rp_seq(u_ctl.rp_ptr_reg),
+    .t1_valid(t1_valid),
+    .unit_phase(u_ctl.phase_reg == 2'd3),
+    .load_t2(u_ctl.load_t2),
+    .emit_nop(u_ctl.emit_nop),
+    .charge_valid(u_ctl.charge_valid_reg),
+    .charge_chunks(6'(u_ctl.charge_chunks_reg)),
+    .first_ram_ce({
+      g_module[0].u_slice.g_port[3].ram_ce,
+      g_module[0].u_slice.g_port[2].ram_ce,
+      g_module[0].u_slice.g_port[1].ram_ce,
+      g_module[0].u_slice.g_port[0].ram_ce
+    }),
+    .first_ram_we({
+      g_module[0].u_slice.g_port[3].ram_we,
+      g_module[0].u_slice.g_port[2].ram_we,
+      g_module[0].u_slice.g_port[1].ram_we,
+      g_module[0].u_slice.g_port[0].ram_we
+    }),
+    .first_ram_addr({
+      g_module[0].u_slice.g_port[3].ram_addr,
+      g_module[0].u_slice.g_port[2].ram_addr,
+      g_module[0].u_slice.g_port[1].ram_addr,
+      g_module[0].u_slice.g_port[0].ram_addr
+    }),
+    .first_copies({
+      g_module[0].u_slice.g_port[3].retry_on_reg,
+      g_module[0].u_slice.g_port[3].next_seq_reg,
+      g_module[0].u_slice.g_port[3].una_reg,
+      g_module[0].u_slice.g_port[3].rp_ptr_reg,
+      g_module[0].u_slice.g_port[2].retry_on_reg,
+      g_module[0].u_slice.g_port[2].next_seq_reg,
+      g_module[0].u_slice.g_port[2].una_reg,
+      g_module[0].u_slice.g_port[2].rp_ptr_reg,
+      g_module[0].u_slice.g_port[1].retry_on_reg,
+      g_module[0].u_slice.g_port[1].next_seq_reg,
+      g_module[0].u_slice.g_port[1].una_reg,
+      g_module[0].u_slice.g_port[1].rp_ptr_reg,
+      g_module[0].u_slice.g_port[0].retry_on_reg,
+      g_module[0].u_slice.g_port[0].next_seq_reg,
+      g_module[0].u_slice.g_port[0].una_reg,
+      g_module[0].u_slice.g_port[0].rp_ptr_reg
+    }),
+    .last_ram_ce({
+      g_module[MODULES-1].u_slice.g_port[3].ram_ce,
+      g_module[MODULES-1].u_slice.g_port[2].ram_ce,
+      g_module[MODULES-1].u_slice.g_port[1].ram_ce,
+      g_module[MODULES-1].u_slice.g_port[0].ram_ce
+    }),
+    .last_ram_we({
+      g_module[MODULES-1].u_slice.g_port[3].ram_we,
+      g_module[MODULES-1].u_slice.g_port[2].ram_we,
+      g_module[MODULES-1].u_slice.g_port[1].ram_we,
+      g_module[MODULES-1].u_slice.g_port[0].ram_we
+    }),
+    .last_ram_addr({
+      g_module[MODULES-1].u_slice.g_port[3].ram_addr,
+      g_module[MODULES-1].u_slice.g_port[2].ram_addr,
+      g_module[MODULES-1].u_slice.g_port[1].ram_addr,
+      g_module[MODULES-1].u_slice.g_port[0].ram_addr
+    }),
+    .last_copies({
+      g_module[MODULES-1].u_slice.g_port[3].retry_on_reg,
+      g_module[MODULES-1].u_slice.g_port[3].next_seq_reg,
+      g_module[MODULES-1].u_slice.g_port[3].una_reg,
+      g_module[MODULES-1].u_slice.g_port[3].rp_ptr_reg,
+      g_module[MODULES-1].u_slice.g_port[2].retry_on_reg,
+      g_module[MODULES-1].u_slice.g_port[2].next_seq_reg,
+      g_module[MODULES-1].u_slice.g_port[2].una_reg,
+      g_module[MODULES-1].u_slice.g_port[2].rp_ptr_reg,
+      g_module[MODULES-1].u_slice.g_port[1].retry_on_reg,
+      g_module[MODULES-1].u_slice.g_port[1].next_seq_reg,
+      g_module[MODULES-1].u_slice.g_port[1].una_reg,
+      g_module[MODULES-1].u_slice.g_port[1].rp_ptr_reg,
+      g_module[MODULES-1].u_slice.g_port[0].retry_on_reg,
+      g_module[MODULES-1].u_slice.g_port[0].next_seq_reg,
+      g_module[MODULES-1].u_slice.g_port[0].una_reg,
+      g_module[MODULES-1].u_slice.g_port[0].rp_ptr_reg
     })
 );
+
