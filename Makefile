@@ -252,6 +252,7 @@ model:
 
 # Planted faults of dv/mutants/table.rst, each in a copy of the tree
 # MUTANT_UNITS=listed runs the units of dv/mutants/units.txt, as CI does.
+# Each row's test runs at the size of the row's modules column.
 MUTANT_UNITS   ?=
 MUTANT_IDS     ?=
 MUTANT_TABLE   ?=

@@ -5,17 +5,29 @@ set -euo pipefail
 # Read the options
 # A table named with --table is a scratch table for trying the runner. The
 # table of the project is drawn once, and later draws only add rows to it.
+# --since COMMIT keeps only the lines that differ from COMMIT in the working
+# tree, and --files "rtl/a.v rtl/b.v" keeps only those files.
 table=dv/mutants/table.rst
-if test "${1:-}" = "--table"; then
-  table=${2:?table path}
-  shift 2
-fi
+since=""
+files=""
+while test $# -gt 0; do
+  case $1 in
+    --table) table=${2:?table path}; shift 2 ;;
+    --since) since=${2:?commit}; shift 2 ;;
+    --files) files=${2:?file list}; shift 2 ;;
+    --*) echo "draw: unknown option $1"; exit 2 ;;
+    *) break ;;
+  esac
+done
 count=${1:-30}
 seed=${2:-1}
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
 test -d rtl || { echo "draw: run from the repository root"; exit 1; }
+if test -n "$since"; then
+  git rev-parse --verify --quiet "$since^{commit}" > /dev/null || { echo "draw: $since is not a commit"; exit 1; }
+fi
 
 # List candidate lines as file, line, kind and text
 # A line is control when it is an if condition, or when the name it assigns,
@@ -24,6 +36,12 @@ test -d rtl || { echo "draw: run from the repository root"; exit 1; }
 # hold, en, done, full, empty or timer. Every other single-line assignment is datapath. Lines with comments
 # or declarations are never drawn.
 mapfile -t sources < <(ls rtl/*.v | grep -v -e '^rtl/lk_ram_1p\.v$' -e '^rtl/lk_sync\.v$')
+if test -n "$files"; then
+  for file in $files; do
+    printf '%s\n' "${sources[@]}" | grep -qx -- "$file" || { echo "draw: $file is not a drawable RTL file"; exit 1; }
+  done
+  mapfile -t sources < <(printf '%s\n' $files | sort -u)
+fi
 test ${#sources[@]} -gt 0 || { echo "draw: no RTL files"; exit 1; }
 perl -ne '
   BEGIN { $ctl = qr/(^|_)(state|valid|ready|count|cnt|ptr|req|ack|nak|busy|flag|pending|hold|en|done|full|empty|timer)$/; }
@@ -39,6 +57,22 @@ perl -ne '
   } else { next; }
   print "$ARGV\t$line\t$kind\t$t\n";
 ' "${sources[@]}" > "$work/lines"
+
+# Keep the lines that differ from the given commit
+# The line numbers are those of the working tree, read from the new side of
+# each hunk of a diff without context.
+if test -n "$since"; then
+  git diff --no-color --no-ext-diff --no-renames --src-prefix=a/ --dst-prefix=b/ -U0 "$since" -- "${sources[@]}" | perl -ne '
+    if (/^\+\+\+ b\/(.*)$/) { $file = $1; next; }
+    if (/^@@ -\S+ \+(\d+)(?:,(\d+))? @@/) {
+      my ($first, $size) = ($1, defined $2 ? $2 : 1);
+      print "$file:", $first + $_, "\n" for 0 .. $size - 1;
+    }
+  ' > "$work/changed"
+  awk -F'\t' 'NR == FNR { changed[$0] = 1; next } ($1 ":" $2) in changed' "$work/changed" "$work/lines" > "$work/kept"
+  echo "draw: $(wc -l < "$work/kept") of $(wc -l < "$work/lines") lines differ from $since"
+  mv "$work/kept" "$work/lines"
+fi
 
 # Name each line by its context
 # A line that no context reaches alone cannot be named by a row, so it is no
@@ -59,7 +93,7 @@ echo "draw: $(wc -l < "$work/candidates") of $(wc -l < "$work/lines") lines can 
 # highest id in the table.
 if test -f "$table"; then
   awk '
-    function flush() { if (n == 8) printf "%s\t%s\n", f[2], f[6]; n = 0 }
+    function flush() { if (n == 9) printf "%s\t%s\n", f[2], f[6]; n = 0 }
     /^   \* - / { flush(); n = 1; f[1] = substr($0, 8); next }
     n > 0 && /^     -( |$)/ { n++; f[n] = substr($0, 8); next }
     END { flush() }
@@ -160,7 +194,14 @@ A row leaves the table only if it does not build or its line is gone. Later
 draws only add rows. The test column names the test that catches the fault
 (``unit-rx 2`` for a unit testbench and seed, ``std_errors 1`` for a
 top-level test and seed), or says ``equivalent`` with the proof or
-``waived`` with the reason. At most two rows are waived.
+``waived`` with the reason. At most two rows are waived. The modules column
+gives the size of the build that the test runs on. It is 1 for a test of
+``dv/tests/list.txt`` and for a one-module unit testbench, and 2 for a test
+of ``dv/tests/list_m2.txt``, which the runner runs with ``MODULES=2``, and
+for a two-module unit testbench (``unit-rx2``). A unit testbench whose file
+list ends in ``_m2.f`` is a two-module one, and a row whose size disagrees
+with its testbench is not decided. A row gets its size together with its
+test.
 
 Places
 ------
@@ -200,6 +241,7 @@ Rows
      - operator
      - old
      - new
+     - modules
      - test
 EOF
 fi
@@ -211,7 +253,7 @@ while IFS=$'\t' read -r file line kind text context; do
   new=$(mutate "$operator" "$text")
   test "$new" != "$text" || { echo "draw: $operator leaves $file:$line unchanged"; exit 1; }
   unit=$(basename "$file" .v)
-  printf '   * - %s\n     - ``%s`` below ``%s``\n     - %s\n     - %s\n     - %s\n     - ``%s``\n     - ``%s``\n     -\n' \
+  printf '   * - %s\n     - ``%s`` below ``%s``\n     - %s\n     - %s\n     - %s\n     - ``%s``\n     - ``%s``\n     -\n     -\n' \
     "$id" "$file" "$context" "$unit" "$kind" "$operator" "$text" "$new" >> "$table"
   echo "draw: $id $file:$line $kind $operator"
   id=$((id + 1))

@@ -17,7 +17,7 @@ root=$(pwd)
 
 # Read the rows as id, place, old and new
 rows=$(awk '
-  function flush() { if (n == 8) { printf "%s\t%s\t%s\t%s\n", f[1], f[2], f[6], f[7] } n = 0 }
+  function flush() { if (n == 9) { printf "%s\t%s\t%s\t%s\n", f[1], f[2], f[6], f[7] } n = 0 }
   /^   \* - / { flush(); n = 1; f[1] = substr($0, 8); next }
   n > 0 && /^     -( |$)/ { n++; f[n] = substr($0, 8); next }
   END { flush() }

@@ -55,9 +55,9 @@ out=${BUILD:-build}/mutants
 rm -rf "$out" && mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
-# Read the rows as id, place, unit, kind, operator, old, new and test
+# Read the rows as id, place, unit, kind, operator, old, new, modules and test
 awk '
-  function flush() { if (n == 8) { for (i = 1; i <= 8; i++) printf "%s%s", f[i], (i < 8 ? "\t" : "\n") } n = 0 }
+  function flush() { if (n == 9) { for (i = 1; i <= 9; i++) printf "%s%s", f[i], (i < 9 ? "\t" : "\n") } n = 0 }
   /^   \* - / { flush(); n = 1; f[1] = substr($0, 8); next }
   n > 0 && /^     -( |$)/ { n++; f[n] = substr($0, 8); next }
   END { flush() }
@@ -65,7 +65,7 @@ awk '
 test -s "$out/rows.tsv" || { echo "mutants: no rows in $table"; exit 1; }
 
 # Check the waivers
-waived=$(awk -F'\t' '$8 ~ /^waived/' "$out/rows.tsv" | wc -l)
+waived=$(awk -F'\t' '$9 ~ /^waived/' "$out/rows.tsv" | wc -l)
 if test "$waived" -gt 2; then
   echo "mutants: $waived rows are waived, at most two may be"; exit 1
 fi
@@ -87,7 +87,7 @@ test -s "$out/selected.tsv" || { echo "mutants: no row selected"; exit 1; }
 # that the context and the old text name. A row whose statement is not found
 # exactly once is not decided, equivalent and waived rows included.
 declare -A row_file row_line row_miss
-while IFS=$'\t' read -r id place unit kind operator old new test; do
+while IFS=$'\t' read -r id place unit kind operator old new modules test; do
   file=${place%% below *}
   context=${place#* below }
   row_file[$id]=$file
@@ -98,9 +98,23 @@ while IFS=$'\t' read -r id place unit kind operator old new test; do
   found=$(perl dv/mutants/place.pl find "$file" "$context" "$old")
   case $? in
     0) row_line[$id]=$found ;;
-    1) row_miss[$id]="line gone, $found" ;;
-    *) row_miss[$id]="statement not found exactly once, $found" ;;
+    1) row_miss[$id]="line gone, $found"; continue ;;
+    *) row_miss[$id]="statement not found exactly once, $found"; continue ;;
   esac
+
+  # Check the size of the row's test
+  # A unit testbench whose file list ends in _m2.f is a two-module one.
+  case $test in equivalent* | waived* | "") continue ;; esac
+  if test "$modules" != 1 && test "$modules" != 2; then
+    row_miss[$id]="modules is '$modules', not 1 or 2"; continue
+  fi
+  read -r name _ <<< "$test"
+  if test "${name#unit-}" != "$name"; then
+    size=$(awk -v unit="${name#unit-}" '$1 == unit && NF >= 5 { print ($3 ~ /_m2\.f$/) ? 2 : 1 }' <(grep -v '^#' dv/unit/list.txt))
+    if test -n "$size" && test "$size" != "$modules"; then
+      row_miss[$id]="$name is a testbench of MODULES=$size, not $modules"
+    fi
+  fi
 done < "$out/selected.tsv"
 echo "mutants: $(( ${#row_line[@]} )) of $(wc -l < "$out/selected.tsv") selected rows found in their files"
 
@@ -116,14 +130,16 @@ copy_tree() {
 
 # Run one test in a tree and name the outcome
 # A test is named unit-NAME for a unit testbench, or by its name in the test
-# list, with an optional seed. The sub-make gets no flags of this make.
+# list of its size, with an optional seed. A unit testbench has its own size
+# and runs as make test MODULES=1 runs it. The sub-make gets no flags of this
+# make.
 run_test() {
-  local tree=$1 name=$2 seed=${3:-} results select
-  if test "${name#unit-}" != "$name"; then select="UNITS=${name#unit-} TESTS="
+  local tree=$1 name=$2 seed=${3:-} modules=${4:-1} results select
+  if test "${name#unit-}" != "$name"; then select="UNITS=${name#unit-} TESTS="; modules=1
   else select="TESTS=$name UNITS="; fi
-  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES make -C "$tree" --no-print-directory test MODULES=1 \
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES make -C "$tree" --no-print-directory test MODULES="$modules" \
     BUILD=build SIM="$sim" TEST_JOBS=1 TEST_TIMEOUT="$limit" SEED="$seed" $select > "$tree/test.log" 2>&1
-  name_outcome "$tree"/build/test/*.result
+  name_outcome "$tree"/build/test/*.result "$tree"/build/test-m2/*.result
 }
 
 # Name the outcome of a set of result files
@@ -140,10 +156,19 @@ name_outcome() {
   else echo "no result"; fi
 }
 
+# Name the clean run of a test of a given size
+# A unit testbench and a one-module test keep their names, and a two-module
+# top-level test is named with an m2- prefix.
+clean_key() {
+  local name=$1 seed=${2:-} modules=${3:-1}
+  if test "${name#unit-}" = "$name" && test "$modules" = 2; then name=m2-$name; fi
+  echo "$name${seed:+.$seed}"
+}
+
 # Run one clean test
 run_clean() {
-  local key=$1 name=$2 seed=${3:-} outcome
-  outcome=$(run_test "$out/clean-$key" "$name" "$seed" 2> /dev/null || true)
+  local key=$1 name=$2 seed=${3:-} modules=${4:-1} outcome
+  outcome=$(run_test "$out/clean-$key" "$name" "$seed" "$modules" 2> /dev/null || true)
   echo "$outcome" > "$out/clean-$key.outcome"
 }
 
@@ -151,7 +176,7 @@ run_clean() {
 # The copy's line must hold the old text exactly, apart from indentation,
 # and the mutant must differ from it in that line alone.
 run_row() {
-  local id=$1 file=$2 line=$3 operator=$4 old=$5 new=$6 name=$7 seed=${8:-}
+  local id=$1 file=$2 line=$3 operator=$4 old=$5 new=$6 name=$7 seed=${8:-} modules=${9:-1}
   local tree=$out/$id start outcome text detail=""
   start=$(date +%s)
 
@@ -172,10 +197,11 @@ run_row() {
     detail="the mutant does not change line $line alone"
   else
     mv "$tree/$file.mutant" "$tree/$file"
-    outcome=$(run_test "$tree" "$name" "$seed")
+    outcome=$(run_test "$tree" "$name" "$seed" "$modules")
     case $outcome in
       failed) outcome=killed
-              detail=$(sed -n 's/^FAIL [^:]*: \(.*\) (.*/\1/p' "$tree"/build/test/*.result | head -n 1) ;;
+              detail=$(cat "$tree"/build/test/*.result "$tree"/build/test-m2/*.result 2> /dev/null |
+                sed -n 's/^FAIL [^:]*: \(.*\) (.*/\1/p' | head -n 1) ;;
       passed) outcome=survived ;;
     esac
   fi
@@ -185,10 +211,10 @@ run_row() {
   # Report progress
   test "$outcome" = killed && outcome="killed by" || outcome="$outcome,"
   echo "mutants: [$(ls "$out" | grep -c '^[0-9]*\.outcome$') of $ROWS] row $id $file:$line $operator:" \
-    "$outcome $name${seed:+ $seed}${detail:+ ($detail)}, $(( $(date +%s) - start )) s"
+    "$outcome $name${seed:+ $seed}$(test "$modules" = 1 || echo " MODULES=$modules")${detail:+ ($detail)}, $(( $(date +%s) - start )) s"
 }
 
-export -f copy_tree run_test name_outcome run_clean run_row
+export -f copy_tree run_test name_outcome clean_key run_clean run_row
 export out root sim limit
 
 # Share the cores among the unit testbench builds of the rows that run at once
@@ -202,8 +228,8 @@ for unit in "${!unit_tests[@]}"; do
   for name in ${unit_tests[$unit]}; do listed_runs[$name]=1; done
 done
 : > "$out/clean.tsv"
-for name in "${!listed_runs[@]}"; do printf '%s\t%s\t\n' "$name" "$name" >> "$out/clean.tsv"; done
-while IFS=$'\t' read -r id place unit kind operator old new test; do
+for name in "${!listed_runs[@]}"; do printf '%s\t%s\t\t1\n' "$name" "$name" >> "$out/clean.tsv"; done
+while IFS=$'\t' read -r id place unit kind operator old new modules test; do
   case $test in equivalent* | waived* | "") continue ;; esac
   test -z "${row_miss[$id]:-}" || continue
   read -r name seed _ <<< "$test"
@@ -215,17 +241,17 @@ while IFS=$'\t' read -r id place unit kind operator old new test; do
     taken_from[$name.$seed]=$name
     continue
   fi
-  printf '%s\t%s\t%s\n' "$name${seed:+.$seed}" "$name" "$seed" >> "$out/clean.tsv"
+  printf '%s\t%s\t%s\t%s\n' "$(clean_key "$name" "$seed" "$modules")" "$name" "$seed" "$modules" >> "$out/clean.tsv"
 done < "$out/selected.tsv"
 sort -u -o "$out/clean.tsv" "$out/clean.tsv"
 
 # Run the clean tests in parallel
 echo "mutants: $(wc -l < "$out/clean.tsv") tests on the clean tree, $jobs at a time"
-while IFS=$'\t' read -r key name seed; do copy_tree "$out/clean-$key"; done < "$out/clean.tsv"
-tr '\t' '\n' < "$out/clean.tsv" | sed 's/^$/-/' | xargs -r -d '\n' -n 3 -P "$jobs" \
-  bash -c 'run_clean "$1" "$2" "${3#-}"; echo "mutants: clean tree, $1: $(cat "$out/clean-$1.outcome")"' _
+while IFS=$'\t' read -r key name seed modules; do copy_tree "$out/clean-$key"; done < "$out/clean.tsv"
+tr '\t' '\n' < "$out/clean.tsv" | sed 's/^$/-/' | xargs -r -d '\n' -n 4 -P "$jobs" \
+  bash -c 'run_clean "$1" "$2" "${3#-}" "$4"; echo "mutants: clean tree, $1: $(cat "$out/clean-$1.outcome")"' _
 declare -A clean
-while IFS=$'\t' read -r key name seed; do
+while IFS=$'\t' read -r key name seed modules; do
   clean[$key]=$(cat "$out/clean-$key.outcome" 2> /dev/null || echo "no result")
 done < "$out/clean.tsv"
 for key in "${!taken_from[@]}"; do
@@ -236,7 +262,7 @@ done
 # Hold back the rows whose test or unit fails on the clean tree
 killed=0 survived=0 other=0 skipped=0
 : > "$out/runs.tsv"
-while IFS=$'\t' read -r id place unit kind operator old new test; do
+while IFS=$'\t' read -r id place unit kind operator old new modules test; do
   where=${row_file[$id]}${row_line[$id]:+:${row_line[$id]}}
   if test -n "${row_miss[$id]:-}"; then
     echo "mutants: row $id $where $operator: not decided, ${row_miss[$id]}"; other=$((other + 1)); continue
@@ -252,20 +278,20 @@ while IFS=$'\t' read -r id place unit kind operator old new test; do
   read -r name seed _ <<< "$test"
   [[ $seed =~ ^[0-9]+$ ]] || seed=""
   held=""
-  for check in ${unit_tests[$unit]:-} "$name${seed:+.$seed}"; do
+  for check in ${unit_tests[$unit]:-} "$(clean_key "$name" "$seed" "$modules")"; do
     test "${clean[$check]:-no result}" = passed || held="$held $check (${clean[$check]:-no result})"
   done
   if test -n "$held"; then
     echo "mutants: row $id $where $operator: not run, fails on the clean tree:$held"; other=$((other + 1)); continue
   fi
-  printf '%s\n' "$id" "${row_file[$id]}" "${row_line[$id]}" "$operator" "$old" "$new" "$name" "${seed:--}" >> "$out/runs.tsv"
+  printf '%s\n' "$id" "${row_file[$id]}" "${row_line[$id]}" "$operator" "$old" "$new" "$name" "${seed:--}" "$modules" >> "$out/runs.tsv"
 done < "$out/selected.tsv"
 
 # Run the rows in parallel
-rows=$(( $(wc -l < "$out/runs.tsv") / 8 ))
+rows=$(( $(wc -l < "$out/runs.tsv") / 9 ))
 export ROWS=$rows
 echo "mutants: $rows rows to run, $jobs at a time, results in $out"
-xargs -r -d '\n' -n 8 -P "$jobs" bash -c 'run_row "$1" "$2" "$3" "$4" "$5" "$6" "$7" "${8#-}"' _ < "$out/runs.tsv"
+xargs -r -d '\n' -n 9 -P "$jobs" bash -c 'run_row "$1" "$2" "$3" "$4" "$5" "$6" "$7" "${8#-}" "$9"' _ < "$out/runs.tsv"
 
 # Count the outcomes
 for file in "$out"/[0-9]*.outcome; do
