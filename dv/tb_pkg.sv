@@ -23,5 +23,6 @@ package tb_pkg;
   `include "tb_tests_replay.svh"
   `include "tb_tests_aggregate.svh"
   `include "tb_tests_modules.svh"
+  `include "tb_tests_ack.svh"
   `include "tb_test_factory.svh"
 endpackage
