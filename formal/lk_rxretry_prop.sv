@@ -2,19 +2,24 @@
 
 // The partner is modelled in standard 256B format with stack 0 open. It numbers its units,
 // alternates explicit numbers with acks, goes back to any unit not yet acknowledged, and a flit
-// may reach the receiver with a bad CRC or, with a good one, a reserved type.
-module lk_rxretry_prop (
+// may reach the receiver with a bad CRC or, with a good one, a reserved type. With two modules a
+// unit is two flits, module 0's with the number and module 1's with the ack, and each flit may
+// fail on its own.
+module lk_rxretry_prop #(
+    parameter int MODULES = 1
+) (
     input logic clk,
     input logic rst,
-    input logic [2047:0] r2_data,
-    input logic [63:0] r2_hdr_free,
-    input logic [3:0] r2_crc_free,
+    input logic [2048*MODULES-1:0] r2_data,
+    input logic [64*MODULES-1:0] r2_hdr_free,
+    input logic [4*MODULES-1:0] r2_crc_free,
     input logic raw_reset_seen,
     input logic raw_active,
     input logic send,
-    input logic send_payload,
-    input logic send_good,
-    input logic [1:0] send_reserved,
+    input logic [MODULES-1:0] send_payload,
+    input logic [MODULES-1:0] send_good,
+    input logic [2*MODULES-1:0] send_reserved,
+    input logic send_numkind_bad,
     input logic go_back,
     input logic [7:0] go_back_to,
     input logic [7:0] nop_num,
@@ -26,35 +31,38 @@ module lk_rxretry_prop (
   localparam [1:0] TYPE_NOP = 2'd0;
   localparam [1:0] TYPE_PAYLOAD = 2'd1;
   localparam [7:0] WIN_UNITS = 8'd64;
+  localparam int LANES = 4 * MODULES;
 
   logic r2_valid;
-  logic [63:0] r2_hdr;
-  logic [3:0] r2_crc_ok;
+  logic [16*LANES-1:0] r2_hdr;
+  logic [LANES-1:0] r2_crc_ok;
   logic tx_ack_done;
   logic [7:0] tx_ack_done_num;
   logic tx_ack_done_nak;
   logic r3_valid;
-  logic [2047:0] r3_data;
-  logic [3:0] r3_lane_deliver;
-  logic [3:0] r3_lane_stack;
-  logic [3:0] r3_slot_valid;
-  logic [7:0] r3_slot_kind;
-  logic [3:0] r3_slot_stack;
+  logic [2048*MODULES-1:0] r3_data;
+  logic [LANES-1:0] r3_lane_deliver;
+  logic [LANES-1:0] r3_lane_stack;
+  logic [LANES-1:0] r3_slot_valid;
+  logic [2*LANES-1:0] r3_slot_kind;
+  logic [LANES-1:0] r3_slot_stack;
   logic [7:0] ack_num;
   logic ack_nak;
   logic ack_req;
   logic rx_ack_valid;
   logic [7:0] rx_ack_num;
   logic rx_ack_nak;
-  logic rx_credit_valid;
-  logic [2:0] rx_credit_low;
-  logic rx_credit_full_valid;
-  logic [15:0] rx_credit_full;
+  logic [MODULES-1:0] rx_credit_valid;
+  logic [3*MODULES-1:0] rx_credit_low;
+  logic [MODULES-1:0] rx_credit_full_valid;
+  logic [16*MODULES-1:0] rx_credit_full;
   logic ce_seq_gap;
   logic ue_closed_stack;
   logic ev_nak_sent;
 
-  lk_rxretry u_dut (
+  lk_rxretry #(
+      .MODULES(MODULES)
+  ) u_dut (
       .clk                 (clk),
       .rst                 (rst),
       .r2_valid            (r2_valid),
@@ -121,30 +129,48 @@ module lk_rxretry_prop (
   logic flit;
   logic payload;
   logic good;
+  logic numkind_bad;
   logic [7:0] number;
-  logic [15:0] header;
 
   assign clear = rst || raw_reset_seen;
   assign expected = ack_num + 8'd1;
   assign go_back_ok = ((expected - go_back_to) <= (WIN_UNITS - (new_q - expected))) &&
       ((new_q - go_back_to) <= WIN_UNITS);
   assign ptr = go_back ? go_back_to : ptr_q;
-  assign explicit = go_back || explicit_q || !active_q;
+  assign explicit = (MODULES > 1) || go_back || explicit_q || !active_q;
   assign flit = started && !clear && !rst_q && raw_active && send;
-  assign payload = flit && send_payload;
-  assign good = send_good;
+  assign payload = flit && (send_payload != '0);
   assign number = (payload && explicit) ? ptr : nop_num;
-  assign header = {
-    3'd0,
-    1'b0,
-    number,
-    !(payload && explicit),
-    1'b0,
-    (send_reserved != 2'd0) ? {1'b1, send_reserved[0]} : (payload ? TYPE_PAYLOAD : TYPE_NOP)
-  };
   assign r2_valid = flit;
-  assign r2_hdr = good ? {r2_hdr_free[63:16], header} : r2_hdr_free;
-  assign r2_crc_ok = {r2_crc_free[3:1], good};
+
+  // Fail the unit on a bad CRC or a reserved type in any slot, or on an ack in place of the
+  // number of a numbered unit of two modules
+  assign numkind_bad = (MODULES > 1) && payload && send_numkind_bad;
+  assign good = (send_good == '1) && (send_reserved == '0) && !numkind_bad;
+
+  // Build each module's header, the number on module 0 and the ack on the others
+  genvar slot;
+  generate
+    for (slot = 0; slot < MODULES; slot = slot + 1) begin : g_slot
+      logic [15:0] header;
+      logic numkind;
+      logic [1:0] reserved;
+
+      assign reserved = send_reserved[2*slot+:2];
+      assign numkind = (slot == 0) ? (!(payload && explicit) || numkind_bad) : 1'b1;
+      assign header = {
+        3'd0,
+        1'b0,
+        (slot == 0) ? number : nop_num,
+        numkind,
+        1'b0,
+        (reserved != 2'd0) ? {1'b1, reserved[0]} : (send_payload[slot] ? TYPE_PAYLOAD : TYPE_NOP)
+      };
+      assign r2_hdr[64*slot+:64] = send_good[slot] ? {r2_hdr_free[64*slot+16+:48], header} :
+          r2_hdr_free[64*slot+:64];
+      assign r2_crc_ok[4*slot+:4] = {r2_crc_free[4*slot+1+:3], send_good[slot]};
+    end
+  endgenerate
 
   always_comb begin
     if (go_back) assume (go_back_ok);
@@ -191,10 +217,10 @@ module lk_rxretry_prop (
     end
   end
 
-  // Judge each flit by the specification's receive rules
+  // Judge each unit by the specification's receive rules
   // A flit with a good CRC carries its true number: an explicit one in the header, and an
   // implicit one that follows the last good payload flit, which the receiver can only trust
-  // outside an episode.
+  // outside an episode. A unit of two modules counts as good only when both flits are.
   logic episode_q;
   logic [7:0] distance;
   logic bad;
@@ -204,13 +230,10 @@ module lk_rxretry_prop (
   logic cause;
 
   assign distance = ptr - expected;
-  assign bad = flit && (!good || (send_reserved != 2'd0));
-  assign ends_episode = payload && good && explicit && (distance == 8'd0) &&
-      (send_reserved == 2'd0);
-  assign accept = payload && good && (send_reserved == 2'd0) && (distance == 8'd0) &&
-      (explicit || !episode_q);
-  assign gap = payload && good && (send_reserved == 2'd0) && !episode_q && (distance != 8'd0) &&
-      !distance[7];
+  assign bad = flit && !good;
+  assign ends_episode = payload && good && explicit && (distance == 8'd0);
+  assign accept = payload && good && (distance == 8'd0) && (explicit || !episode_q);
+  assign gap = payload && good && !episode_q && (distance != 8'd0) && !distance[7];
   assign cause = bad || gap;
 
   always_ff @(posedge clk) begin
@@ -228,8 +251,10 @@ module lk_rxretry_prop (
   logic cause_q;
   logic episode_was_q;
   logic [7:0] ack_num_q;
+  logic [LANES-1:0] accept_lanes_q;
 
   always_ff @(posedge clk) begin
+    for (int i = 0; i < LANES; i++) accept_lanes_q[i] <= send_payload[i/4];
     nak_q <= ack_nak;
     rst_q <= rst;
     clear_q <= clear;
@@ -247,8 +272,8 @@ module lk_rxretry_prop (
   always_ff @(posedge clk) begin
     if (started && !rst && !clear_q) begin
       assert (ack_num == (accept_q ? (ack_num_q + 8'd1) : ack_num_q));
-      assert ((r3_lane_deliver != 4'd0) == accept_q);
-      if (accept_q) assert (r3_lane_deliver == 4'b1111);
+      assert ((r3_lane_deliver != '0) == accept_q);
+      if (accept_q) assert (r3_lane_deliver == accept_lanes_q);
       if (cause_q && !episode_was_q) assert (ack_nak);
       if (ack_nak && !nak_q) assert (!nak_asked_q);
       if (nak_q && !ack_nak && !cause_q) assert (nak_cleared_ok_q);
@@ -258,16 +283,35 @@ module lk_rxretry_prop (
   // Reach the interesting cases
   always_ff @(posedge clk) begin
     if (started && !rst && !clear) begin
-      cover (accept && !explicit);
       cover (ends_episode && episode_q && nak_asked_q);
-      cover (payload && good && episode_q && !explicit);
       cover (payload && good && distance[7] && !episode_q);
-      cover (flit && good && (send_reserved != 2'd0) && !episode_q);
+      cover (flit && (send_good == '1) && (send_reserved != '0) && !episode_q);
       cover (nak_q && !ack_nak);
       cover (nak_asked_q);
       cover (episode_q && ack_nak);
     end
   end
+
+  // Reach implicit numbers on one module, and units that fail or pass in one slot on two
+  generate
+    if (MODULES == 1) begin : g_cover_implicit
+      always_ff @(posedge clk) begin
+        if (started && !rst && !clear) begin
+          cover (accept && !explicit);
+          cover (payload && good && episode_q && !explicit);
+        end
+      end
+    end else begin : g_cover_modules
+      always_ff @(posedge clk) begin
+        if (started && !rst && !clear) begin
+          cover (accept && (send_payload == 2'b10));
+          cover (payload && (send_good == 2'b01) && !episode_q);
+          cover (flit && !payload && (send_good == 2'b10) && !episode_q);
+          cover (numkind_bad && (send_good == 2'b11) && (send_reserved == '0) && !episode_q);
+        end
+      end
+    end
+  endgenerate
 
   // Strengthen the induction
   always_ff @(posedge clk) begin
@@ -277,7 +321,9 @@ module lk_rxretry_prop (
       assert (u_dut.expected_reg == expected);
       assert (u_dut.episode_reg == episode_q);
       assert (u_dut.expected_inc_reg == (expected + 8'd1));
-      if (!u_dut.episode_reg && !explicit_q && active_q) assert (u_dut.last_inc_reg == ptr_q);
+      if ((MODULES == 1) && !u_dut.episode_reg && !explicit_q && active_q) begin
+        assert (u_dut.last_inc_reg == ptr_q);
+      end
       if (nak_asked_q) assert (episode_q);
       if (!rst_q) assert (u_dut.retry_reg && !u_dut.fmt_68b_reg && !u_dut.fmt_lat_reg);
     end

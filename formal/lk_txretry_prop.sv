@@ -1,12 +1,14 @@
 // Transmit retry proof
 
-module lk_txretry_prop (
+module lk_txretry_prop #(
+    parameter int MODULES = 1
+) (
     input logic clk,
     input logic rst,
     input logic t1_valid,
-    input logic [2047:0] t1_data,
-    input logic [7:0] t1_kind,
-    input logic [3:0] t1_stack,
+    input logic [2048*MODULES-1:0] t1_data,
+    input logic [8*MODULES-1:0] t1_kind,
+    input logic [4*MODULES-1:0] t1_stack,
     input logic hold,
     input logic [2:0] cfg_fmt,
     input logic cfg_retry,
@@ -22,26 +24,27 @@ module lk_txretry_prop (
     input logic [8:0] replay_threshold
 );
 
-  localparam LANES = 4;
+  localparam int LANES = 4 * MODULES;
+  localparam int CHARGE_W = (MODULES > 1) ? 6 : 5;
   localparam [2:0] FMT_RAW = 3'd0;
   localparam [1:0] KIND_PAYLOAD = 2'd2;
   localparam [7:0] WIN_UNITS = 8'd64;
   localparam [1:0] PH_UNIT = 2'd3;
 
   logic t2_valid;
-  logic [2047:0] t2_data;
-  logic [7:0] t2_kind;
-  logic [3:0] t2_stack;
+  logic [2048*MODULES-1:0] t2_data;
+  logic [2*LANES-1:0] t2_kind;
+  logic [LANES-1:0] t2_stack;
   logic t2_unit;
   logic [7:0] t2_seq;
   logic t2_explicit;
-  logic [511:0] t2_crc_part;
+  logic [512*MODULES-1:0] t2_crc_part;
   logic [6:0] win_used;
   logic replay_busy;
   logic [1:0] t1_unit_stack;
   logic replay_tail;
   logic charge_valid;
-  logic [4:0] charge_chunks;
+  logic [CHARGE_W-1:0] charge_chunks;
   logic [1:0] stack_unacked;
   logic retrain_req;
   logic ev_replay;
@@ -49,7 +52,9 @@ module lk_txretry_prop (
   logic ce_replay_roll;
   logic ue_ack_window;
 
-  lk_txretry u_dut (
+  lk_txretry #(
+      .MODULES(MODULES)
+  ) u_dut (
       .clk              (clk),
       .rst              (rst),
       .t1_valid         (t1_valid),
@@ -120,8 +125,8 @@ module lk_txretry_prop (
   logic hold_q;
   logic rst_q;
   logic t1_valid_q;
-  logic [7:0] t1_kind_q;
-  logic [3:0] t1_stack_q;
+  logic [2*LANES-1:0] t1_kind_q;
+  logic [LANES-1:0] t1_stack_q;
   logic may_issue_q;
   logic [6:0] win_used_q;
   logic t1_unit_q;
@@ -250,6 +255,9 @@ module lk_txretry_prop (
       if (!clear && u_dut.emit_trail) assert (replay_next_q == next_q);
       if (!clear && u_dut.do_skip) assert (want_acked);
       if (t1_valid) assert (u_dut.phase_reg != PH_UNIT);
+
+      // Number every unit of two modules explicitly
+      if ((MODULES > 1) && t2_valid && t2_unit && retry_on) assert (t2_explicit);
     end
   end
 
@@ -264,16 +272,30 @@ module lk_txretry_prop (
 `endif
 
   // Reach the interesting cases
+  // The two-module search stops at a shallower window, because its steps cost twice as much.
+  localparam [7:0] DEEP = (MODULES > 1) ? 8'd4 : 8'd12;
+
   always_ff @(posedge clk) begin
     if (started && !rst && !clear) begin
-      cover (window == 8'd12);
+      cover (window == DEEP);
       cover (u_dut.emit_unit && (emit_seq != una_q));
       cover (u_dut.do_skip);
       cover (u_dut.emit_trail && (window == 8'd2));
-      cover (u_dut.ram_we && (window == 8'd11) && u_dut.replay_busy);
+      cover (u_dut.ram_we && (window == DEEP - 8'd1) && u_dut.replay_busy);
       cover (u_dut.replay_start && rx_ack_valid && rx_ack_nak && (window == 8'd3));
     end
   end
+
+  // Reach a unit whose only payload slot is module 1's
+  generate
+    if (MODULES > 1) begin : g_cover_modules
+      always_ff @(posedge clk) begin
+        if (started && !rst && !clear) begin
+          cover (u_dut.ram_we && !lane_payload[0] && lane_payload[4] && (window == 8'd2));
+        end
+      end
+    end
+  endgenerate
 
   // Strengthen the induction
   localparam [1:0] PH_IDLE = 2'd0;
