@@ -342,6 +342,18 @@ module lk_rxretry_chk #(
   assert property (ue_closed_stack |-> (r3_lane_deliver & (fmt_lat ? HeadLanes : LanesAll)) ==
       LanesNone);
 
+  // A unit of two modules advances the expected number only under module 0's number
+  // Latency-optimized tails are left out, because a tail that completes a unit carries no number.
+  logic [7:0] head_num_prev;
+
+  always_ff @(posedge clk) head_num_prev <= r2_hdr[`LK_HDR_NUM];
+
+  if (MODULES > 1) begin : g_two_modules
+    a_number_module0 :
+    assert property (!raw_reset_prev && (expected != expected_prev) && !fmt_lat
+        |-> head_num_prev == expected_prev);
+  end
+
   // A numbered unit without its number in module 0 counts as failed
   a_numkind_fails :
   assert property (numkind_bad_prev
