@@ -1,18 +1,26 @@
 [tasks]
 prove
 cover
+prove_m2 m2 long
+cover_m2 m2 long
 
 [options]
 prove: mode prove
 cover: mode cover
 cover: depth 16
+prove_m2: mode prove
+cover_m2: mode cover
+cover_m2: depth 16
 
 [engines]
 prove: abc pdr
 cover: smtbmc yices
+prove_m2: abc pdr
+cover_m2: smtbmc yices
 
 [script]
-read_slang -I. lk_txarb.v lk_txarb_ctl.v lk_txarb_place.v lk_txarb_slice.v lk_txqueue.v lk_txcredit_free.sv lk_txarb_prop.sv --top lk_txarb_prop
+~m2: read_slang -I. lk_txarb.v lk_txarb_ctl.v lk_txarb_place.v lk_txarb_slice.v lk_txqueue.v lk_txcredit_free.sv lk_txarb_prop.sv --top lk_txarb_prop
+m2: read_slang -I. lk_txarb.v lk_txarb_ctl.v lk_txarb_place.v lk_txarb_slice_free.sv lk_txqueue.v lk_txcredit_free.sv lk_txarb_prop.sv --top lk_txarb_prop -G MODULES=2
 memory_map -rom-only
 prep -top lk_txarb_prop
 
@@ -24,4 +32,5 @@ prep -top lk_txarb_prop
 ../rtl/lk_txarb_slice.v
 ../rtl/lk_txqueue.v
 lk_txcredit_free.sv
+lk_txarb_slice_free.sv
 lk_txarb_prop.sv

@@ -1,14 +1,16 @@
 // Transmit arbiter proof
 
-module lk_txarb_prop (
+module lk_txarb_prop #(
+    parameter int MODULES = 1
+) (
     input logic clk,
     input logic rst,
     input logic s_flit0_valid,
-    input logic [2047:0] s_flit0_data,
-    input logic [3:0] s_flit0_lane_valid,
+    input logic [2048*MODULES-1:0] s_flit0_data,
+    input logic [4*MODULES-1:0] s_flit0_lane_valid,
     input logic s_flit1_valid,
-    input logic [2047:0] s_flit1_data,
-    input logic [3:0] s_flit1_lane_valid,
+    input logic [2048*MODULES-1:0] s_flit1_data,
+    input logic [4*MODULES-1:0] s_flit1_lane_valid,
     input logic [2:0] cfg_fmt,
     input logic [1:0] cfg_mux,
     input logic [1:0] cfg_stack_en,
@@ -33,14 +35,16 @@ module lk_txarb_prop (
     input logic t2_valid,
     input logic t3_valid,
     input logic charge_valid,
-    input logic [4:0] charge_chunks,
-    input logic rx_credit_valid,
-    input logic [2:0] rx_credit_low,
-    input logic rx_credit_full_valid,
-    input logic [15:0] rx_credit_full
+    input logic [4+MODULES-1:0] charge_chunks,
+    input logic [MODULES-1:0] rx_credit_valid,
+    input logic [3*MODULES-1:0] rx_credit_low,
+    input logic [MODULES-1:0] rx_credit_full_valid,
+    input logic [16*MODULES-1:0] rx_credit_full
 );
 
-  localparam LANES = 4;
+  localparam int FLIT_LANES = 4;
+  localparam int LANES = FLIT_LANES * MODULES;
+  localparam int COUNT_W = $clog2(LANES + 1);
   localparam [2:0] FMT_RAW = 3'd0;
   localparam [2:0] FMT_68B = 3'd4;
   localparam [1:0] MUX_SINGLE = 2'd0;
@@ -54,15 +58,17 @@ module lk_txarb_prop (
   logic s_flit0_ready;
   logic s_flit1_ready;
   logic t1_valid;
-  logic [2047:0] t1_data;
-  logic [7:0] t1_kind;
-  logic [3:0] t1_stack;
+  logic [2048*MODULES-1:0] t1_data;
+  logic [2*LANES-1:0] t1_kind;
+  logic [LANES-1:0] t1_stack;
   logic credit_ok;
   logic fill_ok;
   logic [1:0] t1_unit_stack;
   logic [1:0] stack_queue_empty;
 
-  lk_txarb u_dut (
+  lk_txarb #(
+      .MODULES(MODULES)
+  ) u_dut (
       .clk                 (clk),
       .rst                 (rst),
       .s_flit0_valid       (s_flit0_valid),
@@ -160,14 +166,21 @@ module lk_txarb_prop (
   assign fmt_68b = (cfg_fmt == FMT_68B);
   assign fmt_raw = (cfg_fmt == FMT_RAW);
 
-  function automatic logic packed_lanes(input logic [3:0] lane_valid);
-    return (lane_valid == 4'b0001) || (lane_valid == 4'b0011) || (lane_valid == 4'b0111) ||
-        (lane_valid == 4'b1111);
+  function automatic logic packed_lanes(input logic [LANES-1:0] lane_valid);
+    return (lane_valid != '0) && ((lane_valid & (lane_valid + LANES'(1))) == '0);
+  endfunction
+
+  // Offer one or two whole flits per beat at two modules, and whole beats in raw format
+  function automatic logic whole_lanes(input logic [LANES-1:0] lane_valid);
+    return fmt_raw ? (lane_valid == '1) :
+        ((lane_valid == '1) || (lane_valid == {{(LANES - FLIT_LANES) {1'b0}}, {FLIT_LANES{1'b1}}}));
   endfunction
 
   always_comb begin
     if (s_flit0_valid && fmt_68b) assume (packed_lanes(s_flit0_lane_valid));
     if (s_flit1_valid && fmt_68b) assume (packed_lanes(s_flit1_lane_valid));
+    if ((MODULES > 1) && s_flit0_valid && !fmt_68b) assume (whole_lanes(s_flit0_lane_valid));
+    if ((MODULES > 1) && s_flit1_valid && !fmt_68b) assume (whole_lanes(s_flit1_lane_valid));
     if (tx_may_send) assume (raw_active);
     assume ((stack_tx_drain & stack_tx_open) == 2'b00);
   end
@@ -189,7 +202,8 @@ module lk_txarb_prop (
 
   // Follow the slot stream as words enter T1
   // When the raw interface is down, words after the last unit may be lost, so the slot that
-  // the next word follows is the last unit's final slot.
+  // the next word follows is the last unit's final slot. A word's slots are its module slots in
+  // module order, or its 68B flits in lane order, so the chain runs across the module boundary.
   logic hold_q;
   logic rst_q;
   logic new_word;
@@ -224,6 +238,19 @@ module lk_txarb_prop (
   assign word_acknop = (t1_kind == {LANES{KIND_ACKNOP}});
   assign word_fill = (t1_kind == {LANES{KIND_FILL}});
 
+  // Note a module slot whose lanes differ in kind or stack
+  logic slot_mixed;
+
+  always_comb begin
+    slot_mixed = 1'b0;
+    for (int i = 0; i < LANES; i++) begin
+      if ((t1_kind[2*i+:2] != t1_kind[2*(i-i%FLIT_LANES)+:2]) ||
+          (t1_stack[i] != t1_stack[i-i%FLIT_LANES])) begin
+        slot_mixed = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     chain_payload = last_payload_q;
     chain_stack = last_stack_q;
@@ -233,7 +260,7 @@ module lk_txarb_prop (
     mode_break = 1'b0;
     alternation_break = 1'b0;
     for (int i = 0; i < LANES; i++) begin
-      if ((i == 0) || fmt_68b) begin
+      if ((i % FLIT_LANES == 0) || fmt_68b) begin
         if (lane_payload[i]) begin
           if (chain_payload && (chain_stack == t1_stack[i]) && restricted[t1_stack[i]]) begin
             rule_break = 1'b1;
@@ -286,7 +313,8 @@ module lk_txarb_prop (
   // The placement sees a stack that opens one cycle late and places nothing in a cycle that
   // closes a stack or flushes a queue, so the offer is taken from what the placement sees.
   always_ff @(posedge clk) begin
-    both_ready_q <= (u_dut.head_onehot0 != 5'd1) && (u_dut.head_onehot1 != 5'd1) &&
+    both_ready_q <= (u_dut.head_onehot0 != (LANES + 1)'(1)) &&
+        (u_dut.head_onehot1 != (LANES + 1)'(1)) &&
         !u_dut.u_ctl.port_change;
   end
 
@@ -294,8 +322,8 @@ module lk_txarb_prop (
   logic [6:0] win_used_q;
   logic t1_unit_q;
   logic may_issue_q;
-  logic [7:0] t1_kind_q;
-  logic [3:0] t1_stack_q;
+  logic [2*LANES-1:0] t1_kind_q;
+  logic [LANES-1:0] t1_stack_q;
   logic t1_valid_q;
   logic [1:0] drain_q;
 
@@ -321,25 +349,25 @@ module lk_txarb_prop (
       end
       if (!word_payload) begin
         assert (word_acknop || word_fill);
-        assert ((t1_stack == 4'd0) && !fmt_raw);
+        assert ((t1_stack == '0) && !fmt_raw);
       end
       if (word_payload && !fmt_68b) begin
-        assert (t1_kind == {LANES{KIND_PAYLOAD}});
-        assert ((t1_stack == 4'h0) || (t1_stack == 4'hF));
+        assert (!slot_mixed);
+        if (fmt_raw || (MODULES == 1)) assert (t1_kind == {LANES{KIND_PAYLOAD}});
       end
     end
   end
 
   // Read the pop counts from their one-hot form
-  logic [2:0] pop_count0;
-  logic [2:0] pop_count1;
+  logic [COUNT_W-1:0] pop_count0;
+  logic [COUNT_W-1:0] pop_count1;
 
   always_comb begin
-    pop_count0 = 3'd0;
-    pop_count1 = 3'd0;
+    pop_count0 = '0;
+    pop_count1 = '0;
     for (int i = 1; i <= LANES; i++) begin
-      if (u_dut.pop_onehot0[i]) pop_count0 = 3'(i);
-      if (u_dut.pop_onehot1[i]) pop_count1 = 3'(i);
+      if (u_dut.pop_onehot0[i]) pop_count0 = COUNT_W'(i);
+      if (u_dut.pop_onehot1[i]) pop_count1 = COUNT_W'(i);
     end
   end
 
@@ -349,15 +377,15 @@ module lk_txarb_prop (
       if (hold_q && !rst_q) begin
         assert ((t1_valid == t1_valid_q) && (t1_kind == t1_kind_q) && (t1_stack == t1_stack_q));
       end
-      assert ((u_dut.pop_onehot0 != 5'd0) && ((u_dut.pop_onehot0 & (u_dut.pop_onehot0 - 5'd1)) == 5'd0));
-      assert ((u_dut.pop_onehot1 != 5'd0) && ((u_dut.pop_onehot1 & (u_dut.pop_onehot1 - 5'd1)) == 5'd0));
+      assert ((u_dut.pop_onehot0 != '0) && ((u_dut.pop_onehot0 & (u_dut.pop_onehot0 - 1'b1)) == '0));
+      assert ((u_dut.pop_onehot1 != '0) && ((u_dut.pop_onehot1 & (u_dut.pop_onehot1 - 1'b1)) == '0));
       assert (pop_count0 <= u_dut.head_count0);
       assert (pop_count1 <= u_dut.head_count1);
-      if (stack_flush[0]) assert (pop_count0 == 3'd0);
-      if (stack_flush[1]) assert (pop_count1 == 3'd0);
+      if (stack_flush[0]) assert (pop_count0 == '0);
+      if (stack_flush[1]) assert (pop_count1 == '0);
       if (!fmt_68b) begin
-        assert ((pop_count0 == 3'd0) || (pop_count0 == 3'd4));
-        assert ((pop_count1 == 3'd0) || (pop_count1 == 3'd4));
+        assert (pop_count0 % FLIT_LANES == 0);
+        assert (pop_count1 % FLIT_LANES == 0);
       end
     end
   end
@@ -366,8 +394,9 @@ module lk_txarb_prop (
   always_ff @(posedge clk) begin
     if (started && !rst && new_word) begin
       cover (mode_dynamic && (cfg_partner_limit == 2'b01) && word_payload && !last_payload_q &&
-             !t1_stack[0] && fmt_68b && (t1_kind == {4{KIND_PAYLOAD}}));
-      cover (mode_static && fmt_68b && (t1_stack == 4'b0101) && (t1_kind == {4{KIND_PAYLOAD}}));
+             !t1_stack[0] && fmt_68b && (t1_kind == {LANES{KIND_PAYLOAD}}));
+      cover (mode_static && fmt_68b && (t1_stack == {(LANES / 2) {2'b01}}) &&
+             (t1_kind == {LANES{KIND_PAYLOAD}}));
       cover (mode_dynamic && !fmt_68b && word_fill && last_payload_q);
       cover (mode_dynamic && (cfg_partner_limit == 2'b00) && both_ready_q && word_payload &&
              grant_seen_q && (t1_stack[0] != grant_stack_q));
@@ -376,5 +405,22 @@ module lk_txarb_prop (
       cover (word_payload && drain_q[0] && !t1_stack[0] && (t1_kind[1:0] == KIND_PAYLOAD));
     end
   end
+
+  // Reach a unit of two modules that crosses the module boundary and one that starts on module 1
+  localparam int MODULE1 = (MODULES > 1) ? FLIT_LANES : 0;
+
+  generate
+    if (MODULES > 1) begin : g_cover_modules
+      always_ff @(posedge clk) begin
+        if (started && !rst && new_word) begin
+          cover (mode_static && !fmt_68b && (t1_kind == {LANES{KIND_PAYLOAD}}) && last_payload_q &&
+                 (t1_stack[0] != last_stack_q));
+          cover (mode_dynamic && (cfg_partner_limit == 2'b01) && !fmt_68b &&
+                 (t1_kind[1:0] != KIND_PAYLOAD) && (t1_kind[2*MODULE1+:2] == KIND_PAYLOAD) &&
+                 !t1_stack[MODULE1]);
+        end
+      end
+    end
+  endgenerate
 
 endmodule

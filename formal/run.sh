@@ -62,6 +62,7 @@ fi
 out=${1:?usage: formal/run.sh OUT_DIR [JOBS] [TIMEOUT_SECONDS]}
 jobs=${2:-2}
 limit=${3:-300}
+long=${FORMAL_LONG:-0}
 
 # Check the tools
 missing=""
@@ -77,18 +78,24 @@ rm -rf "$out" && mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
 # List every task of every proof
+# A task tagged long runs only with FORMAL_LONG=1. Otherwise it is listed as skipped.
 list=$out/jobs.txt
+skipped=$out/skipped.txt
 : > "$list"
+: > "$skipped"
 for sby_file in "$here"/*.sby; do
-  tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$sby_file" | sed -e '1d' -e '/^\[/d' -e '/^[[:space:]]*$/d' |
-    awk '{print $1}')
-  if [ -z "$tasks" ]; then
+  lines=$(sed -n '/^\[tasks\]/,/^\[/p' "$sby_file" | sed -e '1d' -e '/^\[/d' -e '/^[[:space:]]*$/d')
+  if [ -z "$lines" ]; then
     echo "$(basename "$sby_file") -" >> "$list"
-  else
-    for task in $tasks; do
-      echo "$(basename "$sby_file") $task" >> "$list"
-    done
+    continue
   fi
+  echo "$lines" | while read -r task tags; do
+    if [ "$long" != 1 ] && echo " $tags " | grep -q ' long '; then
+      echo "$(basename "$sby_file" .sby)_$task" >> "$skipped"
+    else
+      echo "$(basename "$sby_file") $task" >> "$list"
+    fi
+  done
 done
 
 if [ ! -s "$list" ]; then
@@ -122,7 +129,11 @@ while read -r sby_file task; do
   fi
 done < "$list"
 
+while read -r job; do
+  printf '%-8s %-26s %s\n' SKIP "$job" "long task, not run (FORMAL_LONG=1 runs it)"
+done < "$skipped"
+
 failed=$((total - passed))
 echo
-echo "formal: $passed passed, $failed failed, $seconds s"
+echo "formal: $passed passed, $failed failed, $(wc -l < "$skipped") long tasks skipped, $seconds s"
 test $failed -eq 0
