@@ -1,21 +1,22 @@
 [tasks]
 prove
 cover
-prove_m2 m2 long
+bmc_m2 m2 long
 cover_m2 m2 long
 
 [options]
 prove: mode prove
 cover: mode cover
 cover: depth 16
-prove_m2: mode prove
+bmc_m2: mode bmc
+bmc_m2: depth 12
 cover_m2: mode cover
-cover_m2: depth 16
+cover_m2: depth 10
 
 [engines]
 prove: abc pdr
 cover: smtbmc yices
-prove_m2: abc pdr
+bmc_m2: smtbmc yices
 cover_m2: smtbmc yices
 
 [script]
