@@ -1,12 +1,14 @@
 // Transmit retry proof
 
-module lk_txretry_prop (
+module lk_txretry_prop #(
+    parameter int MODULES = 1
+) (
     input logic clk,
     input logic rst,
     input logic t1_valid,
-    input logic [2047:0] t1_data,
-    input logic [7:0] t1_kind,
-    input logic [3:0] t1_stack,
+    input logic [2048*MODULES-1:0] t1_data,
+    input logic [8*MODULES-1:0] t1_kind,
+    input logic [4*MODULES-1:0] t1_stack,
     input logic hold,
     input logic [2:0] cfg_fmt,
     input logic cfg_retry,
@@ -22,26 +24,27 @@ module lk_txretry_prop (
     input logic [8:0] replay_threshold
 );
 
-  localparam LANES = 4;
+  localparam int LANES = 4 * MODULES;
+  localparam int CHARGE_W = (MODULES > 1) ? 6 : 5;
   localparam [2:0] FMT_RAW = 3'd0;
   localparam [1:0] KIND_PAYLOAD = 2'd2;
   localparam [7:0] WIN_UNITS = 8'd64;
   localparam [1:0] PH_UNIT = 2'd3;
 
   logic t2_valid;
-  logic [2047:0] t2_data;
-  logic [7:0] t2_kind;
-  logic [3:0] t2_stack;
+  logic [2048*MODULES-1:0] t2_data;
+  logic [2*LANES-1:0] t2_kind;
+  logic [LANES-1:0] t2_stack;
   logic t2_unit;
   logic [7:0] t2_seq;
   logic t2_explicit;
-  logic [511:0] t2_crc_part;
+  logic [512*MODULES-1:0] t2_crc_part;
   logic [6:0] win_used;
   logic replay_busy;
   logic [1:0] t1_unit_stack;
   logic replay_tail;
   logic charge_valid;
-  logic [4:0] charge_chunks;
+  logic [CHARGE_W-1:0] charge_chunks;
   logic [1:0] stack_unacked;
   logic retrain_req;
   logic ev_replay;
@@ -49,7 +52,9 @@ module lk_txretry_prop (
   logic ce_replay_roll;
   logic ue_ack_window;
 
-  lk_txretry u_dut (
+  lk_txretry #(
+      .MODULES(MODULES)
+  ) u_dut (
       .clk              (clk),
       .rst              (rst),
       .t1_valid         (t1_valid),
@@ -120,8 +125,8 @@ module lk_txretry_prop (
   logic hold_q;
   logic rst_q;
   logic t1_valid_q;
-  logic [7:0] t1_kind_q;
-  logic [3:0] t1_stack_q;
+  logic [2*LANES-1:0] t1_kind_q;
+  logic [LANES-1:0] t1_stack_q;
   logic may_issue_q;
   logic [6:0] win_used_q;
   logic t1_unit_q;
@@ -206,8 +211,8 @@ module lk_txretry_prop (
   logic [7:0] replay_want;
   logic want_acked;
 
-  assign run_start = u_dut.replay_start || u_dut.resume;
-  assign emit_seq = u_dut.rp_ptr_reg;
+  assign run_start = u_dut.u_ctl.replay_start || u_dut.u_ctl.resume;
+  assign emit_seq = u_dut.u_ctl.rp_ptr_reg;
   assign want_acked = (replay_next_q - una_q) > window;
   assign replay_want = want_acked ? una_q : replay_next_q;
 
@@ -216,9 +221,9 @@ module lk_txretry_prop (
       replay_next_q <= 8'd0;
     end else if (run_start) begin
       replay_next_q <= una_next;
-    end else if (u_dut.emit_unit) begin
+    end else if (u_dut.u_ctl.emit_unit) begin
       replay_next_q <= emit_seq + 8'd1;
-    end else if (u_dut.do_skip) begin
+    end else if (u_dut.u_ctl.do_skip) begin
       replay_next_q <= una_q;
     end
   end
@@ -236,20 +241,39 @@ module lk_txretry_prop (
     if (started && !rst) begin
       assert (window <= WIN_UNITS);
       assert ({1'b0, win_used} == window);
-      assert (u_dut.ram_we == take_unit);
-      if (!clear && u_dut.ram_we) begin
-        assert (u_dut.ram_addr == next_q[5:0]);
+      assert (u_dut.g_module[0].u_slice.g_port[0].ram_we == take_unit);
+      if (!clear && u_dut.g_module[0].u_slice.g_port[0].ram_we) begin
+        assert (u_dut.g_module[0].u_slice.g_port[0].ram_addr == next_q[5:0]);
         assert (window < WIN_UNITS);
       end
       if (fresh_q && !rst_q) assert (t2_valid && t2_unit && (t2_seq == fresh_seq_q));
-      if (!clear && u_dut.emit_unit) begin
+      if (!clear && u_dut.u_ctl.emit_unit) begin
         assert ((emit_seq - una_q) < window);
         assert (emit_seq == replay_want);
-        assert (u_dut.ram_addr == emit_seq[5:0] + 6'd1);
+        assert (u_dut.g_module[0].u_slice.g_port[0].ram_addr == emit_seq[5:0] + 6'd1);
       end
-      if (!clear && u_dut.emit_trail) assert (replay_next_q == next_q);
-      if (!clear && u_dut.do_skip) assert (want_acked);
-      if (t1_valid) assert (u_dut.phase_reg != PH_UNIT);
+      if (!clear && u_dut.u_ctl.emit_trail) assert (replay_next_q == next_q);
+      if (!clear && u_dut.u_ctl.do_skip) assert (want_acked);
+      if (t1_valid) assert (u_dut.u_ctl.phase_reg != PH_UNIT);
+
+      // Number every unit of two modules explicitly
+      if ((MODULES > 1) && t2_valid && t2_unit && retry_on) assert (t2_explicit);
+    end
+  end
+
+  // Keep every RAM port of every slice on the first port's address and enables
+  for (genvar copy_module = 0; copy_module < MODULES; copy_module++) begin : g_copy_module
+    for (genvar copy_port = 0; copy_port < 4; copy_port++) begin : g_copy_port
+      always_ff @(posedge clk) begin
+        if (started && !rst) begin
+          assert (u_dut.g_module[copy_module].u_slice.g_port[copy_port].ram_addr ==
+                  u_dut.g_module[0].u_slice.g_port[0].ram_addr);
+          assert (u_dut.g_module[copy_module].u_slice.g_port[copy_port].ram_ce ==
+                  u_dut.g_module[0].u_slice.g_port[0].ram_ce);
+          assert (u_dut.g_module[copy_module].u_slice.g_port[copy_port].ram_we ==
+                  u_dut.g_module[0].u_slice.g_port[0].ram_we);
+        end
+      end
     end
   end
 
@@ -259,21 +283,42 @@ module lk_txretry_prop (
   // the search.
   always_comb begin
     assume (t1_data == '0);
-    assume (u_dut.u_ram.rdata == '0);
+  end
+
+  for (genvar quiet_module = 0; quiet_module < MODULES; quiet_module++) begin : g_quiet_module
+    for (genvar quiet_port = 0; quiet_port < 4; quiet_port++) begin : g_quiet_port
+      always_comb begin
+        assume (u_dut.g_module[quiet_module].u_slice.g_port[quiet_port].u_ram.rdata == '0);
+      end
+    end
   end
 `endif
 
   // Reach the interesting cases
+  // The two-module search stops at a shallower window, because its steps cost twice as much.
+  localparam [7:0] DEEP = (MODULES > 1) ? 8'd4 : 8'd12;
+
   always_ff @(posedge clk) begin
     if (started && !rst && !clear) begin
-      cover (window == 8'd12);
-      cover (u_dut.emit_unit && (emit_seq != una_q));
-      cover (u_dut.do_skip);
-      cover (u_dut.emit_trail && (window == 8'd2));
-      cover (u_dut.ram_we && (window == 8'd11) && u_dut.replay_busy);
-      cover (u_dut.replay_start && rx_ack_valid && rx_ack_nak && (window == 8'd3));
+      cover (window == DEEP);
+      cover (u_dut.u_ctl.emit_unit && (emit_seq != una_q));
+      cover (u_dut.u_ctl.do_skip);
+      cover (u_dut.u_ctl.emit_trail && (window == 8'd2));
+      cover (u_dut.g_module[0].u_slice.g_port[0].ram_we && (window == DEEP - 8'd1) && u_dut.u_ctl.replay_busy);
+      cover (u_dut.u_ctl.replay_start && rx_ack_valid && rx_ack_nak && (window == 8'd3));
     end
   end
+
+  // Reach a unit whose only payload slot is module 1's
+  generate
+    if (MODULES > 1) begin : g_cover_modules
+      always_ff @(posedge clk) begin
+        if (started && !rst && !clear) begin
+          cover (u_dut.g_module[0].u_slice.g_port[0].ram_we && !lane_payload[0] && lane_payload[4] && (window == 8'd2));
+        end
+      end
+    end
+  endgenerate
 
   // Strengthen the induction
   localparam [1:0] PH_IDLE = 2'd0;
@@ -281,17 +326,17 @@ module lk_txretry_prop (
 
   logic replaying;
 
-  assign replaying = (u_dut.phase_reg != PH_IDLE) && (u_dut.phase_reg != PH_WAIT);
+  assign replaying = (u_dut.u_ctl.phase_reg != PH_IDLE) && (u_dut.u_ctl.phase_reg != PH_WAIT);
 
   always_ff @(posedge clk) begin
     if (started && !rst) begin
-      assert (u_dut.next_seq_reg == next_q);
-      assert (u_dut.una_reg == una_q);
-      assert (u_dut.acked_reg == (una_q - 8'd1));
-      assert ((u_dut.retry_on == retry_on) && (u_dut.fmt_reg == cfg_fmt));
-      assert (replay_busy == (u_dut.phase_reg != PH_IDLE));
-      if (!retry_on) assert (u_dut.phase_reg == PH_IDLE);
-      if (replaying) assert (u_dut.rp_ptr_reg == replay_next_q);
+      assert (u_dut.u_ctl.next_seq_reg == next_q);
+      assert (u_dut.u_ctl.una_reg == una_q);
+      assert (u_dut.u_ctl.acked_reg == (una_q - 8'd1));
+      assert ((u_dut.u_ctl.retry_on == retry_on) && (u_dut.u_ctl.fmt_reg == cfg_fmt));
+      assert (replay_busy == (u_dut.u_ctl.phase_reg != PH_IDLE));
+      if (!retry_on) assert (u_dut.u_ctl.phase_reg == PH_IDLE);
+      if (replaying) assert (u_dut.u_ctl.rp_ptr_reg == replay_next_q);
       if (t1_unit && !rst_q) assert (window < WIN_UNITS);
     end
   end
