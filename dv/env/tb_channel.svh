@@ -12,7 +12,7 @@ typedef enum int {
 typedef enum int {
   HIT_BEAT,          // beat number since the last Active entry
   HIT_NEXT_PAYLOAD,  // next beat whose byte 0 header says payload (256B formats, phase 0)
-  HIT_NEXT_NAK,      // next beat whose header carries a NAK
+  HIT_NEXT_NAK,      // next beat with a header of any module that carries a NAK
   HIT_PAYLOAD_SEQ,   // next payload beat whose header carries explicit number n
   HIT_NEXT_ANY,      // next beat taken
   HIT_NOP_AFTER,     // first NOP beat after value payload beats since Active entry
@@ -146,7 +146,13 @@ class tb_channel;
     case (hit.kind)
       HIT_BEAT:         return beats_since_active == hit.value;
       HIT_NEXT_PAYLOAD: return hdr.typ == `LK_TYPE_PAYLOAD;
-      HIT_NEXT_NAK:     return hdr.numkind == `LK_NUMKIND_ACK && hdr.nak;
+      HIT_NEXT_NAK: begin
+        for (int m = 0; m < MODULES; m++) begin
+          hdr = beat[m*SLOT_BITS+:16];
+          if (hdr.numkind == `LK_NUMKIND_ACK && hdr.nak) return 1'b1;
+        end
+        return 1'b0;
+      end
       HIT_PAYLOAD_SEQ:  return hdr.typ == `LK_TYPE_PAYLOAD && hdr.numkind == `LK_NUMKIND_SEQ &&
                                hdr.num == hit.value[7:0];
       HIT_NOP_AFTER:    return hdr.typ == `LK_TYPE_NOP && payload_beats >= hit.value;

@@ -250,7 +250,7 @@ class test_errors extends test_traffic;
       default: begin
         // The NAK may ride in more than one header, so every NAK header of the episode is hit
         env.chan[0].add_hit(HIT_NEXT_PAYLOAD);
-        for (int i = 0; i < 4; i++) env.chan[1].add_hit(HIT_NEXT_NAK);
+        for (int i = 0; i < 4; i++) env.chan[1].add_hit(HIT_NEXT_NAK, 0, -1, 0, 7, '1);
         env.cycles(2000);
         env.chan[1].hits.delete();
       end

@@ -397,7 +397,10 @@ class test_link extends test_traffic;
     int beats0;
     int ready0;
     int stack1_before[2];
-    bringup_and_stream(6000, 400);
+    bringup_and_stream(6000 * MODULES, 400);
+
+    // Offer stack 0 a whole unit per beat, so that it can fill every slot alone
+    for (int s = 0; s < 2; s++) env.proto[s][0].flits_256 = MODULES;
     for (int round = 0; round < 2; round++) begin
       env.cycles(300);
       tb_log::note(name, $sformatf("round %0d: stack 1 requests L1 on both sides while stack 0 streams", round));
@@ -1244,12 +1247,12 @@ class test_retimer_link extends test_traffic;
 
     // Size the burst from what the sender must hold
     charged_bytes = mon.data_count + ((mon.ub_len != 0) ? (mon.unit_len - mon.ub_len) : 0);
-    held_chunks = longint'(p.credits) * 16 + longint'(p.rt_returned) * 16 - charged_bytes / 16;
-    units = int'(held_chunks / unit_chunks) - 1;
+    held_chunks = longint'(p.credits) * 16 + longint'(p.rt_returned) * 16 - MODULES * charged_bytes / 16;
+    units = int'(held_chunks / (unit_chunks * MODULES)) - 1;
     tb_log::note(name, $sformatf("sender must hold %0d chunks: %0d credits, %0d returned, %0d data bytes charged (%0d of a unit waiting)",
                                  held_chunks, p.credits, p.rt_returned, charged_bytes,
                                  (mon.ub_len != 0) ? (mon.unit_len - mon.ub_len) : 0));
-    if (units < int'(p.credits) - 4) begin
+    if (units < int'(p.credits) / MODULES - 4) begin
       tb_log::error(name, $sformatf("the sender holds only %0d chunks at rest, so the burst case was not reached", held_chunks));
       return;
     end
@@ -1257,8 +1260,9 @@ class test_retimer_link extends test_traffic;
     // Allow two cycles beyond the beats that the burst fills
     limit = (units * unit_chunks + 15) / 16 + 2;
     start_units = env.mon[0].new_units;
-    env.proto[0][0].lanes_68b = 4;
-    env.start_traffic(0, 0, fmt_68b ? units * 4 : units, 100);
+    env.proto[0][0].lanes_68b = LANES;
+    env.proto[0][0].flits_256 = MODULES;
+    env.start_traffic(0, 0, (fmt_68b ? units * 4 : units) * MODULES, 100);
     first = -1;
     last = -1;
     n = 0;
@@ -1335,12 +1339,15 @@ class test_retimer_link extends test_traffic;
                                       p.rt_max_fill, p.credits, p.rt_max_step, p.rt_big_returns, env.chan[0].lost));
     // A retrain restarts the credits, so the drain case shows its returns through the reload and
     // the full-credit burst below, not as a large step between headers
+    // Two modules share every return, so a step of 8 credits shows as 4 on each module
     if (channel_latency < 8 && !retrain_drain)
-      expect_true(p.rt_big_returns > 0, "no return of 8 or more credits between two headers, so the case stimulus was not reached");
+      expect_true(p.rt_max_step >= 8 / MODULES,
+                  $sformatf("largest return between two headers of a module was %0d credits, so the case stimulus was not reached",
+                            p.rt_max_step));
     else if (channel_latency >= 8)
       expect_true(env.chan[0].lost > 0, "no beat lost in flight at a retrain, so the case stimulus was not reached");
     rate = real'(sent_units) / (traffic_end - traffic_start);
-    limit = (fmt_68b ? 16.0 / 17.0 : 1.0) / p.drain_period;
+    limit = (fmt_68b ? 16.0 / 17.0 : 1.0) / (p.drain_period * MODULES);
     tb_log::note("measure", $sformatf("%s: %0d units in %0d cycles, %0.3f per cycle against a retimer drain of %0.3f credits' worth",
                                       name, sent_units, traffic_end - traffic_start, rate, limit));
     expect_true(rate <= limit * 1.05, "the sender outran the retimer's drain rate");

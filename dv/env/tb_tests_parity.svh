@@ -885,12 +885,19 @@ class test_parity_lat_split extends test_parity;
   endfunction
 
   // Count port beats as the scoreboard will judge them; the scoreboard state still precedes this beat
+  // Each module slot of a beat is judged on its own, against the open flit of that slot.
   task automatic watch_port();
     forever begin
       @(negedge env.vif[1].clk);
       if (env.vif[1].m_flit_valid[0] === 1'b1) begin
-        if (env.vif[1].m_flit_lane_valid[0] == 4'b1111 && env.sb[0][0].half_open) joined++;
-        if (env.vif[1].m_flit_lane_valid[0] == 4'b0011) split_half++;
+        for (int m = 0; m < MODULES; m++) begin
+          bit [SLOT_LANES-1:0] lanes;
+          bit open;
+          lanes = env.vif[1].m_flit_lane_valid[0][m*SLOT_LANES+:SLOT_LANES];
+          open = (MODULES > 1) ? (env.sb[0][0].open_item[m] != null) : env.sb[0][0].half_open;
+          if (lanes == 4'b1111 && open) joined++;
+          if (lanes == 4'b0011) split_half++;
+        end
       end
     end
   endtask

@@ -197,6 +197,7 @@ class test_rx_lat_slot_block extends test_parity;
     step = 0;
     forever begin
       hdr_t hdr;
+      hdr_t last_hdr;
       @(negedge env.vif[0].clk);
       #2;
       if (env.chan[0].taken == taken) continue;
@@ -205,8 +206,10 @@ class test_rx_lat_slot_block extends test_parity;
       hdr = env.chan[0].obs_beat[15:0];
       case (step)
         0: begin
+          // Judge the last module slot, which is adjacent to the first slot of the next beat
+          last_hdr = env.chan[0].obs_beat[(MODULES-1)*SLOT_BITS+:16];
           if (plain) begin
-            if (hdr.typ == `LK_TYPE_PAYLOAD && hdr.stack_id == 1) step = 1;
+            if (last_hdr.typ == `LK_TYPE_PAYLOAD && last_hdr.stack_id == 1) step = 1;
           end else if (env.mon[0].parity_blocks != blocks) begin
             blocks = env.mon[0].parity_blocks;
             if (env.mon[0].par_offset % 256 == 128 && env.mon[0].ub_len == 0) begin
@@ -223,7 +226,7 @@ class test_rx_lat_slot_block extends test_parity;
           step = 0;
           tried++;
           if (!(hdr.typ == `LK_TYPE_PAYLOAD && hdr.stack_id == 1) && behind.due > tb_log::cyc + 1) begin
-            behind.data = lat_flit(1'b1, 8'(env.mon[0].newest - 100));
+            behind.data[0+:SLOT_BITS] = lat_flit(1'b1, 8'(env.mon[0].newest - 100));
             changed = 1'b1;
             tb_log::note(name, $sformatf("flit behind a stack 1 flit replaced by a stack 1 duplicate (%s)",
                                          plain ? "no parity" : $sformatf("block at stream byte %0d",
@@ -249,9 +252,11 @@ class test_rx_lat_slot_block extends test_parity;
     expect_true(data == 0, $sformatf("B UE_LOG reads %h before the case", data));
 
     // Stack 0 streams, stack 1 is sparse, so a stack 1 flit is often followed by a NOP slot
+    // With two modules a streaming stack 0 holds module 1's slot of every unit, so both stacks
+    // are offered less and stack 1 reaches module 1's slot whenever stack 0 takes module 0's.
     armed = 1'b1;
-    env.start_traffic(0, 0, 100000, 100);
-    env.start_traffic(0, 1, 100000, 25);
+    env.start_traffic(0, 0, 100000, (MODULES > 1) ? 40 : 100);
+    env.start_traffic(0, 1, 100000, (MODULES > 1) ? 40 : 25);
     env.start_traffic(1, 0, 100000, 20);
     n = 0;
     while (!changed && phase128 < 16 && n < 60000) begin
@@ -436,7 +441,7 @@ class test_rx_first_active_beat extends test_parity;
 
   function new(tb_env env, string name);
     super.new(env, name);
-    count = 1200;
+    count = 1200 * MODULES;
   endfunction
 
   // Note the first ACTIVE cycle of each side after the retrain, and B's raw input in its own
