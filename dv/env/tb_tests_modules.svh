@@ -48,9 +48,12 @@ endtask
 
 // Parity mismatch on one module's lanes: CE bit 4 and the MOD_LOG bit of that module only
 class m2_test_parity_module extends test_parity;
-  function new(tb_env env, string name);
+  bit [1:0] code;
+
+  function new(tb_env env, string name, bit [1:0] code);
     super.new(env, name);
-    count = 6000;
+    this.code = code;
+    count = 6000 * parity_code_n(code);
   endfunction
 
   // Hit one parity byte of the next block on the modules given, then check the receiver's logs
@@ -118,10 +121,11 @@ class m2_test_parity_module extends test_parity;
     int        retrains;
     int        replayed;
     if (!m2_two_modules(name)) return;
-    set_parity(env, 1'b1, `LK_PAR_N1, 1'b1, `LK_PAR_N1);
+    set_parity(env, 1'b1, code, 1'b1, code);
     start_reset();
     bring_up();
     negotiate();
+    tb_log::note(name, $sformatf("parity errors per module in %s with N=%0d", fmt_name(env.cfg.fmt), parity_code_n(code)));
     start_all(count, load);
     corrupting = 1'b1;
     for (int s = 0; s < 2; s++) begin
@@ -610,7 +614,28 @@ function automatic tb_test make_modules_test(tb_env env, string name);
   case (name)
     "m2_parity_module": begin
       m2_test_parity_module q;
-      q = new(env, name);
+      q = new(env, name, `LK_PAR_N1);
+      return q;
+    end
+
+    // Parity errors per module in every format and N, named m2_parity_module_FORMAT_nN
+    "m2_parity_module_std_n2", "m2_parity_module_std_n4", "m2_parity_module_lat_n1", "m2_parity_module_lat_n2",
+    "m2_parity_module_lat_n4", "m2_parity_module_latspare_n1", "m2_parity_module_latspare_n2",
+    "m2_parity_module_latspare_n4", "m2_parity_module_68b_n1", "m2_parity_module_68b_n2", "m2_parity_module_68b_n4": begin
+      m2_test_parity_module q;
+      string fmt;
+      bit [1:0] codes[3];
+      int n;
+      codes = '{`LK_PAR_N1, `LK_PAR_N2, `LK_PAR_N4};
+      fmt = name.substr(17, name.len() - 4);
+      n = name.substr(name.len() - 1, name.len() - 1).atoi();
+      q = new(env, name, codes[(n == 4) ? 2 : n - 1]);
+      case (fmt)
+        "std":      set_caps(env, 12'h122);
+        "lat":      set_caps(env, 12'h124);
+        "latspare": set_caps(env, 12'h128);
+        default:    set_caps(env, 12'h130);
+      endcase
       return q;
     end
     "m2_retry2_first_halves_pair", "m2_first_half_module0", "m2_retry2_second_halves_pair",
