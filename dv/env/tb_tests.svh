@@ -170,6 +170,14 @@ class test_traffic extends tb_test;
           tb_log::error(name, $sformatf("%s payload share %0.2f%% above the 50%% limit", m.name,
                                         100.0 * m.m_payload_slots / m.m_slots));
       end
+      // Print each measured target figure next to its target
+      if (slot_target > 0)
+        tb_log::note("measure", $sformatf("%s %s: payload slots %0.2f%% of %0d (target >= %0.1f%%)", name, m.name,
+                                          100.0 * m.m_payload_slots / m.m_slots, m.m_slots, slot_target));
+      if (goodput_target > 0)
+        tb_log::note("measure", $sformatf("%s %s: goodput %0.2f%% of %0d slots, %0d beats corrupted (target >= %0.1f%%)", name,
+                                          m.name, 100.0 * m.m_new_slots / m.m_slots, m.m_slots, env.chan[d].corrupted,
+                                          goodput_target));
       if (slot_target > 0 && 100.0 * m.m_payload_slots / m.m_slots < slot_target)
         tb_log::error(name, $sformatf("%s payload slot fraction %0.2f%% below %0.1f%%", m.name,
                                       100.0 * m.m_payload_slots / m.m_slots, slot_target));
