@@ -403,7 +403,7 @@ a second reader with no part in it.
      - target miss
      - A stack that can use only part of a unit offers at most that part per beat, in both builds, and the arbiter's checker asserts it (``a_partial0``, ``a_partial1``).
      - ``latency_parity_static`` and ``latency_parity_limit50`` in both builds, and the partial-unit stimulus of the arbiter unit testbench.
-     - Rule built and asserted. The tests pass at two modules and are known failures at one module for the cause of DR-17
+     - Rule built and asserted. The latency tests pass in both builds
    * - DR-15
      - Two modules, 68B, static mode. Alternation over lanes gives each stack four of a unit's eight lanes, but the plan said one slot per unit, so a receiver checking the plan's sentence would flag every unit of a compliant partner.
      - rule violation, throughput
@@ -419,6 +419,6 @@ a second reader with no part in it.
    * - DR-17
      - Static mode or a 50% limit, one module, 256B formats, idle link whose last slot carried stack 0. A lone stack 0 flit must follow a NOP slot, so its last byte leaves at cycle 6. The same tests at two modules showed no last byte later than cycle 5.
      - target miss
-     - Proposed: when the last slot of a unit carries such a stack and, in the next cycle in which the transmitter advances, neither stack has a flit waiting, the transmitter sends one NOP unit behind it. The reading of the proposal found four faults in its first wording, now part of it: the trigger must not count held or stalled cycles, or the 98% and 7.40 targets fail; the NOP that completes a unit not ending on a beat boundary is a fill NOP paid from the credit reserve; a lone flit is placed in module 0's slot only on an idle link; the rule is needed in the 256B formats only. It also found that the idle-link definition should require credit for two units beyond the reserve and room in the window.
-     - ``latency_parity_static`` and ``latency_parity_limit50`` at one module.
-     - Open, a known issue. The proposed rule is not built
+     - When the last slot of a unit carries such a stack and, in the next cycle in which the transmitter advances, neither stack has a flit waiting, the transmitter sends one NOP unit behind it. The reading of the proposal found four faults in its first wording, now part of it: the trigger must not count held or stalled cycles, or the 98% and 7.40 targets fail; the NOP that completes a unit not ending on a beat boundary is a fill NOP paid from the credit reserve; a lone flit is placed in module 0's slot only on an idle link; the rule is needed in the 256B formats only. It also found that the idle-link definition should require credit for two units beyond the reserve and room in the window. The rule is built at one module only, because at two modules the NOP slot in front of such a flit is module 0's slot of its own unit and leaves in the same beat. The idle-link definition has both conditions.
+     - ``latency_parity_static`` and ``latency_parity_limit50`` in both builds, the arbiter checker's ``a_owed_nop`` and ``c_owed_nop``, and the issue model of the arbiter unit testbench.
+     - Built. The latency tests pass in both builds with a transmit latency of at most 5 cycles

@@ -266,6 +266,17 @@ across the flits of a group and across groups. The receiver checks the partner a
 limits that it advertised itself (static alternation, and in dynamic mode its own 50% limits).
 A violation is logged as an uncorrectable error and the flit is still delivered.
 
+In the 256B formats of the one-module build, a slot of a stack that may not take two adjacent
+slots owes a NOP slot behind it. The transmitter sends that NOP in the next cycle in which it
+could send a payload flit, when neither stack has a flit waiting then. Cycles in which it is held
+(``m_raw_ready`` low, no retimer credit, a full window or a replay) do not count, so a loaded link
+loses no slot to the rule. When the unit before it does not end on a beat boundary, the NOP is
+the fill NOP that completes it, paid from the credit reserve, and otherwise it needs credit like
+any NOP. The owed NOP lapses once any other slot follows. A lone flit of that stack on an idle
+link therefore never waits for a NOP slot. At ``MODULES`` = 2 the rule is not used. A lone flit
+takes module 0's slot when the last slot sent was not its own stack's, and otherwise module 1's
+slot behind a NOP in module 0's slot of the same unit, which leaves in the same raw beat.
+
 A received flit that fails its CRC or has a reserved type is a slot whose stack is unknown. It is
 not checked, and like a NOP slot it separates the slots on its two sides. In 68B format each flit
 is judged by its own CRC, so the good flits of a failed group are still checked.
@@ -861,8 +872,9 @@ Latency and throughput
 Transmit latency is measured from the cycle in which the flit port takes a beat to the cycle in
 which the raw beat carrying the flit's last byte is valid on ``m_raw_data``, on an idle link. The
 link is idle when, in the cycle the beat is taken, every earlier flit, group and NOP has entered
-the output buffer (a fill NOP tail may wait in the gearbox), the output buffer is empty and
-``m_raw_ready`` stays high. The latency is at most 5 cycles in every format and phase, parity on
+the output buffer (a fill NOP tail may wait in the gearbox), the output buffer is empty,
+``m_raw_ready`` stays high and the window has room for a unit. With a retimer partner the
+transmitter must also hold credit for two units beyond the reserve. The latency is at most 5 cycles in every format and phase, parity on
 or off, for every 256-byte flit and every 64-byte flit of a 68B group. The first byte of the
 first flit of a flit port beat leaves 4 cycles after the handshake, or 5 when a parity block fills
 the rest of the raw beat ahead of it. The other flits of the beat follow it in stream order, so in

@@ -227,6 +227,7 @@ module lk_txarb_ctl #(
   wire issue_acknop;
   wire issue_fill;
   wire separator_due;
+  wire owed_due;
   wire fill_due;
   wire [CHARGE_W-1:0] word_step;
   wire end_advance;
@@ -420,10 +421,20 @@ module lk_txarb_ctl #(
       assign blocked1 = allow1 && (head_count1 != {LANE_COUNT_W{1'b0}}) && restrict1 &&
           prev_payload_reg && prev_stack_reg;
       assign separator_due = !fmt_68b && (blocked0 || blocked1) && credit_ok;
+
+      // Owe a NOP slot behind a limited stack's slot
+      // A lone flit of that stack would otherwise wait a cycle for its separator. The NOP goes in
+      // the first cycle in which a payload word could issue, so held and stalled cycles never
+      // trigger it and a loaded link loses no slot. A tail that does not end on a beat boundary
+      // gets its fill NOP from tail_due instead, paid from the reserve.
+      assign owed_due = !fmt_68b && !fmt_raw && prev_payload_reg &&
+          (prev_stack_reg ? restrict1 : restrict0) && window_ok && credit_ok && group_fits_reg &&
+          !port_change && (end_phase_reg == {PHASE_W{1'b0}});
     end else begin : g_no_separator
       wire unused_head_counts = |{head_count0, head_count1, allow0, allow1, restrict0, restrict1};
 
       assign separator_due = 1'b0;
+      assign owed_due = 1'b0;
     end
   endgenerate
 
@@ -447,9 +458,9 @@ module lk_txarb_ctl #(
   assign issue_acknop = may_issue && !issue_payload && !fmt_raw && ack_req && !ack_inflight_reg &&
       credit_ok;
   assign issue_fill = may_issue && !issue_payload && !issue_acknop && !fmt_raw &&
-      (separator_due || tail_due || fill_due || block_nop_due);
+      (separator_due || owed_due || tail_due || fill_due || block_nop_due);
   assign nop_wanted = !fmt_raw && ((ack_req && !ack_inflight_reg && credit_ok) ||
-      separator_due || tail_due || fill_due || block_nop_due);
+      separator_due || owed_due || tail_due || fill_due || block_nop_due);
   assign issue_any = issue_payload || (may_issue && nop_wanted);
 
   // Pop the lanes that were placed

@@ -281,6 +281,16 @@ module lk_txarb_chk #(
   assign separator_due = (MODULES == 1) && !fmt_68b && !fmt_raw && view_payload &&
       restricted[view_stack] && ((view_stack ? head_count1 : head_count0) != '0);
 
+  // A limited stack's slot owes a NOP slot in the first cycle that could send a payload word
+  // The tail fill covers a slot that does not end on a beat boundary.
+  logic owed_due;
+  logic advance_ok;
+
+  assign advance_ok = !hold && tx_may_send && !replay_busy && !replay_busy_q && credit_ok &&
+      (({1'b0, win_used} + {7'b0, t1_payload}) < 8'd64) && !port_change;
+  assign owed_due = (MODULES == 1) && !fmt_68b && !fmt_raw && view_payload &&
+      restricted[view_stack] && advance_ok && (end_phase == 0);
+
   // Follow the stream phase and whether it ends in an open tail
   // The stream is rebuilt from the charges at T2, with a parity block of block_size chunks after
   // every block_data data chunks. A block whose boundary a word reaches exactly is owed and goes
@@ -510,8 +520,8 @@ module lk_txarb_chk #(
 
   a_fill_reason :
   assert property (@(posedge clk) disable iff (rst) issue_fill |->
-      (gb_need_fill && !t1_valid && !t2_valid && !t3_valid) || separator_due || tail_due ||
-      block_due)
+      (gb_need_fill && !t1_valid && !t2_valid && !t3_valid) || separator_due || owed_due ||
+      tail_due || block_due)
   else begin
     failures++;
     $error("lk_txarb: FILL issued with no gearbox request, blocked flit or open tail");
@@ -532,6 +542,18 @@ module lk_txarb_chk #(
     failures++;
     $error("lk_txarb: open tail left without a FILL while nothing else was issued");
   end
+
+  a_owed_nop :
+  assert property (@(posedge clk) disable iff (rst) owed_due && !issue_payload && !issue_acknop |->
+      issue_fill)
+  else begin
+    failures++;
+    $error("lk_txarb: limited stack's slot left without its owed NOP slot");
+  end
+
+  c_owed_nop :
+  cover property (@(posedge clk) disable iff (rst) owed_due && issue_fill && !separator_due &&
+      !tail_due);
 
   // Parity blocks in 68B format
   a_block_payload :

@@ -313,6 +313,7 @@ module tb_lk_txarb;
   int st_max_window;
   int st_max_occupancy;
   longint st_separators;
+  longint st_owed_nops;
   longint st_tail_fills;
   longint st_credit_low_cycles;
   longint st_round_robin;
@@ -660,6 +661,7 @@ module tb_lk_txarb;
     bit tail_due;
     bit backstop_due;
     bit separator_due;
+    bit owed_due;
     word_e issued;
 
     cycle++;
@@ -787,6 +789,9 @@ module tb_lk_txarb;
       tail_due = tail_owed && end_gap && fill_ok;
       backstop_due = gb_need_fill && !t1_valid && !t2_valid && !t3_valid && fill_ok;
       separator_due = MODULES == 1 && !is_68b() && (blocked0 || blocked1) && credit_ok;
+      // A limited stack's slot owes a NOP slot in the first cycle that could send a payload word
+      owed_due = MODULES == 1 && !is_68b() && !is_raw() && view_payload &&
+          restricted(int'(view_stack)) && window_ok && credit_ok && !port_change && end_phase == 0;
 
       // Room before the next parity block in 68B format
       // A payload group needs 17 data chunks before the block. Below 34 a NOP group goes
@@ -801,9 +806,10 @@ module tb_lk_txarb;
       end else if (may_issue && !is_raw() && ack_req && !inflight && credit_ok) begin
         expect_word = WORD_ACKNOP;
       end else if (may_issue && !is_raw() && (tail_due || backstop_due || separator_due ||
-                                                block_due)) begin
+                                                owed_due || block_due)) begin
         expect_word = WORD_FILL;
         if (separator_due) st_separators++;
+        else if (owed_due && !tail_due) st_owed_nops++;
         if (tail_due) st_tail_fills++;
       end else begin
         expect_word = WORD_NONE;
@@ -1186,6 +1192,7 @@ module tb_lk_txarb;
     st_max_window = 0;
     st_max_occupancy = 0;
     st_separators = 0;
+    st_owed_nops = 0;
     st_tail_fills = 0;
     st_credit_low_cycles = 0;
     st_round_robin = 0;
@@ -1292,9 +1299,9 @@ module tb_lk_txarb;
     end
     if (ph.retimer) check_credit_return();
     draining = 0;
-    $display("phase %-22s cycles %0d words %0d payload %0d acknop %0d fill %0d sep %0d tail %0d",
+    $display("phase %-22s cycles %0d words %0d payload %0d acknop %0d fill %0d sep %0d tail %0d owed %0d",
              name, st_cycles, st_words, st_payload_words, st_acknop_words, st_fill_words,
-             st_separators, st_tail_fills);
+             st_separators, st_tail_fills, st_owed_nops);
     $display("       lanes %0d latency avg %0.2f max %0d bypass checks %0d round robin checks %0d",
              st_lanes, (st_lanes != 0) ? real'(st_lat_sum) / real'(st_lanes) : 0.0, st_lat_max,
              st_bypass_checks, st_round_robin);
