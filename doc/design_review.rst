@@ -403,7 +403,7 @@ a second reader with no part in it.
      - target miss
      - A stack that can use only part of a unit offers at most that part per beat, in both builds, and the arbiter's checker asserts it (``a_partial0``, ``a_partial1``).
      - ``latency_parity_static`` and ``latency_parity_limit50`` in both builds, and the partial-unit stimulus of the arbiter unit testbench.
-     - Rule built and asserted. The latency tests pass in both builds
+     - Rule built and asserted, and the unit testbench shows ``a_partial0`` and ``a_partial1`` firing on each beat that breaks it and at no other time. The latency tests pass in both builds
    * - DR-15
      - Two modules, 68B, static mode. Alternation over lanes gives each stack four of a unit's eight lanes, but the plan said one slot per unit, so a receiver checking the plan's sentence would flag every unit of a compliant partner.
      - rule violation, throughput

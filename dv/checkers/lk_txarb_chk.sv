@@ -724,20 +724,33 @@ module lk_txarb_chk #(
     partial_break[1] = restricted[1] && ((s_flit1_lane_valid >> part) != '0);
   end
 
+  // Count every firing
+  // A testbench that offers such beats on purpose sets partial_expected for the stack, and then
+  // compares partial_fires with the beats it offered, so a firing counts as a failure only
+  // without it.
+  bit [1:0] partial_expected = 2'b00;
+  int unsigned partial_fires[2] = '{0, 0};
+
   a_partial0 :
   assert property (@(posedge clk) disable iff (rst) s_flit0_valid && s_flit0_ready |->
       !partial_break[0])
   else begin
-    failures++;
-    $error("lk_txarb: stack 0 beat %b offers more than its part of a unit", s_flit0_lane_valid);
+    partial_fires[0]++;
+    if (!partial_expected[0]) begin
+      failures++;
+      $error("lk_txarb: stack 0 beat %b offers more than its part of a unit", s_flit0_lane_valid);
+    end
   end
 
   a_partial1 :
   assert property (@(posedge clk) disable iff (rst) s_flit1_valid && s_flit1_ready |->
       !partial_break[1])
   else begin
-    failures++;
-    $error("lk_txarb: stack 1 beat %b offers more than its part of a unit", s_flit1_lane_valid);
+    partial_fires[1]++;
+    if (!partial_expected[1]) begin
+      failures++;
+      $error("lk_txarb: stack 1 beat %b offers more than its part of a unit", s_flit1_lane_valid);
+    end
   end
 
   // Retimer credit count

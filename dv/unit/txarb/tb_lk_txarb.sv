@@ -76,6 +76,7 @@ module tb_lk_txarb;
     bit parity;
     logic [1:0] par_code;
     bit all_phases;
+    int wide_beats;
   } phase_t;
 
   // Directed run: what the next issued word must be
@@ -215,6 +216,12 @@ module tb_lk_txarb;
   bit reoffer = 1'b0;
   bit force_full = 1'b0;
   int cfg_delay = 0;
+
+  // Beats past a stack's part of a unit: still to offer, and taken by the port
+  bit offer_wide = 1'b0;
+  int wide_left[2] = '{0, 0};
+  longint wide_offered[2] = '{0, 0};
+  longint partial_beats[2] = '{0, 0};
 
   lane_t expect0[$];
   lane_t expect1[$];
@@ -416,7 +423,9 @@ module tb_lk_txarb;
     int lanes;
     int limit;
     limit = beat_limit(stack);
-    if (is_68b()) begin
+    if (offer_wide) begin
+      lanes = LANES;
+    end else if (is_68b()) begin
       lanes = ph.lane_random ? 1 + int'(rnd() % limit) : limit;
     end else begin
       lanes = (ph.lane_random && !is_raw()) ? FLIT_LANES * (1 + int'(rnd() % (limit / FLIT_LANES))) :
@@ -440,6 +449,18 @@ module tb_lk_txarb;
       s_flit1_data <= data;
       s_flit1_lane_valid <= lane_valid;
     end
+  endtask
+
+  // Offer a new beat, now and then one past the stack's part of a unit when the phase asks
+  task automatic offer_new(input int stack);
+    // A beat offered in reset is renewed when the phase starts, so none is wide
+    offer_wide = !rst && wide_left[stack] > 0 && chance(300);
+    if (offer_wide) begin
+      wide_left[stack]--;
+      wide_offered[stack]++;
+    end
+    offer_beat(stack);
+    offer_wide = 1'b0;
   endtask
 
   // Record the lanes of an accepted beat
@@ -884,6 +905,8 @@ module tb_lk_txarb;
       // Accepted beats and flushes
       if (accept0) push_beat(0, s_flit0_data, s_flit0_lane_valid);
       if (accept1) push_beat(1, s_flit1_data, s_flit1_lane_valid);
+      if (accept0 && lanes_of(s_flit0_lane_valid) > beat_limit(0)) partial_beats[0]++;
+      if (accept1 && lanes_of(s_flit1_lane_valid) > beat_limit(1)) partial_beats[1]++;
       if (stack_flush[0]) begin
         expect0.delete();
         st_flushes++;
@@ -1140,11 +1163,11 @@ module tb_lk_txarb;
         end
       end
     end else if (!s_flit0_valid || accept0) begin
-      if (!draining && chance(ph.load0)) offer_beat(0);
+      if (!draining && chance(ph.load0)) offer_new(0);
       else s_flit0_valid <= 1'b0;
     end
     if (!s_flit1_valid || accept1) begin
-      if (!draining && chance(ph.load1)) offer_beat(1);
+      if (!draining && chance(ph.load1)) offer_new(1);
       else s_flit1_valid <= 1'b0;
     end
     if (draining && !allowed(0)) s_flit0_valid <= 1'b0;
@@ -1281,11 +1304,15 @@ module tb_lk_txarb;
     capacity = p.credits * 16;
     @(posedge clk);
     clear_stats();
+    wide_left[0] = p.wide_beats;
+    wide_left[1] = p.wide_beats;
     reoffer = 1;
     running = 1;
     rst <= 1'b0;
     repeat (p.cycles) @(posedge clk);
     draining = 1;
+    wide_left[0] = 0;
+    wide_left[1] = 0;
     drain_cycles = 0;
     while ((expect0.size() != 0 || expect1.size() != 0 || s_flit0_valid || s_flit1_valid ||
             retrain_left != 0 || may_delay != 0) && drain_cycles < DRAIN_LIMIT) begin
@@ -1428,6 +1455,40 @@ module tb_lk_txarb;
     end
     if (ph.hold_tails && dir_late_fills == 0) fail("no tail FILL had to wait for a hold");
     repeat (20) @(posedge clk);
+  endtask
+
+  // Beats past a stack's part of a unit, each of which a_partial0 or a_partial1 must flag
+  // The checker counts them as expected here, and the check at every falling edge ties each
+  // firing to the cycle that took such a beat.
+  task automatic partial_phase(input string name, input phase_t p);
+    longint taken_before[2];
+    longint offered_before[2];
+    longint fired_before[2];
+    longint taken[2];
+    longint offered[2];
+    longint fired[2];
+    taken_before = partial_beats;
+    offered_before = wide_offered;
+    for (int stack = 0; stack < 2; stack++) begin
+      fired_before[stack] = longint'(dut.u_lk_txarb_chk.partial_fires[stack]);
+    end
+    dut.u_lk_txarb_chk.partial_expected = 2'b11;
+    run_phase(name, p);
+    dut.u_lk_txarb_chk.partial_expected = 2'b00;
+
+    // Every beat offered past the part was taken, and each stack had at least one
+    for (int stack = 0; stack < 2; stack++) begin
+      taken[stack] = partial_beats[stack] - taken_before[stack];
+      offered[stack] = wide_offered[stack] - offered_before[stack];
+      fired[stack] = longint'(dut.u_lk_txarb_chk.partial_fires[stack]) - fired_before[stack];
+      if (offered[stack] == 0) fail($sformatf("stack %0d was offered no beat past its part", stack));
+      if (taken[stack] != offered[stack]) begin
+        fail($sformatf("stack %0d: %0d beats past its part offered, %0d taken", stack,
+                       offered[stack], taken[stack]));
+      end
+    end
+    $display("       beats past the part offered %0d and %0d, taken %0d and %0d, a_partial0 fired %0d, a_partial1 fired %0d",
+             offered[0], offered[1], taken[0], taken[1], fired[0], fired[1]);
   endtask
 
   // Full load, payload slots measured from the first cycle after warm-up
@@ -1700,6 +1761,20 @@ module tb_lk_txarb;
       run_phase($sformatf("std parity code %0d", code), p);
     end
 
+    // Beats past the part of a unit that each stack may use
+    // In the 256-byte formats a one-module beat holds one flit, so it can never break the rule.
+    p = busy(FMT_68B, MUX_STATIC, 2'b11, 2'b00);
+    p.wide_beats = 3;
+    partial_phase("68b static, wide beats", p);
+    p = busy(FMT_68B, MUX_DYNAMIC, 2'b11, 2'b11);
+    p.wide_beats = 3;
+    partial_phase("68b 50/50, wide beats", p);
+    if (MODULES > 1) begin
+      p = busy(FMT_STD, MUX_STATIC, 2'b11, 2'b00);
+      p.wide_beats = 3;
+      partial_phase("std static, wide beats", p);
+    end
+
     // Full-load payload slot fraction
     p = quiet(FMT_STD, MUX_DYNAMIC, 2'b11, 2'b00);
     measure_phase("std dynamic 100/100", p, fraction, lanes_per_cycle);
@@ -1756,6 +1831,11 @@ module tb_lk_txarb;
     repeat (3) @(posedge clk);
 
     chk_failures = dut.u_lk_txarb_chk.failures;
+    for (int stack = 0; stack < 2; stack++) begin
+      if (dut.u_lk_txarb_chk.partial_fires[stack] == 0) begin
+        fail($sformatf("a_partial%0d never fired", stack));
+      end
+    end
     $display("beats offered in the first cycle after a reset: %0d", st_first_offers);
     if (st_first_offers == 0) fail("no beat was offered in the first cycle after a reset");
     if (errors == 0 && chk_failures == 0) begin
@@ -1764,6 +1844,18 @@ module tb_lk_txarb;
       $display("TEST FAILED: %0d testbench errors, %0d assertion failures", errors, chk_failures);
     end
     $finish;
+  end
+
+  // Tie every firing of a_partial0 and a_partial1 to a beat past the part
+  // The falling edge comes after the checker's action blocks of the rising edge.
+  always @(negedge clk) begin
+    for (int stack = 0; stack < 2; stack++) begin
+      if (longint'(dut.u_lk_txarb_chk.partial_fires[stack]) != partial_beats[stack]) begin
+        fail($sformatf("a_partial%0d fired %0d times for %0d beats past the part", stack,
+                       dut.u_lk_txarb_chk.partial_fires[stack], partial_beats[stack]));
+        partial_beats[stack] = longint'(dut.u_lk_txarb_chk.partial_fires[stack]);
+      end
+    end
   end
 
   // Cycle watchdog
