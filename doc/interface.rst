@@ -887,8 +887,11 @@ its group, so its latency is measured from the beat that holds the last byte of 
 the beats of a group arrive back to back, every 68B flit also reaches the port at most 7 cycles
 after the beat holding its own last byte, with or without a parity block inside the group.
 
-The payload-slot fraction is the share of raw beats accepted by the PHY that carry payload
-flits. The goodput is the same share counting only flits delivered for the first time.
+The payload-slot fraction is the share of the 256B slots of raw beats accepted by the PHY that
+carry payload flits (one slot per beat at one module, two at two modules). The goodput is the
+same share counting each payload flit once, in the slot of its first transmission. Because every
+flit is delivered, this equals the count of flits delivered for the first time, apart from the
+flits still in flight when the measurement ends.
 
 Two-module build
 ----------------
