@@ -292,20 +292,34 @@ FORMAL_TIMEOUT ?= 300
 formal:
 	@formal/run.sh $(FORMAL_DIR) $(FORMAL_JOBS) $(FORMAL_TIMEOUT)
 
-# Line, branch and cover point coverage of the design in Verilator, over every
-# test of the list and every unit testbench, against the required 90%
-# make coverage-build builds only the top-level testbench, and COVERAGE_BUILT=yes
-# makes the next make coverage run on that build instead of its own.
-COVERAGE_JOBS  ?= $(shell nproc)
-COVERAGE_DIR   := $(BUILD)/coverage
-COVERAGE_MIN   := 90
-COVERAGE_BUILT ?=
+# Line, branch and cover point coverage of the design in Verilator, each size
+# with its own build, test list, unit testbench rows and cover points of the
+# test plan, against the required 90%
+# Both sizes run unless MODULES is given on the command line, and a size that
+# cannot be measured fails the target. make coverage-build builds only the
+# top-level testbench of each size, and COVERAGE_BUILT=yes makes the next make
+# coverage run on that build instead of its own.
+COVERAGE_JOBS    ?= $(shell nproc)
+COVERAGE_MIN     := 90
+COVERAGE_BUILT   ?=
+COVERAGE_MODULES := $(TEST_MODULES)
+coverage_dir      = $(BUILD)/coverage$$(test $$size = 2 && echo -m2)
 
 coverage:
-	@dv/coverage/run.sh $(if $(COVERAGE_BUILT),--built) $(COVERAGE_DIR) $(COVERAGE_JOBS) $(TEST_TIMEOUT) $(COVERAGE_MIN)
+	@status=0; \
+	for size in $(COVERAGE_MODULES); do \
+	  dv/coverage/run.sh $(if $(COVERAGE_BUILT),--built) $$size $(coverage_dir) $(COVERAGE_JOBS) $(TEST_TIMEOUT) \
+	    $(COVERAGE_MIN) || { echo "coverage: MODULES=$$size failed"; status=1; }; \
+	done; \
+	exit $$status
 
 coverage-build:
-	@dv/coverage/run.sh --build-only $(COVERAGE_DIR) $(COVERAGE_JOBS) $(TEST_TIMEOUT) $(COVERAGE_MIN)
+	@status=0; \
+	for size in $(COVERAGE_MODULES); do \
+	  dv/coverage/run.sh --build-only $$size $(coverage_dir) $(COVERAGE_JOBS) $(TEST_TIMEOUT) $(COVERAGE_MIN) || \
+	    { echo "coverage: the build of MODULES=$$size failed"; status=1; }; \
+	done; \
+	exit $$status
 
 # Layout of each unit at the slow and fast corners, outside CI
 # Without PNR_UNITS every unit that the top instantiates is laid out, and a

@@ -32,7 +32,17 @@ module lk_adapter_chk #(
     m_flit0_lane_valid,
     m_flit1_lane_valid,
     trail_repeating,
-    trail_replay_start
+    trail_replay_start,
+    cfg_partner_limit,
+    hold,
+    t1_valid,
+    t1_kind,
+    t1_stack,
+    t1_unit_stack,
+    t2_valid,
+    t2_kind,
+    t2_unit,
+    rx_credit_valid
 );
   `include "lk_defs.vh"
 
@@ -66,6 +76,16 @@ module lk_adapter_chk #(
   input logic [MODULES*`LK_LANES-1:0] m_flit1_lane_valid;
   input logic trail_repeating;
   input logic trail_replay_start;
+  input logic [1:0] cfg_partner_limit;
+  input logic hold;
+  input logic t1_valid;
+  input logic [MODULES*`LK_LANES*`LK_KIND_W-1:0] t1_kind;
+  input logic [MODULES*`LK_LANES-1:0] t1_stack;
+  input logic [1:0] t1_unit_stack;
+  input logic t2_valid;
+  input logic [MODULES*`LK_LANES*`LK_KIND_W-1:0] t2_kind;
+  input logic t2_unit;
+  input logic [MODULES-1:0] rx_credit_valid;
 
   localparam int STREAM_BEATS = 32;
 
@@ -268,6 +288,73 @@ module lk_adapter_chk #(
   cover property ((streamed_reg[0] && (state_prev[0] == `LK_ST_L1) && (state[0] == `LK_ST_ACTIVE)) ||
       (streamed_reg[1] && (state_prev[1] == `LK_ST_L1) && (state[1] == `LK_ST_ACTIVE)));
 
+  // Two-module units, replays and credit returns
+  if (MODULES > 1) begin : g_modules_cover
+    logic t1_taken;
+    logic [MODULES-1:0] t1_slot_payload;
+    logic [MODULES-1:0] t2_slot_payload;
+    logic [MODULES-1:0][1:0] t1_slot_stack;
+    logic [1:0] restricted;
+    logic [1:0] last_slot_reg;
+    logic crossing;
+    logic seq_word_reg;
+
+    assign t1_taken = t1_valid && !hold && (t1_unit_stack != 2'b00);
+    assign restricted[0] = (cfg_mux == `LK_MUX_STATIC) || ((cfg_mux == `LK_MUX_DYNAMIC) && cfg_partner_limit[0]);
+    assign restricted[1] = (cfg_mux == `LK_MUX_STATIC) || ((cfg_mux == `LK_MUX_DYNAMIC) && cfg_partner_limit[1]);
+
+    // Find the payload slots of each module and the stacks that fill them
+    always_comb begin
+      for (int m = 0; m < MODULES; m++) begin
+        t1_slot_payload[m] = 1'b0;
+        t2_slot_payload[m] = 1'b0;
+        t1_slot_stack[m]   = 2'b00;
+        for (int lane = m * `LK_LANES; lane < (m + 1) * `LK_LANES; lane++) begin
+          if (t1_kind[lane*`LK_KIND_W+:`LK_KIND_W] == `LK_KIND_PAYLOAD) begin
+            t1_slot_payload[m] = 1'b1;
+            t1_slot_stack[m][t1_stack[lane]] = 1'b1;
+          end
+          if (t2_kind[lane*`LK_KIND_W+:`LK_KIND_W] == `LK_KIND_PAYLOAD) t2_slot_payload[m] = 1'b1;
+        end
+      end
+    end
+
+    // Remember the stacks of the last module slot of the last unit taken
+    always_ff @(posedge clk) begin
+      if (rst || !cfg_valid) begin
+        last_slot_reg <= 2'b00;
+      end else if (t1_taken) begin
+        last_slot_reg <= t1_slot_stack[MODULES-1];
+      end
+    end
+
+    assign crossing = t1_taken && cfg_fmt != `LK_FMT_RAW &&
+        ((last_slot_reg & t1_slot_stack[0] & restricted) != 2'b00);
+
+    // Mark a T2 word that the replay sequencer loaded
+    // A word from T1 always goes first, so a word loaded without one came from the sequencer.
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        seq_word_reg <= 1'b0;
+      end else if (!hold) begin
+        seq_word_reg <= !t1_valid;
+      end
+    end
+
+    c_m2_slot_crossing :
+    cover property (crossing);
+    c_m2_payload_nop_unit :
+    cover property (t1_taken && cfg_fmt != `LK_FMT_RAW && $onehot(t1_slot_payload));
+    c_m2_replay_nop_unit :
+    cover property (t2_valid && t2_unit && seq_word_reg && cfg_fmt != `LK_FMT_RAW &&
+        (t2_slot_payload != '1));
+
+    c_m2_credit_module0 :
+    cover property (cfg_valid && cfg_retimer && rx_credit_valid[0]);
+    c_m2_credit_module1 :
+    cover property (cfg_valid && cfg_retimer && rx_credit_valid[MODULES-1]);
+  end
+
 endmodule
 
 bind lk_adapter lk_adapter_chk #(
@@ -302,5 +389,15 @@ bind lk_adapter lk_adapter_chk #(
     .m_flit0_lane_valid(m_flit0_lane_valid),
     .m_flit1_lane_valid(m_flit1_lane_valid),
     .trail_repeating(u_txretry.u_lk_txretry_chk.repeating_reg),
-    .trail_replay_start(u_txretry.u_lk_txretry_chk.replay_start)
+    .trail_replay_start(u_txretry.u_lk_txretry_chk.replay_start),
+    .cfg_partner_limit(cfg_partner_limit),
+    .hold(hold),
+    .t1_valid(t1_valid),
+    .t1_kind(t1_kind),
+    .t1_stack(t1_stack),
+    .t1_unit_stack(t1_unit_stack),
+    .t2_valid(t2_valid),
+    .t2_kind(t2_kind),
+    .t2_unit(t2_unit),
+    .rx_credit_valid(rx_credit_valid)
 );

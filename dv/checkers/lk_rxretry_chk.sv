@@ -379,6 +379,38 @@ module lk_rxretry_chk #(
   cover property (r2_valid && cfg_retry && fmt_lat && !raw_reset_seen && half_open && marker_valid &&
       r2_part[1] && ((r2_crc_ok | ~TailOkLanes) != LanesAll) && (head_ended_reg || (episode_prev && !episode)));
 
+  // CRC failures per module slot of one unit
+  if (MODULES > 1) begin : g_modules_cover
+    logic retry_unit;
+    logic [MODULES-1:0] module_fail;
+    logic [MODULES-1:0] head_fail;
+    logic [MODULES-1:0] tail_fail;
+
+    assign retry_unit = r2_valid && cfg_retry && !raw_reset_seen;
+
+    // Take the CRCs that the format checks in each module slot
+    always_comb begin
+      for (int m = 0; m < MODULES; m++) begin
+        head_fail[m] = r2_part[0] && !r2_crc_ok[m*4];
+        tail_fail[m] = r2_part[1] && !r2_crc_ok[m*4+1];
+        if (fmt_68b) module_fail[m] = r2_crc_ok[m*4+:4] != 4'b1111;
+        else if (fmt_lat) module_fail[m] = head_fail[m] || tail_fail[m];
+        else module_fail[m] = !r2_crc_ok[m*4];
+      end
+    end
+
+    c_m2_crc_module0 :
+    cover property (retry_unit && module_fail[0] && !module_fail[MODULES-1]);
+    c_m2_crc_module1 :
+    cover property (retry_unit && !module_fail[0] && module_fail[MODULES-1]);
+    c_m2_crc_both :
+    cover property (retry_unit && (&module_fail));
+    c_m2_head_fail_one :
+    cover property (retry_unit && fmt_lat && r2_part[0] && $onehot(head_fail));
+    c_m2_tail_fail_after_pair_release :
+    cover property (retry_unit && fmt_lat && half_open && marker_valid && (tail_fail != '0));
+  end
+
 endmodule
 
 bind lk_rxretry lk_rxretry_chk #(

@@ -54,6 +54,10 @@ function anchor_line(file, text,    line, number, found, count, closing) {
 function end_exclusion(    line, kinds, count, i) {
   if (ex_file == "") return
   if (ex_reason == "") fail("exclusion without a reason: " ex_file " " ex_text)
+  if (ex_skip) {
+    ex_file = ""
+    return
+  }
   line = anchor_line(ex_file, ex_text)
   if (line) {
     exclusions++
@@ -69,6 +73,7 @@ function end_exclusion(    line, kinds, count, i) {
 
 BEGIN {
   bad = 0
+  if (modules != 1 && modules != 2) fail("modules must be 1 or 2, not '" modules "'")
   exclusions = 0
   branch_kinds["if"] = 1
   branch_kinds["elsif"] = 1
@@ -88,26 +93,79 @@ FILENAME == ARGV[1] {
     next
   }
   end_exclusion()
-  if (NF < 3 || $1 !~ /^rtl\// || $2 !~ /^(\*|[a-z_]+(,[a-z_]+)*)$/) {
+  ex_text = $0
+  ex_scope = ""
+  if ($2 ~ /^MODULES=/) {
+    ex_scope = substr($2, 9)
+    sub(/^[^ \t]+[ \t]+[^ \t]+[ \t]+/, "", ex_text)
+    ex_text = $1 " " ex_text
+  }
+  count = split(ex_text, fields, /[ \t]+/)
+  if (count < 3 || fields[1] !~ /^rtl\// || fields[2] !~ /^(\*|[a-z_]+(,[a-z_]+)*)$/ ||
+      (ex_scope != "" && ex_scope != 1 && ex_scope != 2)) {
     fail("malformed exclusion: " $0)
     next
   }
-  ex_file = $1
-  ex_kinds = $2
-  ex_text = $0
+  ex_file = fields[1]
+  ex_kinds = fields[2]
   sub(/^[^ \t]+[ \t]+[^ \t]+[ \t]+/, "", ex_text)
   ex_text = trim(ex_text)
   ex_reason = ""
+  # Drop an entry scoped to the other size once its reason is read
+  ex_skip = (ex_scope != "" && ex_scope != modules)
   next
 }
 
-# Cover points named in the test plan
+# Close one row of the feature table
+# The row's Modules cell gives the builds whose runs must hit its cover points.
+function end_row(    count, parts, i, sizes) {
+  if (!row_open) return
+  row_open = 0
+  if (!row_names) return
+  sizes = ""
+  count = split(row_modules, parts, /[^0-9]+/)
+  for (i = 1; i <= count; i++) {
+    if (parts[i] == "") continue
+    if (parts[i] != 1 && parts[i] != 2) {
+      fail("the test plan row of " row_first " names module count " parts[i])
+      continue
+    }
+    sizes = sizes " " parts[i]
+  }
+  if (sizes == "") fail("the test plan row of " row_first " gives no module count")
+  count = split(sizes, parts, " ")
+  for (name in row_list) {
+    for (i = 1; i <= count; i++) build_of[name, parts[i]] = 1
+    in_table[name] = 1
+  }
+  delete row_list
+  row_names = 0
+}
+
+# Cover points named in the test plan, with the builds of their rows
 FILENAME == ARGV[2] {
   if (FNR == 1) end_exclusion()
+  if ($0 ~ /^   \* - /) {
+    end_row()
+    row_open = 1
+    row_cell = 1
+    row_modules = ""
+    row_first = ""
+  } else if (row_open && $0 ~ /^     - /) {
+    row_cell++
+  } else if (row_open && $0 !~ /^[ \t]*$/ && $0 !~ /^      /) {
+    end_row()
+  }
+  if (row_open && row_cell == 2) row_modules = row_modules " " $0
   line = $0
   while (match(line, /``[a-z0-9_]+\.c_[a-z0-9_]+``/)) {
     name = substr(line, RSTART + 2, RLENGTH - 4)
     planned[name] = 1
+    if (row_open) {
+      row_list[name] = 1
+      row_names++
+      if (row_first == "") row_first = name
+    }
     line = substr(line, RSTART + RLENGTH)
   }
   next
@@ -286,10 +344,20 @@ END {
   }
   close(gaps)
 
-  # Check the cover points of the test plan
+  # Check the cover points of the test plan that belong to this build
+  end_row()
   planned_count = 0
+  other_count = 0
   missed = 0
   for (name in planned) {
+    if (!(name in in_table)) {
+      fail("cover point " name " is named in the test plan outside the feature table, so it has no build")
+      continue
+    }
+    if (!((name, modules) in build_of)) {
+      other_count++
+      continue
+    }
     planned_count++
     if (!(name in user)) {
       fail("cover point " name " of the test plan is not in the data")
@@ -302,7 +370,8 @@ END {
   for (name in user) {
     if (!(name in planned)) fail("cover point " name " is not in the test plan")
   }
-  if (!planned_count) fail("the test plan names no cover point")
-  print "coverage: " planned_count " cover points in the test plan, " planned_count - missed " hit"
+  if (!planned_count) fail("the test plan names no cover point for MODULES=" modules)
+  print "coverage: " planned_count " cover points of the test plan for MODULES=" modules ", " planned_count - missed " hit"
+  print "coverage: " other_count " cover points of the test plan belong only to the other build and are not judged"
   exit bad
 }

@@ -5,21 +5,28 @@ set -u
 # Read the arguments
 # --build-only stops after the build of the top-level testbench. --built skips
 # that build and takes the testbench of an earlier --build-only run, which must
-# have passed and must be newer than every file of rtl/ and dv/.
+# have passed and must be newer than every file of rtl/ and dv/. MODULES picks
+# the build size, with its own testbench, test list, known failures and unit
+# testbench rows (file lists ending in _m2.f for two modules).
 phase=all
 case ${1:-} in
   --build-only) phase=build; shift ;;
   --built) phase=run; shift ;;
 esac
-if test $# -lt 4; then
-  echo "usage: dv/coverage/run.sh [--build-only | --built] OUT JOBS LIMIT MINIMUM" >&2
+if test $# -lt 5; then
+  echo "usage: dv/coverage/run.sh [--build-only | --built] MODULES OUT JOBS LIMIT MINIMUM" >&2
   exit 2
 fi
-out=$1 jobs=$2 limit=$3 minimum=$4
-tb_list=dv/tb.f
+modules=$1 out=$2 jobs=$3 limit=$4 minimum=$5
+case $modules in
+  1) tag="" ;;
+  2) tag=_m2 ;;
+  *) echo "coverage: MODULES must be 1 or 2, not '$modules'"; exit 2 ;;
+esac
+tb_list=dv/tb$tag.f
 tb_top=tb_top
-test_list=dv/tests/list.txt
-known_list=dv/tests/known_failures.txt
+test_list=dv/tests/list$tag.txt
+known_list=dv/tests/known_failures$tag.txt
 unit_list=dv/unit/list.txt
 exclusions=dv/coverage/exclusions.txt
 plan=dv/testplan.rst
@@ -45,7 +52,7 @@ if test $phase != run; then
   flags="--binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal"
   flags="$flags --build-jobs $jobs --output-groups 0 -MAKEFLAGS OPT_FAST=-O1"
   dpi=$(sed -e 's/#.*//' dv/dpi.list)
-  echo "coverage: building the top-level testbench, log in $out/build.log"
+  echo "coverage: building the top-level testbench with MODULES=$modules, log in $out/build.log"
   if ! verilator $flags $cover --top-module $tb_top -f $tb_list $dpi -LDFLAGS -lz -Mdir "$out/obj" -o Vtb \
     > "$out/build.log" 2>&1; then
     tail -n 40 "$out/build.log"
@@ -78,7 +85,7 @@ mkdir -p "$out/runs" "$out/data" "$out/failed"
 # Run every row of the test list
 rows=$(awk '$1 !~ /^#/ && NF >= 2 {print $1, $2}' $test_list)
 test -n "$rows" || { echo "coverage: no row in $test_list"; exit 1; }
-echo "coverage: running $(wc -l <<< "$rows") tests, $jobs at a time"
+echo "coverage: running $(wc -l <<< "$rows") tests of $test_list, $jobs at a time"
 run_row() {
   local name=$1 seed=$2
   dv/verdict.sh "$out/runs/$name.$seed.result" "$name $seed" "$limit" "$out/obj/Vtb" "$out/runs/$name.$seed.log" \
@@ -89,13 +96,16 @@ export -f run_row
 export out limit
 xargs -P "$jobs" -L 1 bash -c 'run_row "$@" || true' _ <<< "$rows"
 
-# Run the one-module unit testbenches with coverage
-# The figures are those of the one-module build, so the rows of the two-module
-# testbenches (file lists ending in _m2.f) are left out.
-unit_rows=$(grep -v '^#' $unit_list | awk 'NF >= 5 && $3 !~ /_m2\.f$/')
-test -n "$unit_rows" || { echo "coverage: no one-module row in $unit_list"; exit 1; }
+# Run the unit testbenches of this size with coverage
+# A row whose file list ends in _m2.f builds its testbench with two modules.
+if test "$modules" = 2; then
+  unit_rows=$(grep -v '^#' $unit_list | awk 'NF >= 5 && $3 ~ /_m2\.f$/')
+else
+  unit_rows=$(grep -v '^#' $unit_list | awk 'NF >= 5 && $3 !~ /_m2\.f$/')
+fi
+test -n "$unit_rows" || { echo "coverage: no unit testbench row of MODULES=$modules in $unit_list"; exit 1; }
 units=$(awk '{runs += NF - 4} END {print runs + 0}' <<< "$unit_rows")
-echo "coverage: one-module unit testbenches of $unit_list, $units runs"
+echo "coverage: unit testbenches of MODULES=$modules in $unit_list, $units runs"
 UNIT_VL_FLAGS="$cover" UNIT_COVERAGE_DIR="$out/data" dv/unit/run.sh "$out/runs" "$jobs" "$limit" \
   $(awk '{print $1}' <<< "$unit_rows")
 
@@ -111,8 +121,11 @@ if test "$results" -ne "$expected"; then
 fi
 for row in $(cat "$out"/runs/*.result /dev/null | awk '$1 == "FAIL" {sub(":", "", $2); sub(":", "", $3); print $2 "." $3}'); do
   test -f "$out/data/$row.dat" && mv "$out/data/$row.dat" "$out/failed/"
-  if awk '$1 !~ /^#/ {print $1 "." $2}' $known_list | grep -qx "$row"; then
-    echo "known failure: $row (listed in $known_list), its data is not merged"
+  # Take unit testbench failures from the one-module list, as make test does
+  list=$known_list
+  case $row in unit-*) list=dv/tests/known_failures.txt ;; esac
+  if awk '$1 !~ /^#/ {print $1 "." $2}' $list | grep -qx "$row"; then
+    echo "known failure: $row (listed in $list), its data is not merged"
     known=$((known + 1))
   else
     failed=$((failed + 1))
@@ -134,7 +147,7 @@ verilator_coverage --annotate "$out/annotate" --annotate-all --annotate-points "
   { echo "coverage: annotation failed"; exit 1; }
 
 # Report and judge the figures
-gawk -v minimum="$minimum" -v gaps="$out/gaps.txt" -v info="$out/merged.info" \
+gawk -v modules="$modules" -v minimum="$minimum" -v gaps="$out/gaps.txt" -v info="$out/merged.info" \
   -f dv/coverage/report.awk $exclusions $plan "$out/merged.dat"
 figures=$?
 echo "coverage: uncovered lines and branches in $out/gaps.txt, annotated sources in $out/annotate"
