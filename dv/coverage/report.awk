@@ -193,6 +193,8 @@ FILENAME == ARGV[3] {
   if (field["t"] == "user") {
     page = field["page"]
     sub(/^v_user\//, "", page)
+    # Drop the suffix that Verilator gives a module built with other parameter values
+    sub(/__[A-Za-z0-9]+$/, "", page)
     name = page "." field["o"]
     user[name] += hits
     next
