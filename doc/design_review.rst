@@ -6,8 +6,8 @@ Each row below is a fault they showed with a failing case, the change made to th
 test that would have failed on the old plan. A second reading of the plan added the rows marked
 R2. A known failure is a test listed in ``dv/tests/known_failures.txt``. The last column of every
 table gives the state of the row in the release pass, the runs that the README's release section
-lists. The rows added for the two-module build give their state on the commit that added them,
-and only the tests of DR-14 and DR-17 at one module are known failures.
+lists. The rows added for the two-module build give their state on the commit that added them
+or last changed them, and none of their tests is a known failure.
 
 .. list-table::
    :header-rows: 1
