@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -I. lk_txarb.v lk_txarb_ctl.v lk_txarb_place.v lk_txarb_slice.v lk_txqueue.v lk_txcredit_free.sv lk_txarb_prop.sv --top lk_txarb_prop
+read_slang -I. lk_txarb.v lk_txarb_ctl.v lk_txarb_place.v lk_txarb_slice.v lk_txqueue.v lk_txqueue_ctl.v lk_txqueue_slice.v lk_txcredit_free.sv lk_txarb_prop.sv --top lk_txarb_prop
 memory_map -rom-only
 prep -top lk_txarb_prop
 
@@ -23,5 +23,7 @@ prep -top lk_txarb_prop
 ../rtl/lk_txarb_place.v
 ../rtl/lk_txarb_slice.v
 ../rtl/lk_txqueue.v
+../rtl/lk_txqueue_ctl.v
+../rtl/lk_txqueue_slice.v
 lk_txcredit_free.sv
 lk_txarb_prop.sv

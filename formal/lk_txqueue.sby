@@ -13,11 +13,13 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -I. lk_txqueue.v lk_txqueue_prop.sv --top lk_txqueue_prop
+read_slang -I. lk_txqueue.v lk_txqueue_ctl.v lk_txqueue_slice.v lk_txqueue_prop.sv --top lk_txqueue_prop
 memory_map -rom-only
 prep -top lk_txqueue_prop
 
 [files]
 ../rtl/lk_defs.vh
 ../rtl/lk_txqueue.v
+../rtl/lk_txqueue_ctl.v
+../rtl/lk_txqueue_slice.v
 lk_txqueue_prop.sv

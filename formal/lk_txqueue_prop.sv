@@ -206,26 +206,29 @@ module lk_txqueue_prop (
   logic [511:0] slot_lane[8];
 
   genvar slot;
+  genvar slice;
   generate
     for (slot = 0; slot < 8; slot = slot + 1) begin : g_slot_view
-      assign slot_lane[slot] = u_dut.g_slot[slot].lane_reg;
+      for (slice = 0; slice < 8; slice = slice + 1) begin : g_slice_view
+        assign slot_lane[slot][slice*64+:64] = u_dut.g_slice[slice].u_slice.g_slot[slot].lane_reg;
+      end
     end
   endgenerate
 
   always_ff @(posedge clk) begin
     if (started && !rst) begin
-      assert (u_dut.count_reg == count_q);
+      assert (u_dut.u_ctl.count_reg == count_q);
       if (tracking_q) assert (picked_q);
-      assert (u_dut.wr_ptr_reg == (u_dut.rd_ptr_reg + count_q[2:0]));
+      assert (u_dut.u_ctl.wr_ptr_reg == (u_dut.u_ctl.rd_ptr_reg + count_q[2:0]));
       if (!rst_q) begin
-        assert (u_dut.open_reg == send_open_q);
-        assert (u_dut.ready_reg == (open_q && !pause_q && (count_q <= ROOM_LIMIT)));
+        assert (u_dut.u_ctl.open_reg == send_open_q);
+        assert (u_dut.u_ctl.ready_reg == (open_q && !pause_q && (count_q <= ROOM_LIMIT)));
       end else begin
-        assert (!u_dut.ready_reg && !u_dut.open_reg);
+        assert (!u_dut.u_ctl.ready_reg && !u_dut.u_ctl.open_reg);
       end
       for (int j = 0; j < 8; j++) begin
         logic [2:0] offset;
-        offset = 3'(j) - u_dut.rd_ptr_reg;
+        offset = 3'(j) - u_dut.u_ctl.rd_ptr_reg;
         if ({1'b0, offset} < count_q) begin
           assert (slot_lane[j][MARK_BIT] == (tracking_q && (ahead_q == {1'b0, offset})));
           if (tracking_q && (ahead_q == {1'b0, offset}))

@@ -5,6 +5,8 @@ rtl/lk_txarb_ctl.v
 rtl/lk_txarb_place.v
 rtl/lk_txarb_slice.v
 rtl/lk_txqueue.v
+rtl/lk_txqueue_ctl.v
+rtl/lk_txqueue_slice.v
 rtl/lk_txcredit.v
 rtl/lk_txretry.v
 rtl/lk_txretry_step.v

@@ -25,19 +25,13 @@ module lk_txqueue #(
 
   localparam LANES = `LK_LANES * MODULES;
   localparam DATA_W = `LK_DATA_W * MODULES;
+  localparam LANE_W = `LK_LANE_W;
   localparam SLOTS = 2 * LANES;
   localparam PTR_W = $clog2(SLOTS);
-  localparam COUNT_W = PTR_W + 1;
   localparam LANE_COUNT_W = $clog2(LANES + 1);
-  localparam LANE_SEL_W = $clog2(LANES);
-  localparam LANE_BITS = 9;
-  localparam READY_LIMIT_COUNT = SLOTS - LANES;
-  localparam [COUNT_W-1:0] READY_LIMIT = READY_LIMIT_COUNT[COUNT_W-1:0];
-  localparam [COUNT_W-1:0] BEAT_COUNT = LANES[COUNT_W-1:0];
-  localparam [LANE_COUNT_W-1:0] BEAT_LANES = LANES[LANE_COUNT_W-1:0];
-  localparam [LANE_COUNT_W-1:0] FLIT_LANES = `LK_LANES;
   localparam ONEHOT_W = LANES + 1;
-  localparam [ONEHOT_W-1:0] ONEHOT_NONE = 1;
+  localparam SLICES = `LK_TXARB_SLICES;
+  localparam SLICE_W = `LK_LANE_W / `LK_TXARB_SLICES;
 
   input wire clk;
   input wire rst;
@@ -56,199 +50,60 @@ module lk_txqueue #(
   output wire [ONEHOT_W-1:0] head_count_onehot;
   output wire empty;
 
-  reg [COUNT_W-1:0] count_reg;
-  reg [COUNT_W-1:0] count_next;
-  reg [PTR_W-1:0] rd_ptr_reg;
-  reg [PTR_W-1:0] rd_ptr_next;
-  reg [PTR_W-1:0] wr_ptr_reg;
-  reg [PTR_W-1:0] wr_ptr_next;
-  reg ready_reg;
-  reg open_reg;
-  reg ready_next;
-  reg [LANE_COUNT_W-1:0] beat_lanes;
-  reg [LANE_COUNT_W-1:0] flit_lanes;
-  reg [LANE_COUNT_W-1:0] group_lanes;
-  reg [ONEHOT_W-1:0] flit_onehot;
-  reg [ONEHOT_W-1:0] group_onehot;
+  wire [PTR_W-1:0] wr_ptr;
+  wire [PTR_W-1:0] rd_ptr;
 
-  wire accept;
-  wire send_open;
-  wire [LANE_COUNT_W-1:0] push_count;
-  wire queue_empty;
-  wire [LANE_COUNT_W-1:0] queued_head;
-  wire [SLOTS*`LK_LANE_W-1:0] slot_data;
-  wire [DATA_W-1:0] queue_head;
-  wire [ONEHOT_W-1:0] port_onehot;
-  wire [ONEHOT_W-1:0] queued_onehot;
-  wire port_take;
-  wire [COUNT_W-1:0] count_pushed;
-  wire [ONEHOT_W*COUNT_W-1:0] count_popped;
-  wire [ONEHOT_W-1:0] room_popped;
-  wire [ONEHOT_W*PTR_W-1:0] ptr_popped;
-  reg [COUNT_W-1:0] count_selected;
-  reg [PTR_W-1:0] ptr_selected;
-  integer pop_index;
-  integer port_lane;
+  // Keep pointers, occupancy and ready
+  lk_txqueue_ctl #(
+      .MODULES(MODULES)
+  ) u_ctl (
+      .clk              (clk),
+      .rst              (rst),
+      .fmt_68b          (fmt_68b),
+      .stack_open       (stack_open),
+      .drain            (drain),
+      .flush            (flush),
+      .pause            (pause),
+      .s_valid          (s_valid),
+      .s_ready          (s_ready),
+      .s_lane_valid     (s_lane_valid),
+      .pop_onehot       (pop_onehot),
+      .wr_ptr           (wr_ptr),
+      .rd_ptr           (rd_ptr),
+      .head_count       (head_count),
+      .head_count_onehot(head_count_onehot),
+      .empty            (empty)
+  );
 
-  assign accept = s_valid && s_ready;
-
-  // Count the lanes of the offered beat
-  // In the 256-byte formats the first flit is always there, and every further flit is marked by
-  // the valid of its first lane. In 68B format the lanes are packed from lane 0.
-  always @* begin
-    flit_lanes = FLIT_LANES;
-    for (port_lane = `LK_LANES; port_lane < LANES; port_lane = port_lane + `LK_LANES) begin
-      if (s_lane_valid[port_lane]) begin
-        flit_lanes = port_lane[LANE_COUNT_W-1:0] + FLIT_LANES;
-      end
-    end
-    group_lanes = {LANE_COUNT_W{1'b0}};
-    for (port_lane = 0; port_lane < LANES; port_lane = port_lane + 1) begin
-      if (s_lane_valid[port_lane]) begin
-        group_lanes = port_lane[LANE_COUNT_W-1:0] + 1'b1;
-      end
-    end
-    beat_lanes = fmt_68b ? group_lanes : flit_lanes;
-  end
-
-  assign push_count = accept ? beat_lanes : {LANE_COUNT_W{1'b0}};
-
-  // Write the beat's lanes from the write pointer on
-  genvar slot;
-  generate
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-      localparam [PTR_W-1:0] SLOT_INDEX = slot;
-      wire [PTR_W-1:0] lane_index;
-      wire [LANE_SEL_W-1:0] lane_sel;
-      wire write_enable;
-      reg [`LK_LANE_W-1:0] lane_reg;
-
-      assign lane_index = SLOT_INDEX - wr_ptr_reg;
-      assign lane_sel = lane_index[LANE_SEL_W-1:0];
-      assign write_enable = {1'b0, lane_index} < {1'b0, push_count};
-
-      always @(posedge clk) begin
-        if (write_enable) begin
-          lane_reg <= s_data[{lane_sel, {LANE_BITS{1'b0}}}+:`LK_LANE_W];
-        end
-      end
-
-      assign slot_data[slot*`LK_LANE_W+:`LK_LANE_W] = lane_reg;
-    end
-  endgenerate
-
-  // Read a beat of lanes from the read pointer on
+  // Hold the lanes slice by slice
+  // Slice k holds bits k * SLICE_W to k * SLICE_W + SLICE_W - 1 of every lane.
+  genvar slice;
   genvar lane;
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_head
-      localparam [PTR_W-1:0] LANE_OFFSET = lane;
-      wire [PTR_W-1:0] slot_index;
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      wire [LANES*SLICE_W-1:0] slice_in;
+      wire [LANES*SLICE_W-1:0] slice_head;
 
-      assign slot_index = rd_ptr_reg + LANE_OFFSET;
-      assign queue_head[lane*`LK_LANE_W+:`LK_LANE_W] = slot_data[{
-        slot_index, {LANE_BITS{1'b0}}
-      }+:`LK_LANE_W];
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        assign slice_in[lane*SLICE_W+:SLICE_W] = s_data[lane*LANE_W+slice*SLICE_W+:SLICE_W];
+        assign head_data[lane*LANE_W+slice*SLICE_W+:SLICE_W] = slice_head[lane*SLICE_W+:SLICE_W];
+      end
+
+      lk_txqueue_slice #(
+          .MODULES(MODULES)
+      ) u_slice (
+          .clk         (clk),
+          .fmt_68b     (fmt_68b),
+          .s_valid     (s_valid),
+          .s_ready     (s_ready),
+          .s_lane_valid(s_lane_valid),
+          .s_data      (slice_in),
+          .wr_ptr      (wr_ptr),
+          .rd_ptr      (rd_ptr),
+          .empty       (empty),
+          .head_data   (slice_head)
+      );
     end
   endgenerate
-
-  // Offer the port beat itself while the queue is empty
-  // A stack that closed its port for a power request still sends the lanes it queued.
-  assign send_open = stack_open || drain;
-  assign queue_empty = (count_reg == {COUNT_W{1'b0}});
-  assign queued_head = (count_reg >= BEAT_COUNT) ? BEAT_LANES : count_reg[LANE_COUNT_W-1:0];
-  assign head_data = queue_empty ? s_data : queue_head;
-  assign head_count = (!send_open || flush) ? {LANE_COUNT_W{1'b0}} :
-      queue_empty ? push_count : queued_head;
-
-  // Give the arbiter the head count one-hot
-  // Only the empty-queue case depends on the port's valid and lane valids, so the beat's count
-  // is decoded straight into a one-hot and merged last, in front of the placement table. The
-  // one-hot follows the open flag of the last cycle and ignores a flush, which keeps both late
-  // inputs out of the placement. The arbiter issues no payload in a cycle that flushes a queue
-  // or closes a stack, where the one-hot can differ from head_count.
-  always @* begin
-    flit_onehot = {ONEHOT_W{1'b0}};
-    group_onehot = ONEHOT_NONE;
-    flit_onehot[`LK_LANES] = 1'b1;
-    for (port_lane = `LK_LANES; port_lane < LANES; port_lane = port_lane + `LK_LANES) begin
-      if (s_lane_valid[port_lane]) begin
-        flit_onehot = ONEHOT_NONE << (port_lane + `LK_LANES);
-      end
-    end
-    for (port_lane = 0; port_lane < LANES; port_lane = port_lane + 1) begin
-      if (s_lane_valid[port_lane]) begin
-        group_onehot = ONEHOT_NONE << (port_lane + 1);
-      end
-    end
-  end
-
-  assign port_onehot = fmt_68b ? group_onehot : flit_onehot;
-  assign queued_onehot = queue_empty ? ONEHOT_NONE : (ONEHOT_NONE << queued_head);
-  assign port_take = queue_empty && s_valid && ready_reg && !rst;
-  assign head_count_onehot = port_take ? port_onehot :
-      ((open_reg && !queue_empty) ? queued_onehot : ONEHOT_NONE);
-
-  // Work out occupancy, room and read pointer for every pop count
-  // The pop count comes from the arbiter's issue decision late in the cycle, as a one-hot that
-  // only picks one of the results.
-  assign count_pushed = count_reg + {1'b0, push_count};
-
-  genvar pops;
-  generate
-    for (pops = 0; pops <= LANES; pops = pops + 1) begin : g_pops
-      localparam [COUNT_W-1:0] POPS = pops;
-      localparam [PTR_W-1:0] POP_STEP = pops;
-      assign count_popped[pops*COUNT_W+:COUNT_W] =
-          (count_pushed - POPS) & {COUNT_W{pop_onehot[pops]}};
-      assign room_popped[pops] = (count_pushed <= (READY_LIMIT + POPS)) && pop_onehot[pops];
-      assign ptr_popped[pops*PTR_W+:PTR_W] = (rd_ptr_reg + POP_STEP) & {PTR_W{pop_onehot[pops]}};
-    end
-  endgenerate
-
-  // Merge the results of the pop count that was issued
-  always @* begin
-    count_selected = {COUNT_W{1'b0}};
-    ptr_selected   = {PTR_W{1'b0}};
-    for (pop_index = 0; pop_index <= LANES; pop_index = pop_index + 1) begin
-      count_selected = count_selected | count_popped[pop_index*COUNT_W+:COUNT_W];
-      ptr_selected   = ptr_selected | ptr_popped[pop_index*PTR_W+:PTR_W];
-    end
-  end
-
-  // Update pointers and occupancy
-  always @* begin
-    if (flush) begin
-      count_next  = {COUNT_W{1'b0}};
-      rd_ptr_next = {PTR_W{1'b0}};
-      wr_ptr_next = {PTR_W{1'b0}};
-    end else begin
-      count_next  = count_selected;
-      rd_ptr_next = ptr_selected;
-      wr_ptr_next = wr_ptr_reg + push_count;
-    end
-    ready_next = stack_open && !pause && (flush || (|room_popped));
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      count_reg  <= {COUNT_W{1'b0}};
-      rd_ptr_reg <= {PTR_W{1'b0}};
-      wr_ptr_reg <= {PTR_W{1'b0}};
-      ready_reg  <= 1'b0;
-      open_reg   <= 1'b0;
-    end else begin
-      count_reg  <= count_next;
-      rd_ptr_reg <= rd_ptr_next;
-      wr_ptr_reg <= wr_ptr_next;
-      ready_reg  <= ready_next;
-      open_reg   <= send_open;
-    end
-  end
-
-  // Drop ready in the same cycle as the stack leaves Active
-  // The open flag is a flop in the state machine, so ready still comes from
-  // registers only.
-  assign s_ready = ready_reg && stack_open && !rst;
-  assign empty   = queue_empty;
 
 endmodule

@@ -1,5 +1,7 @@
 +incdir+rtl
 rtl/lk_txqueue.v
+rtl/lk_txqueue_ctl.v
+rtl/lk_txqueue_slice.v
 rtl/lk_txcredit.v
 rtl/lk_txarb.v
 rtl/lk_txarb_ctl.v

@@ -1151,7 +1151,7 @@ module tb_lk_txarb;
       t1_holds = 0;
       for (int lane = 0; lane < LANES; lane++)
         if (t1_valid && t1_kind[2*lane+:2] == KIND_PAYLOAD && t1_stack[lane] == stack[0]) t1_holds = 1;
-      lanes_left = (stack == 0) ? (dut.u_queue0.count_reg != 0) : (dut.u_queue1.count_reg != 0);
+      lanes_left = (stack == 0) ? (dut.u_queue0.u_ctl.count_reg != 0) : (dut.u_queue1.u_ctl.count_reg != 0);
       if (!rst && !rst_q && stack_queue_empty[stack] !== (!lanes_left && !t1_holds))
         fail($sformatf("stack %0d queue-empty flag %b, lanes queued %b, unit in T1 %b",
                        stack, stack_queue_empty[stack], lanes_left, t1_holds));
