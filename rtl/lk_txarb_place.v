@@ -268,21 +268,30 @@ module lk_txarb_place #(
       end
     end else begin : g_pair_pick
       // Decode the pair of head counts before the pick, as the data slices do
+      // The pop counts take their own copy of the pairs, because they end at the lane queues'
+      // occupancy, the latest path of the placement.
       (* dont_touch = "true" *)
       wire [COUNTS*COUNTS-1:0] pair;
+      (* dont_touch = "true" *)
+      wire [COUNTS*COUNTS-1:0] pop_pair;
+      reg [COUNTS*COUNTS*PLACE_W-1:0] pick_mask;
 
       genvar pair0;
       genvar pair1;
       for (pair0 = 0; pair0 < COUNTS; pair0 = pair0 + 1) begin : g_pair0
         for (pair1 = 0; pair1 < COUNTS; pair1 = pair1 + 1) begin : g_pair1
           assign pair[pair0*COUNTS+pair1] = onehot0[pair0] && onehot1[pair1];
+          assign pop_pair[pair0*COUNTS+pair1] = onehot0[pair0] && onehot1[pair1];
         end
       end
 
       always @* begin
         placed = {PLACE_W{1'b0}};
         for (index0 = 0; index0 < COUNTS * COUNTS; index0 = index0 + 1) begin
-          placed = placed | ({PLACE_W{pair[index0]}} & place_table[index0*PLACE_W+:PLACE_W]);
+          pick_mask[index0*PLACE_W+:PLACE_W] = {PLACE_W{pair[index0]}};
+          pick_mask[index0*PLACE_W+PLACE_POP0+:2*COUNTS] = {2 * COUNTS{pop_pair[index0]}};
+          placed = placed | (pick_mask[index0*PLACE_W+:PLACE_W] &
+              place_table[index0*PLACE_W+:PLACE_W]);
         end
       end
     end
