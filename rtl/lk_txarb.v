@@ -124,6 +124,10 @@ module lk_txarb #(
   wire [LANE_COUNT_W-1:0] head_count1;
   wire [COUNTS-1:0] head_onehot0;
   wire [COUNTS-1:0] head_onehot1;
+  wire head_enable0;
+  wire head_enable1;
+  wire [COUNTS-1:0] head_held0;
+  wire [COUNTS-1:0] head_held1;
   wire [COUNTS-1:0] pop_onehot0;
   wire [COUNTS-1:0] pop_onehot1;
   wire [1:0] queue_empty;
@@ -152,6 +156,8 @@ module lk_txarb #(
       .head_data        (head_data0),
       .head_count       (head_count0),
       .head_count_onehot(head_onehot0),
+      .head_enable      (head_enable0),
+      .head_held        (head_held0),
       .empty            (queue_empty[0])
   );
 
@@ -173,6 +179,8 @@ module lk_txarb #(
       .head_data        (head_data1),
       .head_count       (head_count1),
       .head_count_onehot(head_onehot1),
+      .head_enable      (head_enable1),
+      .head_held        (head_held1),
       .empty            (queue_empty[1])
   );
 
@@ -249,8 +257,15 @@ module lk_txarb #(
           .clk         (clk),
           .hold        (hold),
           .payload_gate(payload_gate),
-          .head_onehot0(head_onehot0),
-          .head_onehot1(head_onehot1),
+          .fmt_68b     (fmt_68b),
+          .s_valid0    (s_flit0_valid),
+          .s_valid1    (s_flit1_valid),
+          .lane_valid0 (s_flit0_lane_valid),
+          .lane_valid1 (s_flit1_lane_valid),
+          .head_enable0(head_enable0),
+          .head_enable1(head_enable1),
+          .head_held0  (head_held0),
+          .head_held1  (head_held1),
           .select_table(select_table),
           .head_data0  (slice_head0),
           .head_data1  (slice_head1),

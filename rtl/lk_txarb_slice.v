@@ -6,8 +6,15 @@ module lk_txarb_slice #(
     clk,
     hold,
     payload_gate,
-    head_onehot0,
-    head_onehot1,
+    fmt_68b,
+    s_valid0,
+    s_valid1,
+    lane_valid0,
+    lane_valid1,
+    head_enable0,
+    head_enable1,
+    head_held0,
+    head_held1,
     select_table,
     head_data0,
     head_data1,
@@ -27,8 +34,15 @@ module lk_txarb_slice #(
   input wire clk;
   input wire hold;
   input wire payload_gate;
-  input wire [COUNTS-1:0] head_onehot0;
-  input wire [COUNTS-1:0] head_onehot1;
+  input wire fmt_68b;
+  input wire s_valid0;
+  input wire s_valid1;
+  input wire [LANES-1:0] lane_valid0;
+  input wire [LANES-1:0] lane_valid1;
+  input wire head_enable0;
+  input wire head_enable1;
+  input wire [COUNTS-1:0] head_held0;
+  input wire [COUNTS-1:0] head_held1;
   input wire [TABLE_W-1:0] select_table;
   input wire [DATA_W-1:0] head_data0;
   input wire [DATA_W-1:0] head_data1;
@@ -41,17 +55,48 @@ module lk_txarb_slice #(
 
   wire [DATA_W-1:0] word_data;
 
-  // Take this slice's own copy of the head counts
-  // Every slice picks its selects from its own copy, so a select drives only the bits of one
-  // slice. Synthesis keeps the copies and the picks behind them apart, where it would otherwise
-  // merge the picks of all slices into selects of 512 loads each on the latest path of T1.
+  // Decode the lane count of a port beat
+  // This is the head count one-hot of the lane queue for a beat that goes straight through an
+  // empty queue: the highest valid lane in 68B format, else the highest flit.
+  function [COUNTS-1:0] port_onehot;
+    input fmt_68b_beat;
+    input [LANES-1:0] lane_valid;
+    reg [COUNTS-1:0] group_onehot;
+    reg [COUNTS-1:0] flit_onehot;
+    integer count;
+    integer lane;
+    begin
+      group_onehot = {COUNTS{1'b0}};
+      flit_onehot = {COUNTS{1'b0}};
+      group_onehot[0] = !(|lane_valid);
+      for (count = 1; count <= LANES; count = count + 1) begin
+        group_onehot[count] = lane_valid[count-1];
+        for (lane = count; lane < LANES; lane = lane + 1) begin
+          group_onehot[count] = group_onehot[count] && !lane_valid[lane];
+        end
+      end
+      for (count = `LK_LANES; count <= LANES; count = count + `LK_LANES) begin
+        flit_onehot[count] = (count == `LK_LANES) || lane_valid[count-`LK_LANES];
+        for (lane = count; lane < LANES; lane = lane + `LK_LANES) begin
+          flit_onehot[count] = flit_onehot[count] && !lane_valid[lane];
+        end
+      end
+      port_onehot = fmt_68b_beat ? group_onehot : flit_onehot;
+    end
+  endfunction
+
+  // Build this slice's own copy of the head counts
+  // The lane queues give the registered part of their head one-hot and the enable of the port
+  // beat, and each slice merges the port's valid and lane valids itself, so those inputs drive
+  // a few gates per slice and not every select of the arbiter. The copies are kept so that
+  // synthesis does not merge them back into one decode of several hundred loads.
   (* dont_touch = "true" *)
   wire [COUNTS-1:0] onehot0;
   (* dont_touch = "true" *)
   wire [COUNTS-1:0] onehot1;
 
-  assign onehot0 = head_onehot0;
-  assign onehot1 = head_onehot1;
+  assign onehot0 = (s_valid0 && head_enable0) ? port_onehot(fmt_68b, lane_valid0) : head_held0;
+  assign onehot1 = (s_valid1 && head_enable1) ? port_onehot(fmt_68b, lane_valid1) : head_held1;
 
   // Pick the selects of the head counts
   // The gate zeroes the selects of a word that carries no payload.

@@ -18,6 +18,8 @@ module lk_txqueue #(
     head_data,
     head_count,
     head_count_onehot,
+    head_enable,
+    head_held,
     empty
 );
 
@@ -48,6 +50,8 @@ module lk_txqueue #(
   output wire [DATA_W-1:0] head_data;
   output wire [LANE_COUNT_W-1:0] head_count;
   output wire [ONEHOT_W-1:0] head_count_onehot;
+  output wire head_enable;
+  output wire [ONEHOT_W-1:0] head_held;
   output wire empty;
 
   wire [PTR_W-1:0] wr_ptr;
@@ -72,6 +76,8 @@ module lk_txqueue #(
       .rd_ptr           (rd_ptr),
       .head_count       (head_count),
       .head_count_onehot(head_count_onehot),
+      .head_enable      (head_enable),
+      .head_held        (head_held),
       .empty            (empty)
   );
 

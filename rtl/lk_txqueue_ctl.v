@@ -18,6 +18,8 @@ module lk_txqueue_ctl #(
     rd_ptr,
     head_count,
     head_count_onehot,
+    head_enable,
+    head_held,
     empty
 );
 
@@ -51,6 +53,8 @@ module lk_txqueue_ctl #(
   output wire [PTR_W-1:0] rd_ptr;
   output wire [LANE_COUNT_W-1:0] head_count;
   output wire [ONEHOT_W-1:0] head_count_onehot;
+  output wire head_enable;
+  output wire [ONEHOT_W-1:0] head_held;
   output wire empty;
 
   reg [COUNT_W-1:0] count_reg;
@@ -121,28 +125,33 @@ module lk_txqueue_ctl #(
   // is decoded straight into a one-hot and merged last, in front of the placement table. The
   // one-hot follows the open flag of the last cycle and ignores a flush, which keeps both late
   // inputs out of the placement. The arbiter issues no payload in a cycle that flushes a queue
-  // or closes a stack, where the one-hot can differ from head_count.
+  // or closes a stack, where the one-hot can differ from head_count. The data slices of the
+  // arbiter build their own copies from head_enable and head_held, so the decode is written
+  // without a priority chain.
   always @* begin
+    group_onehot = {ONEHOT_W{1'b0}};
     flit_onehot = {ONEHOT_W{1'b0}};
-    group_onehot = ONEHOT_NONE;
-    flit_onehot[`LK_LANES] = 1'b1;
-    for (port_lane = `LK_LANES; port_lane < LANES; port_lane = port_lane + `LK_LANES) begin
-      if (s_lane_valid[port_lane]) begin
-        flit_onehot = ONEHOT_NONE << (port_lane + `LK_LANES);
+    group_onehot[0] = !(|s_lane_valid);
+    for (port_lane = 1; port_lane <= LANES; port_lane = port_lane + 1) begin
+      group_onehot[port_lane] = s_lane_valid[port_lane-1];
+      for (pop_index = port_lane; pop_index < LANES; pop_index = pop_index + 1) begin
+        group_onehot[port_lane] = group_onehot[port_lane] && !s_lane_valid[pop_index];
       end
     end
-    for (port_lane = 0; port_lane < LANES; port_lane = port_lane + 1) begin
-      if (s_lane_valid[port_lane]) begin
-        group_onehot = ONEHOT_NONE << (port_lane + 1);
+    for (port_lane = `LK_LANES; port_lane <= LANES; port_lane = port_lane + `LK_LANES) begin
+      flit_onehot[port_lane] = (port_lane == `LK_LANES) || s_lane_valid[port_lane-`LK_LANES];
+      for (pop_index = port_lane; pop_index < LANES; pop_index = pop_index + `LK_LANES) begin
+        flit_onehot[port_lane] = flit_onehot[port_lane] && !s_lane_valid[pop_index];
       end
     end
   end
 
   assign port_onehot = fmt_68b ? group_onehot : flit_onehot;
   assign queued_onehot = queue_empty ? ONEHOT_NONE : (ONEHOT_NONE << queued_head);
-  assign port_take = queue_empty && s_valid && ready_reg && !rst;
-  assign head_count_onehot = port_take ? port_onehot :
-      ((open_reg && !queue_empty) ? queued_onehot : ONEHOT_NONE);
+  assign head_enable = queue_empty && ready_reg && !rst;
+  assign head_held = (open_reg && !queue_empty) ? queued_onehot : ONEHOT_NONE;
+  assign port_take = s_valid && head_enable;
+  assign head_count_onehot = port_take ? port_onehot : head_held;
 
   // Work out occupancy, room and read pointer for every pop count
   // The pop count comes from the arbiter's issue decision late in the cycle, as a one-hot that
