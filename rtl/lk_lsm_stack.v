@@ -445,10 +445,12 @@ module lk_lsm_stack (
     if ((state_next != state_reg) && taken_down) rearmed_next = state_req != `LK_ST_ACTIVE;
 
     // Drop power entry progress outside Active
+    // The drain count is left as it is. It is read only while a power entry is under way, and
+    // every entry loads it, so a clear here would only put the whole next-state decision in
+    // front of its flops.
     if (state_next != `LK_ST_ACTIVE) begin
       pm_nak_next = 1'b0;
       pm_state_next = `LK_REQ_NOP;
-      pm_drain_next = {DRAIN_W{1'b0}};
       pm_own_done_next = 1'b0;
       pm_peer_done_next = 1'b0;
       pm_refused_next = 1'b0;
