@@ -80,13 +80,19 @@ module lk_txqueue_ctl #(
   wire [ONEHOT_W-1:0] port_onehot;
   wire [ONEHOT_W-1:0] queued_onehot;
   wire port_take;
-  wire [COUNT_W-1:0] count_pushed;
-  wire [ONEHOT_W*COUNT_W-1:0] count_popped;
-  wire [ONEHOT_W-1:0] room_popped;
+  wire [ONEHOT_W-1:0] push_onehot;
+  wire [ONEHOT_W*ONEHOT_W*COUNT_W-1:0] count_grid;
+  wire [ONEHOT_W*ONEHOT_W-1:0] room_grid;
+  wire [ONEHOT_W*PTR_W-1:0] wr_ptr_pushed;
   wire [ONEHOT_W*PTR_W-1:0] ptr_popped;
+  reg [COUNT_W-1:0] count_pushed;
+  reg room_pushed;
   reg [COUNT_W-1:0] count_selected;
+  reg room_selected;
   reg [PTR_W-1:0] ptr_selected;
+  reg [PTR_W-1:0] wr_ptr_selected;
   integer pop_index;
+  integer push_index;
   integer port_lane;
 
   assign accept = s_valid && s_ready;
@@ -153,32 +159,63 @@ module lk_txqueue_ctl #(
   assign port_take = s_valid && head_enable;
   assign head_count_onehot = port_take ? port_onehot : head_held;
 
-  // Work out occupancy, room and read pointer for every pop count
-  // The pop count comes from the arbiter's issue decision late in the cycle, as a one-hot that
-  // only picks one of the results. A flush clears the occupancy ahead of the pick, because the
-  // arbiter pops nothing in a cycle that flushes.
-  assign count_pushed = count_reg + {1'b0, push_count};
+  // Work out occupancy, room and pointers for every push and pop count
+  // Both counts arrive late in the cycle as one-hots: the push count from the port's lane valids,
+  // the pop count from the arbiter's issue decision. Every result is therefore worked out ahead
+  // from the registers and only picked by the two one-hots, first the push, then the pop. A
+  // flush clears the occupancy ahead of the pick, because the arbiter pops nothing in a cycle
+  // that flushes.
+  assign push_onehot = accept ? port_onehot : ONEHOT_NONE;
 
+  genvar pushes;
   genvar pops;
   generate
+    for (pushes = 0; pushes <= LANES; pushes = pushes + 1) begin : g_pushes
+      localparam [COUNT_W-1:0] PUSHES = pushes;
+      localparam [PTR_W-1:0] PUSH_STEP = pushes;
+      wire [COUNT_W-1:0] pushed;
+
+      assign pushed = count_reg + PUSHES;
+      assign wr_ptr_pushed[pushes*PTR_W+:PTR_W] =
+          (wr_ptr_reg + PUSH_STEP) & {PTR_W{push_onehot[pushes]}};
+
+      for (pops = 0; pops <= LANES; pops = pops + 1) begin : g_grid
+        localparam [COUNT_W-1:0] POPS = pops;
+        localparam GRID = pushes * ONEHOT_W + pops;
+
+        assign count_grid[GRID*COUNT_W+:COUNT_W] = pushed - POPS;
+        assign room_grid[GRID] = pushed <= (READY_LIMIT + POPS);
+      end
+    end
+
     for (pops = 0; pops <= LANES; pops = pops + 1) begin : g_pops
-      localparam [COUNT_W-1:0] POPS = pops;
       localparam [PTR_W-1:0] POP_STEP = pops;
-      assign count_popped[pops*COUNT_W+:COUNT_W] =
-          (count_pushed - POPS) & {COUNT_W{pop_onehot[pops] && !flush}};
-      assign room_popped[pops] = (count_pushed <= (READY_LIMIT + POPS)) && pop_onehot[pops];
       assign ptr_popped[pops*PTR_W+:PTR_W] =
           (rd_ptr_reg + POP_STEP) & {PTR_W{pop_onehot[pops] && !flush}};
     end
   endgenerate
 
-  // Merge the results of the pop count that was issued
+  // Pick the results of the push count, then of the pop count
   always @* begin
     count_selected = {COUNT_W{1'b0}};
-    ptr_selected   = {PTR_W{1'b0}};
+    room_selected = 1'b0;
+    ptr_selected = {PTR_W{1'b0}};
+    wr_ptr_selected = {PTR_W{1'b0}};
     for (pop_index = 0; pop_index <= LANES; pop_index = pop_index + 1) begin
-      count_selected = count_selected | count_popped[pop_index*COUNT_W+:COUNT_W];
-      ptr_selected   = ptr_selected | ptr_popped[pop_index*PTR_W+:PTR_W];
+      count_pushed = {COUNT_W{1'b0}};
+      room_pushed  = 1'b0;
+      for (push_index = 0; push_index <= LANES; push_index = push_index + 1) begin
+        count_pushed = count_pushed | ({COUNT_W{push_onehot[push_index]}} &
+            count_grid[(push_index*ONEHOT_W+pop_index)*COUNT_W+:COUNT_W]);
+        room_pushed = room_pushed ||
+            (push_onehot[push_index] && room_grid[push_index*ONEHOT_W+pop_index]);
+      end
+      count_selected = count_selected | ({COUNT_W{pop_onehot[pop_index] && !flush}} & count_pushed);
+      room_selected = room_selected || (pop_onehot[pop_index] && room_pushed);
+      ptr_selected = ptr_selected | ptr_popped[pop_index*PTR_W+:PTR_W];
+    end
+    for (push_index = 0; push_index <= LANES; push_index = push_index + 1) begin
+      wr_ptr_selected = wr_ptr_selected | wr_ptr_pushed[push_index*PTR_W+:PTR_W];
     end
   end
 
@@ -186,8 +223,8 @@ module lk_txqueue_ctl #(
   always @* begin
     count_next  = count_selected;
     rd_ptr_next = ptr_selected;
-    wr_ptr_next = flush ? {PTR_W{1'b0}} : (wr_ptr_reg + push_count);
-    ready_next  = stack_open && !pause && (flush || (|room_popped));
+    wr_ptr_next = flush ? {PTR_W{1'b0}} : wr_ptr_selected;
+    ready_next  = stack_open && !pause && (flush || room_selected);
   end
 
   always @(posedge clk) begin
