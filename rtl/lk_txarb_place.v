@@ -76,7 +76,6 @@ module lk_txarb_place #(
   output wire payload_ready;
 
   reg [PLACE_W-1:0] placed;
-  integer index0;
 
   wire [COUNTS*COUNTS*PLACE_W-1:0] place_table;
   (* dont_touch = "true" *)
@@ -255,6 +254,7 @@ module lk_txarb_place #(
 
   generate
     if (MODULES == 1) begin : g_pick
+      integer index0;
       integer index1;
 
       always @* begin
@@ -274,7 +274,6 @@ module lk_txarb_place #(
       wire [COUNTS*COUNTS-1:0] pair;
       (* dont_touch = "true" *)
       wire [COUNTS*COUNTS-1:0] pop_pair;
-      reg [COUNTS*COUNTS*PLACE_W-1:0] pick_mask;
 
       genvar pair0;
       genvar pair1;
@@ -285,13 +284,19 @@ module lk_txarb_place #(
         end
       end
 
-      always @* begin
-        placed = {PLACE_W{1'b0}};
-        for (index0 = 0; index0 < COUNTS * COUNTS; index0 = index0 + 1) begin
-          pick_mask[index0*PLACE_W+:PLACE_W] = {PLACE_W{pair[index0]}};
-          pick_mask[index0*PLACE_W+PLACE_POP0+:2*COUNTS] = {2 * COUNTS{pop_pair[index0]}};
-          placed = placed | (pick_mask[index0*PLACE_W+:PLACE_W] &
-              place_table[index0*PLACE_W+:PLACE_W]);
+      // Pick each bit of the outcome with one OR over the pairs
+      genvar place_bit;
+      genvar entry;
+      for (place_bit = 0; place_bit < PLACE_W; place_bit = place_bit + 1) begin : g_bit
+        localparam POP_FIELD = (place_bit >= PLACE_POP0) && (place_bit < PLACE_POP0 + 2 * COUNTS);
+        wire [COUNTS*COUNTS-1:0] column;
+
+        for (entry = 0; entry < COUNTS * COUNTS; entry = entry + 1) begin : g_entry
+          assign column[entry] = place_table[entry*PLACE_W+place_bit];
+        end
+
+        always @* begin
+          placed[place_bit] = |((POP_FIELD ? pop_pair : pair) & column);
         end
       end
     end

@@ -30,6 +30,8 @@ module lk_txarb_slice #(
   localparam ENTRY_W = 2 * SELECT_W;
   localparam TABLE_W = COUNTS * COUNTS * ENTRY_W;
   localparam DATA_W = LANES * SLICE_W;
+  localparam PAIRS = COUNTS * COUNTS;
+  localparam [LANES-1:0] FLIT_FIRST = {MODULES{{{(`LK_LANES - 1) {1'b0}}, 1'b1}}};
 
   input wire clk;
   input wire hold;
@@ -48,12 +50,11 @@ module lk_txarb_slice #(
   input wire [DATA_W-1:0] head_data1;
   output wire [DATA_W-1:0] t1_data;
 
-  reg [DATA_W-1:0] t1_data_reg;
-  reg [SELECT_W-1:0] select0;
-  reg [SELECT_W-1:0] select1;
-  integer index0;
+  reg  [  DATA_W-1:0] t1_data_reg;
+  reg  [SELECT_W-1:0] select0;
+  reg  [SELECT_W-1:0] select1;
 
-  wire [DATA_W-1:0] word_data;
+  wire [  DATA_W-1:0] word_data;
 
   // Decode the lane count of a port beat
   // This is the head count one-hot of the lane queue for a beat that goes straight through an
@@ -64,22 +65,16 @@ module lk_txarb_slice #(
     reg [COUNTS-1:0] group_onehot;
     reg [COUNTS-1:0] flit_onehot;
     integer count;
-    integer lane;
     begin
       group_onehot = {COUNTS{1'b0}};
       flit_onehot = {COUNTS{1'b0}};
       group_onehot[0] = !(|lane_valid);
       for (count = 1; count <= LANES; count = count + 1) begin
-        group_onehot[count] = lane_valid[count-1];
-        for (lane = count; lane < LANES; lane = lane + 1) begin
-          group_onehot[count] = group_onehot[count] && !lane_valid[lane];
-        end
+        group_onehot[count] = lane_valid[count-1] && !(|(lane_valid >> count));
       end
       for (count = `LK_LANES; count <= LANES; count = count + `LK_LANES) begin
-        flit_onehot[count] = (count == `LK_LANES) || lane_valid[count-`LK_LANES];
-        for (lane = count; lane < LANES; lane = lane + `LK_LANES) begin
-          flit_onehot[count] = flit_onehot[count] && !lane_valid[lane];
-        end
+        flit_onehot[count] = ((count == `LK_LANES) || lane_valid[count-`LK_LANES]) &&
+            !(|((lane_valid & FLIT_FIRST) >> count));
       end
       port_onehot = fmt_68b_beat ? group_onehot : flit_onehot;
     end
@@ -102,6 +97,7 @@ module lk_txarb_slice #(
   // The gate zeroes the selects of a word that carries no payload.
   generate
     if (MODULES == 1) begin : g_pick
+      integer index0;
       integer index1;
 
       always @* begin
@@ -132,40 +128,54 @@ module lk_txarb_slice #(
         end
       end
 
-      always @* begin
-        select0 = {SELECT_W{1'b0}};
-        select1 = {SELECT_W{1'b0}};
-        for (index0 = 0; index0 < COUNTS * COUNTS; index0 = index0 + 1) begin
-          select0 = select0 | ({SELECT_W{pair[index0]}} & select_table[index0*ENTRY_W+:SELECT_W]);
-          select1 = select1 | ({SELECT_W{pair[index0]}} &
-              select_table[index0*ENTRY_W+SELECT_W+:SELECT_W]);
+      // Pick each select bit with one OR over the pairs
+      genvar select_bit;
+      genvar entry;
+      for (select_bit = 0; select_bit < SELECT_W; select_bit = select_bit + 1) begin : g_select
+        wire [PAIRS-1:0] column0;
+        wire [PAIRS-1:0] column1;
+
+        for (entry = 0; entry < PAIRS; entry = entry + 1) begin : g_entry
+          assign column0[entry] = select_table[entry*ENTRY_W+select_bit];
+          assign column1[entry] = select_table[entry*ENTRY_W+SELECT_W+select_bit];
+        end
+
+        always @* begin
+          select0[select_bit] = |(pair & column0);
+          select1[select_bit] = |(pair & column1);
         end
       end
     end
   endgenerate
 
   // Steer head lanes into word positions
+  // Each bit of a word lane is one OR over the sources that can reach it, so synthesis can
+  // build it as a tree.
   genvar word_lane;
   genvar source;
+  genvar bit_index;
   generate
     for (word_lane = 0; word_lane < LANES; word_lane = word_lane + 1) begin : g_word
       localparam BASE = word_lane * (word_lane + 1) / 2;
-      wire [SLICE_W-1:0] source_data[0:word_lane];
+      localparam SOURCES = 2 * (word_lane + 1);
+      wire [SLICE_W-1:0] source_data[0:SOURCES-1];
 
       for (source = 0; source <= word_lane; source = source + 1) begin : g_source
-        wire [SLICE_W-1:0] previous;
-
-        if (source == 0) begin : g_first
-          assign previous = {SLICE_W{1'b0}};
-        end else begin : g_next
-          assign previous = source_data[source-1];
-        end
-        assign source_data[source] = previous |
-            ({SLICE_W{select0[BASE+source]}} & head_data0[source*SLICE_W+:SLICE_W]) |
-            ({SLICE_W{select1[BASE+source]}} & head_data1[source*SLICE_W+:SLICE_W]);
+        assign source_data[2*source] = {SLICE_W{select0[BASE+source]}} &
+            head_data0[source*SLICE_W+:SLICE_W];
+        assign source_data[2*source+1] = {SLICE_W{select1[BASE+source]}} &
+            head_data1[source*SLICE_W+:SLICE_W];
       end
 
-      assign word_data[word_lane*SLICE_W+:SLICE_W] = source_data[word_lane];
+      for (bit_index = 0; bit_index < SLICE_W; bit_index = bit_index + 1) begin : g_bit
+        wire [SOURCES-1:0] column;
+
+        for (source = 0; source < SOURCES; source = source + 1) begin : g_column
+          assign column[source] = source_data[source][bit_index];
+        end
+
+        assign word_data[word_lane*SLICE_W+bit_index] = |column;
+      end
     end
   endgenerate
 
