@@ -65,16 +65,32 @@ module lk_txarb_slice #(
     reg [COUNTS-1:0] group_onehot;
     reg [COUNTS-1:0] flit_onehot;
     integer count;
+    integer lane;
     begin
       group_onehot = {COUNTS{1'b0}};
       flit_onehot = {COUNTS{1'b0}};
       group_onehot[0] = !(|lane_valid);
-      for (count = 1; count <= LANES; count = count + 1) begin
-        group_onehot[count] = lane_valid[count-1] && !(|(lane_valid >> count));
-      end
-      for (count = `LK_LANES; count <= LANES; count = count + `LK_LANES) begin
-        flit_onehot[count] = ((count == `LK_LANES) || lane_valid[count-`LK_LANES]) &&
-            !(|((lane_valid & FLIT_FIRST) >> count));
+      if (MODULES == 1) begin
+        for (count = 1; count <= LANES; count = count + 1) begin
+          group_onehot[count] = lane_valid[count-1];
+          for (lane = count; lane < LANES; lane = lane + 1) begin
+            group_onehot[count] = group_onehot[count] && !lane_valid[lane];
+          end
+        end
+        for (count = `LK_LANES; count <= LANES; count = count + `LK_LANES) begin
+          flit_onehot[count] = (count == `LK_LANES) || lane_valid[count-`LK_LANES];
+          for (lane = count; lane < LANES; lane = lane + `LK_LANES) begin
+            flit_onehot[count] = flit_onehot[count] && !lane_valid[lane];
+          end
+        end
+      end else begin
+        for (count = 1; count <= LANES; count = count + 1) begin
+          group_onehot[count] = lane_valid[count-1] && !(|(lane_valid >> count));
+        end
+        for (count = `LK_LANES; count <= LANES; count = count + `LK_LANES) begin
+          flit_onehot[count] = ((count == `LK_LANES) || lane_valid[count-`LK_LANES]) &&
+              !(|((lane_valid & FLIT_FIRST) >> count));
+        end
       end
       port_onehot = fmt_68b_beat ? group_onehot : flit_onehot;
     end
@@ -149,8 +165,9 @@ module lk_txarb_slice #(
   endgenerate
 
   // Steer head lanes into word positions
-  // Each bit of a word lane is one OR over the sources that can reach it, so synthesis can
-  // build it as a tree.
+  // With two modules each bit of a word lane is one OR over the sources that can reach it, so
+  // synthesis can build it as a tree. The one-module build keeps the chain that its timing was
+  // closed with, because the tree measured slower there.
   genvar word_lane;
   genvar source;
   genvar bit_index;
@@ -158,23 +175,43 @@ module lk_txarb_slice #(
     for (word_lane = 0; word_lane < LANES; word_lane = word_lane + 1) begin : g_word
       localparam BASE = word_lane * (word_lane + 1) / 2;
       localparam SOURCES = 2 * (word_lane + 1);
-      wire [SLICE_W-1:0] source_data[0:SOURCES-1];
 
-      for (source = 0; source <= word_lane; source = source + 1) begin : g_source
-        assign source_data[2*source] = {SLICE_W{select0[BASE+source]}} &
-            head_data0[source*SLICE_W+:SLICE_W];
-        assign source_data[2*source+1] = {SLICE_W{select1[BASE+source]}} &
-            head_data1[source*SLICE_W+:SLICE_W];
-      end
+      if (MODULES == 1) begin : g_chain
+        wire [SLICE_W-1:0] source_data[0:word_lane];
 
-      for (bit_index = 0; bit_index < SLICE_W; bit_index = bit_index + 1) begin : g_bit
-        wire [SOURCES-1:0] column;
+        for (source = 0; source <= word_lane; source = source + 1) begin : g_source
+          wire [SLICE_W-1:0] previous;
 
-        for (source = 0; source < SOURCES; source = source + 1) begin : g_column
-          assign column[source] = source_data[source][bit_index];
+          if (source == 0) begin : g_first
+            assign previous = {SLICE_W{1'b0}};
+          end else begin : g_next
+            assign previous = source_data[source-1];
+          end
+          assign source_data[source] = previous |
+              ({SLICE_W{select0[BASE+source]}} & head_data0[source*SLICE_W+:SLICE_W]) |
+              ({SLICE_W{select1[BASE+source]}} & head_data1[source*SLICE_W+:SLICE_W]);
         end
 
-        assign word_data[word_lane*SLICE_W+bit_index] = |column;
+        assign word_data[word_lane*SLICE_W+:SLICE_W] = source_data[word_lane];
+      end else begin : g_tree
+        wire [SLICE_W-1:0] source_data[0:SOURCES-1];
+
+        for (source = 0; source <= word_lane; source = source + 1) begin : g_source
+          assign source_data[2*source] = {SLICE_W{select0[BASE+source]}} &
+              head_data0[source*SLICE_W+:SLICE_W];
+          assign source_data[2*source+1] = {SLICE_W{select1[BASE+source]}} &
+              head_data1[source*SLICE_W+:SLICE_W];
+        end
+
+        for (bit_index = 0; bit_index < SLICE_W; bit_index = bit_index + 1) begin : g_bit
+          wire [SOURCES-1:0] column;
+
+          for (source = 0; source < SOURCES; source = source + 1) begin : g_column
+            assign column[source] = source_data[source][bit_index];
+          end
+
+          assign word_data[word_lane*SLICE_W+bit_index] = |column;
+        end
       end
     end
   endgenerate
