@@ -20,8 +20,8 @@ bmc_m2: smtbmc yices
 cover_m2: smtbmc yices
 
 [script]
-~m2: read_slang -I. lk_txarb.v lk_txarb_ctl.v lk_txarb_place.v lk_txarb_slice.v lk_txqueue.v lk_txcredit_free.sv lk_txarb_prop.sv --top lk_txarb_prop
-m2: read_slang -I. lk_txarb.v lk_txarb_ctl.v lk_txarb_place.v lk_txarb_slice_free.sv lk_txqueue.v lk_txcredit_free.sv lk_txarb_prop.sv --top lk_txarb_prop -G MODULES=2
+~m2: read_slang -I. lk_txarb.v lk_txarb_ctl.v lk_txarb_place.v lk_txarb_slice.v lk_txqueue.v lk_txqueue_ctl.v lk_txqueue_slice.v lk_txcredit_free.sv lk_txarb_prop.sv --top lk_txarb_prop
+m2: read_slang -I. lk_txarb.v lk_txarb_ctl.v lk_txarb_place.v lk_txarb_slice_free.sv lk_txqueue.v lk_txqueue_ctl.v lk_txqueue_slice.v lk_txcredit_free.sv lk_txarb_prop.sv --top lk_txarb_prop -G MODULES=2
 memory_map -rom-only
 prep -top lk_txarb_prop
 
@@ -32,6 +32,8 @@ prep -top lk_txarb_prop
 ../rtl/lk_txarb_place.v
 ../rtl/lk_txarb_slice.v
 ../rtl/lk_txqueue.v
+../rtl/lk_txqueue_ctl.v
+../rtl/lk_txqueue_slice.v
 lk_txcredit_free.sv
 lk_txarb_slice_free.sv
 lk_txarb_prop.sv

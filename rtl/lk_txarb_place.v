@@ -76,7 +76,6 @@ module lk_txarb_place #(
   output wire payload_ready;
 
   reg [PLACE_W-1:0] placed;
-  integer index0;
 
   wire [COUNTS*COUNTS*PLACE_W-1:0] place_table;
   (* dont_touch = "true" *)
@@ -255,6 +254,7 @@ module lk_txarb_place #(
 
   generate
     if (MODULES == 1) begin : g_pick
+      integer index0;
       integer index1;
 
       always @* begin
@@ -268,21 +268,35 @@ module lk_txarb_place #(
       end
     end else begin : g_pair_pick
       // Decode the pair of head counts before the pick, as the data slices do
+      // The pop counts take their own copy of the pairs, because they end at the lane queues'
+      // occupancy, the latest path of the placement.
       (* dont_touch = "true" *)
       wire [COUNTS*COUNTS-1:0] pair;
+      (* dont_touch = "true" *)
+      wire [COUNTS*COUNTS-1:0] pop_pair;
 
       genvar pair0;
       genvar pair1;
       for (pair0 = 0; pair0 < COUNTS; pair0 = pair0 + 1) begin : g_pair0
         for (pair1 = 0; pair1 < COUNTS; pair1 = pair1 + 1) begin : g_pair1
           assign pair[pair0*COUNTS+pair1] = onehot0[pair0] && onehot1[pair1];
+          assign pop_pair[pair0*COUNTS+pair1] = onehot0[pair0] && onehot1[pair1];
         end
       end
 
-      always @* begin
-        placed = {PLACE_W{1'b0}};
-        for (index0 = 0; index0 < COUNTS * COUNTS; index0 = index0 + 1) begin
-          placed = placed | ({PLACE_W{pair[index0]}} & place_table[index0*PLACE_W+:PLACE_W]);
+      // Pick each bit of the outcome with one OR over the pairs
+      genvar place_bit;
+      genvar entry;
+      for (place_bit = 0; place_bit < PLACE_W; place_bit = place_bit + 1) begin : g_bit
+        localparam POP_FIELD = (place_bit >= PLACE_POP0) && (place_bit < PLACE_POP0 + 2 * COUNTS);
+        wire [COUNTS*COUNTS-1:0] column;
+
+        for (entry = 0; entry < COUNTS * COUNTS; entry = entry + 1) begin : g_entry
+          assign column[entry] = place_table[entry*PLACE_W+place_bit];
+        end
+
+        always @* begin
+          placed[place_bit] = |((POP_FIELD ? pop_pair : pair) & column);
         end
       end
     end
