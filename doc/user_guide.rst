@@ -7,7 +7,8 @@ modules when you build it with ``MODULES`` = 2. The ports, formats, protocols an
 specified in ``doc/interface.rst``, and that document decides wherever this guide or a test seems
 to disagree with it. The README gives the block diagram, the features, the commands and the
 results, and this guide gives what lies behind them: how you run each check, how a run is
-judged, how the figures were measured and the full text of each known issue.
+judged, how the figures were measured and the full text of each known issue. The design review
+table is ``doc/design_review.rst``.
 
 The adapter
 -----------
@@ -153,23 +154,32 @@ every core). ``model/README.rst`` says what each model covers and leaves out.
 
 ``make formal`` runs every task of ``formal/*.sby``, ``FORMAL_JOBS`` at a time (2 by default),
 each within ``FORMAL_TIMEOUT`` (300 s). The proofs cover the queue, credit, sideband, arbiter,
-retry and link state units, and the parity negotiation, timeout and receive check.
-``formal/README.rst`` lists the properties and their concurrent twins.
+retry and link state units, and the parity negotiation, timeout and receive check. Tasks whose
+names end in ``_m2`` check the transmit and receive retry rules, the latency-optimized halves and
+the arbiter's slot rules at two modules. The two two-module arbiter tasks (``lk_txarb_bmc_m2``, a
+bounded search of 12 steps, and ``lk_txarb_cover_m2``) are tagged ``long``: the target lists them
+as skipped, counted neither as passed nor as failed, unless you set ``FORMAL_LONG=1``. Run by hand,
+two at a time, they took 809 s and 788 s, each about 10 to 11 minutes of processor time, so you
+must also raise the limit (``FORMAL_LONG=1 make formal FORMAL_TIMEOUT=3600``). ``formal/README.rst`` lists
+the properties and their concurrent twins.
 
 Coverage
 ~~~~~~~~
 
-``make coverage`` builds the one-module top-level testbench and the unit testbenches in Verilator
-with line, branch and cover point coverage. It runs every row of ``dv/tests/list.txt`` and every
-seed of the unit testbench rows whose file list does not end in ``_m2.f``, ``COVERAGE_JOBS`` at a
-time (every core by default), with the same verdicts as ``make test``, and merges the data of the
-runs that pass. It fails on a test failure that is not a known one, below 90% of the lines or of
-the branches of ``rtl/``, on a cover point of the test plan that was never hit, and on an
-exclusion that matches nothing. The uncovered lines and branches of each file are written to
-``build/coverage/gaps.txt``. How lines and branches are counted, and the cover points, are given
+``make coverage`` measures each build size on its own: it builds the top-level testbench and the
+unit testbenches of that size in Verilator with line, branch and cover point coverage, runs every
+row of the size's test list (``dv/tests/list.txt`` or ``list_m2.txt``) and every seed of its unit
+testbench rows (file lists ending in ``_m2.f`` are the two-module ones), ``COVERAGE_JOBS`` at a
+time (every core by default), with the same verdicts and known failures as ``make test``, and
+merges the data of the runs that pass. Both sizes run unless you give ``MODULES`` on the command
+line, and the results go to ``build/coverage`` (one module) and ``build/coverage-m2`` (two
+modules). A size fails on a test failure that is not a known one, below 90% of the lines or of
+the branches of ``rtl/``, on a cover point of the test plan for that size that was never hit, on
+an exclusion that matches nothing and on any size that cannot be measured. The uncovered lines
+and branches of each file are written to ``gaps.txt`` in the size's folder. How lines and branches are counted, and the cover points, are given
 in ``dv/testplan.rst``. The exclusions and their reasons are in ``dv/coverage/exclusions.txt``.
 
-``make coverage-build`` runs only the build. ``make coverage COVERAGE_BUILT=yes`` then runs on
+``make coverage-build`` runs only the top-level builds. ``make coverage COVERAGE_BUILT=yes`` then runs on
 that build, and fails when the build failed or is older than a file of ``rtl/`` or ``dv/``.
 
 Mutants
@@ -181,6 +191,9 @@ copy of the tree under ``build/mutants`` and runs the test that the row names th
 not waived, or on a row that cannot be decided. A build error or a wall-clock time-out
 (``MUTANT_TIMEOUT``, the test limit by default) is never a catch. ``MUTANT_UNITS=listed`` runs the
 rows of the units in ``dv/mutants/units.txt``, as CI does, and ``MUTANT_IDS`` selects rows by id.
+The table's ``modules`` column gives the size of each row's test: a top-level test of a size-2
+row runs with ``MODULES=2`` from ``dv/tests/list_m2.txt``, and a unit testbench must be of the
+row's size, or the row cannot be decided.
 A unit's rows join CI when the unit is added to ``dv/mutants/units.txt`` with the tests that show
 it passes. ``make mutants`` builds each unit testbench once on the clean tree, and a row that names
 one of its listed seeds takes that seed's result from the run of all seeds.
@@ -197,7 +210,9 @@ Synthesis
 
 ``make synth`` synthesizes the whole design and times it at 533 MHz at the ASAP7 slow corner,
 outside CI. ``UNIT=name`` synthesizes one module alone, ``MODULES=2`` the two-module adapter, and
-``SYNTH_THREADS`` sets the threads (every core by default). The target prints the cells, the area,
+``SYNTH_THREADS`` sets the threads (every core by default). With ``UNIT`` and ``MODULES=2``, a
+module without the ``MODULES`` parameter (a per-module slice such as ``lk_txretry_slice``) is
+read as it is, because its logic is the same at both sizes. The target prints the cells, the area,
 the latches, the ten worst paths and two setup slacks, one on the netlist and one from the layout
 estimate, and fails if either slack is negative. ``tools/README.rst`` lists the files that it
 writes under ``build/synth``.
@@ -205,19 +220,25 @@ writes under ``build/synth``.
 Continuous integration
 ----------------------
 
-The CI script ``.ci/run`` installs what it needs and runs its steps in three chains side by side,
+The CI script ``.ci/run`` installs what it needs and runs its steps in four chains side by side,
 each with half of the cores as its job count:
 
-#. ``make lint test elab``
-#. ``make coverage-build``, then ``make coverage COVERAGE_BUILT=yes``
+#. ``make lint test elab``, with ``TESTS`` set to every top-level test of both lists, so that
+   ``make test`` runs the top-level tests of both sizes in the default simulator and no unit
+   testbench
+#. ``make coverage-build MODULES=1``, then ``make coverage MODULES=1 COVERAGE_BUILT=yes``
+#. the same two steps with ``MODULES=2``
 #. ``make formal``, then ``make mutants MUTANT_UNITS=listed``
 
-Each step writes its own log under ``build/ci``, and ``.ci/run`` prints a line as each step starts
-and ends, with its exit code, wall time and processor time. Once every chain has ended, the logs
-are printed in the order above, then a passed or failed line for each step, and last the count of
-passed and failed tests of ``make test``. The run fails when any step fails or leaves no exit
-code. Because ``make coverage COVERAGE_BUILT=yes`` fails on a failed or stale build, a failed
-build fails both coverage steps.
+The unit testbenches run only in the two coverage chains, each row at its own size, with the same
+verdicts and known failures as in ``make test``. Every testbench is so built once per simulator
+and size. Each step writes its own log under ``build/ci``, and ``.ci/run`` prints a line as each
+step starts and ends, with its exit code, wall time and processor time. Once every chain has
+ended, the logs are printed in the order above, then a passed or failed line for each step, the
+run counts of each size's coverage run, and last the count of passed and failed tests of ``make
+test``. The run fails when any step fails or leaves no exit code, or when a count is missing.
+Because ``make coverage COVERAGE_BUILT=yes`` fails on a failed or stale build, a failed build
+fails that size's coverage step too.
 
 Every step but ``make formal`` runs at ``nice -n 5``. Each proof has a wall-clock limit of 300 s,
 and the two parity receive tasks (``lk_parity_receive`` and ``lk_parity_receive_cover``) each need
@@ -226,10 +247,12 @@ past the limit and fail ``make formal``, because the lower priority of the other
 hold back processes outside the run. The limit is kept, so you must read such a failure as a
 time-out and not as a counterexample.
 
-The run of the release pass took 27.6 minutes on 8 cores, while a layout run on four more
+The time of the four chains is given in the README, where it is marked as not yet measured until
+a trial has run. The run of release 1.0, with three chains (coverage of one module only, and the
+unit testbenches in ``make test``), took 27.6 minutes on 8 cores, while a layout run on four more
 processes and the model checks ran beside it. A second run on the commit that changed only the
 README, with nothing else on the machine, finished its chains in 898 s (15.0 minutes). The figures
-below are those of the release pass:
+below are those of release 1.0:
 
 ===================================== ===================== =====================
 Step (``.ci/run``)                    Processor time        Wall time
@@ -247,13 +270,31 @@ Results
 The README holds the results of both builds, one row per figure. This section gives how they were
 measured and the detail behind them.
 
-The release pass ran every target once on the release commit's design and testbench. The tests
-ran with a 48-cycle channel round trip and the PHY ready 15 cycles in 16 where a load is named.
-Transmit latency is measured on an idle link as the specification defines it. At two modules the
-goodput counts the slots of units delivered for the first time, and the targets are those of the
-architecture's budget for the aggregated build. The two-module figures were printed by the
-two-module tests of ``make test`` in the default simulator, on the commit before the two-module
-scripted partner.
+The release pass ran every target once on the release commit's design and testbench, at one
+module. The tests ran with a 48-cycle channel round trip and the PHY ready 15 cycles in 16 where a
+load is named. Transmit latency is measured on an idle link as the specification defines it. The
+payload-slot fraction counts the 256B slots of accepted raw beats that carry payload flits, and
+the goodput counts each payload flit once, in the slot of its first transmission (section
+"Latency and throughput" of the specification). At two modules the targets are those of the
+architecture's budget for the aggregated build.
+
+The figures since the release were printed by runs on the branches that were then merged into
+this commit, and no target has been run whole on this commit:
+
+* ``latency_parity_static`` and ``latency_parity_limit50`` at one module, and the throughput and
+  latency tests of both lists, ran with ``make test TESTS=...`` in the default simulator and in
+  Verilator after the owed NOP of row DR-17 of the design review was built: 42 of 42 at one
+  module and 33 of 33 at two modules in each simulator. The transmit latency is at most 5 cycles
+  and the receive latency at most 5 in both builds. Goodput is the worse of the two simulators.
+* ``goodput_std_dynamic`` at one module was printed by ``make test TESTS=goodput_std_dynamic``
+  before that change, and again (94.14% from A to B) after it.
+* The two-module list was run with ``make test MODULES=2 SIM=sim TEST_JOBS=2 TESTS=...`` in three
+  parts, with every test named and ``UNITS`` empty: 176 of its 176 rows passed, with no known
+  failure. ``m2_ack_flit0_68b``, added to the list afterwards, passed in its own run. The rows that
+  were added or changed then (the scaled one-module tests, the ``m2_parity_module_*`` tests and
+  ``m2_ack_flit0_68b``) have not been run in Verilator as top-level tests.
+* The whole one-module list was not run on the merged tests. Its changed rows (22) passed in the
+  default simulator.
 
 Coverage
 ~~~~~~~~
@@ -264,7 +305,21 @@ during elaboration (``place_word`` of ``lk_txarb_place`` among them) and two arm
 request decode of ``lk_lsm``, each with its reason in ``dv/coverage/exclusions.txt``. It merged
 the data of 195 passing runs (170 top-level runs and 25 unit testbench runs), and the data of the
 known failure ``retrain_slow_stack`` was left out. Every one of the 89 cover points of the test
-plan was hit.
+plan was hit. These are the figures of release 1.0.
+
+At two modules, ``make coverage MODULES=2 COVERAGE_JOBS=2`` ran 165 runs in Verilator (143
+top-level tests and 22 unit testbench seeds), and all passed. It counted 2,178 of 2,190 lines
+(99.45%) and 1,013 of 1,020 branches (99.31%) after 13 exclusions (174 lines and 33 branches), and
+105 of the 105 cover points that the test plan gives for two modules were hit, among them every
+two-module point. This ran on a development tree before the last changes to the two-module test
+list and to the judging script, and the merged data was judged again with the final script and
+plan, so the figures are to be replaced by a run on this commit. It took 71 minutes of wall time
+(20 building, 19 testing, 32 in the unit testbenches) and 95 minutes of processor time on a loaded
+machine.
+
+``make coverage MODULES=1`` has not finished since release 1.0. In its unfinished run every one of
+the 200 rows of ``dv/tests/list.txt`` ran: 197 passed, and the three failures were the known
+failures of that tree (``retrain_slow_stack`` and the two latency rows of DR-17, which pass now).
 
 Synthesis
 ~~~~~~~~~
@@ -279,8 +334,18 @@ the T2 word in ``lk_txretry``. Across runs of nearly the same RTL the worst netl
 moved between +119.9 ps and +191.6 ps, so every change needs a new run.
 
 ``make synth UNIT=name`` passed for each of the 31 modules other than ``lk_ram_1p`` (see the known
-issues). ``make synth MODULES=2`` and the later one-module run beside it are given under the known
-issues.
+issues). These are the figures of release 1.0.
+
+Since then, ``make synth SYNTH_THREADS=2`` of the whole one-module design gave 306,298 cells and
++150.7 ps on the netlist (+29 ps in the layout estimate), with the transmit retry unit split into
+its control and slices but before the owed NOP of DR-17 was built into ``lk_txarb_ctl``. That unit
+alone passes at one module with it (+251.2 ps, +189 ps in the estimate). ``make synth MODULES=2
+SYNTH_THREADS=4`` gave 635,018 cells and -87.7 ps, which is a known issue.
+
+``make model`` of release 1.0 found no error in its four models: capability exchange 4,603,244
+states, parity 4,099,122, retry 3,550,079 and transmit pipeline 1,872,752. Since then the two-module
+retry model was added (2,587,761 states) and the capability model gained the module count
+(5,958,128 states), and one run of ``make model`` passed all five models.
 
 Layout
 ------
@@ -292,7 +357,10 @@ laid out whole only up to 40,000 cells, so the adapter is laid out unit by unit.
 (3 by default) on ``PNR_CORES`` cores each (3 by default). The largest layouts wait until their
 planned memory fits in ``PNR_MEMORY`` GB (20 by default), and ``PNR_TIMEOUT`` (10,800 s) holds for
 each unit from its synthesis to its proof. ``make pnr-units PNR_UNITS="lk_sb"`` lays out only the
-named units, and ``make pnr-gate`` runs only the gate-level test.
+named units, and ``make pnr-gate`` runs only the gate-level test. Every unit is synthesized, checked
+and proved at the module count of the build: with ``MODULES=2`` each unit that takes the
+parameter is laid out at two modules, a unit without it as it is, and the results go to
+``build/pnr-m2`` instead of ``build/pnr``. ``make pnr`` has not yet run at two modules.
 
 The units use the same SDC as the whole design, at 533 MHz. Its unit defaults give every port a
 maximum delay of 30% of the period and a minimum output delay of -20 ps, and a port that carries
@@ -313,7 +381,7 @@ boxes. The top level is checked the same way. The target then runs ``std_random`
 a bound checker fails the run if any control output is unknown in a cycle after reset.
 ``tools/README.rst`` lists the steps and the report that each figure comes from.
 
-Four modules are over the limit and hold only their units:
+Modules over the limit hold only their units. At one module these four are over it:
 
 ============== ================================================================================
 Module         Laid out as
@@ -326,8 +394,27 @@ lk_rxdefmt     lk_rxalign, lk_rxgearbox and lk_rxcheck
 
 ``make synth UNIT=name`` puts lk_txarb at 67,161 cells, lk_txgearbox at 85,054 and lk_rxdefmt at
 76,761, and each of their units under 40,000 (lk_txgb_slice 22,116, lk_rxcheck 34,667,
-lk_rxgearbox 30,153, lk_txretry 35,012, lk_txasm 11,859). lk_txqueue was at 27,361 when the
-arbiter was re-cut and has not changed since.
+lk_rxgearbox 30,153, lk_txasm 11,859). lk_txqueue was at 27,361 when the arbiter was re-cut.
+These counts are those of release 1.0.
+
+lk_txretry now holds only instances and wiring: ``lk_txretry_ctl`` (the numbers, window, acks and
+NAKs, the timer, the tags and the T2 control) and one ``lk_txretry_slice`` per module (that
+module's 2048 bits of replay RAM in four wrappers, its CRC and its T2 data). At one module it is
+under the limit and is laid out whole. At two modules it is over it and is laid out as its control
+and two slices. Each RAM wrapper has its own kept copy of the address state, so the replay pointer
+no longer drives the 16 macro addresses from one register. The cell counts and
+netlist slacks of ``make synth UNIT=name``:
+
+================== ====================== ======================
+Module             ``MODULES=1``          ``MODULES=2``
+================== ====================== ======================
+lk_txretry         35,340 (+136.8 ps)     78,805 (+164.1 ps)
+lk_txretry_ctl     3,991 (+64.8 ps)       6,663 (+78.4 ps)
+lk_txretry_slice   31,232 (+46.6 ps)      the same logic, not run
+================== ====================== ======================
+
+At two modules, ``make synth UNIT=lk_txarb_ctl MODULES=2`` fails by 289.9 ps (a known issue), and
+the other units of the two-module build have not been synthesized alone on this commit.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -338,7 +425,7 @@ the release pass's ``.ci/run`` ran beside it. Every unit passed, and lk_adapter,
 lk_txfmt, lk_txgearbox and lk_rxdefmt were found to hold only instances and wiring. Slack and
 latency are in ps. Its gate-level test, ``std_random`` seed 1 on the synthesized whole netlist
 from unknown register values, passed, and every control output of both adapters was known 1,884
-cycles out of reset.
+cycles out of reset. The lk_txretry row is the unit before its split into control and slices.
 
 ============== ===== ======== ======== ======= ======= ============== ============= === ====== ==========
 Unit           Cells Setup WC Setup BC Hold WC Hold BC Latency WC     Latency BC    DRC Routed Equivalent
@@ -374,7 +461,8 @@ Known issues
 ------------
 
 Each entry below has one row in the known-issues table of the README, in the same order. None of
-them is a data corruption, a loss, a duplication, a reorder or a hang in the one-module build.
+them is a data corruption, a loss, a duplication, a reorder or a hang in a test of either build,
+but the two-module build does not yet meet 533 MHz in synthesis and has not been laid out.
 
 Failing tests
 ~~~~~~~~~~~~~
@@ -388,30 +476,42 @@ Failing tests
   itself is shown to fire by ``selftest_retrain_exit``, and the link state machine proof of
   ``make formal`` shows that the exit is requested only after every stack that was ACTIVE has
   left ACTIVE.
-* ``latency_parity_static`` and ``latency_parity_limit50`` fail at one module (row DR-17 of the
-  design review). In the 256B formats in static mode, or with a 50% limit on the stack, a lone
-  flit on an idle link whose last slot carried the same stack must follow a NOP slot, so its last
-  byte leaves 6 cycles after the handshake instead of at most 5. At two modules the same tests
-  pass, and 68B meets 5 in both builds. A rule that sends one NOP unit behind such a slot when the
-  link goes idle was proposed and read by a reviewer, whose four findings are part of the proposal
-  in the design review, but it is not built, because it changes the one-module build.
 
 Two-module build
 ~~~~~~~~~~~~~~~~
 
-* ``make synth MODULES=2`` misses 533 MHz: -84.9 ps of worst setup slack on the netlist (+36 ps
-  in the layout estimate), 622,506 cells. The failing paths run from the flit port valids and lane
-  valids into the T1 data registers and lane queue counts of ``lk_txarb`` (fan-out of about 2,600
-  endpoints), and from the replay pointer of ``lk_txretry`` to the address pins of its 16 RAM
-  macros. Alone at two modules, ``lk_txqueue`` has 62,566 cells and ``lk_txretry`` 78,788, over
-  the 40,000-cell layout limit, and ``lk_txarb_ctl`` misses by 289.9 ps on one placement-table net
-  with 174 loads. ``make synth`` of the one-module build passes (+147.8 ps on the netlist, +33 ps
-  in the layout estimate, 302,100 cells).
-* ``make formal``, ``make coverage``, ``make mutants`` and ``make pnr`` cover the one-module build
-  only. The whole two-module test list ran in both simulators, but the tests changed by the
-  two-module scripted partner ran in the default simulator only at two modules. The partial-unit
-  assertion of the arbiter's checker (``a_partial0``, ``a_partial1``) was shown to fire only on a
-  scratch copy of a testbench that breaks the rule at one module.
+* ``make synth MODULES=2 SYNTH_THREADS=4`` misses 533 MHz: -87.7 ps of worst setup slack on the
+  netlist (+20 ps in the layout estimate), 635,018 cells. Every path group under +100 ps starts
+  at the flit port valids and lane valids and ends in ``lk_txarb``: the T1 data registers of the
+  arbiter slices (-87.7, -20.0 and -17.3 ps), the occupancy count of the second lane queue
+  (-44.4 ps) and its ready (-7.8 ps), the credit unit (+1.4 ps) and the end room of
+  ``lk_txarb_ctl`` (+2.0 ps). No replay RAM pin of ``lk_txretry`` is among the 5,000 worst
+  endpoints. ``make synth`` of the one-module build passes (see Synthesis under Results).
+* ``make pnr`` has not been run at two modules, nor at one module since ``lk_txretry`` was split,
+  so the layout results are those of release 1.0. At two modules ``lk_txretry`` (78,805 cells)
+  is over the 40,000-cell limit and is laid out as its units, and ``lk_txqueue`` (62,566 cells)
+  is over it with no units of its own, which the flow fails.
+* The two-module arbiter proof is a bounded search of 12 steps (``lk_txarb_bmc_m2``), not an
+  unbounded proof. Its placement table elaborates to about a million bits, building the model
+  took 365 s of processor time, and a PDR run did not finish within 25 minutes. The search and
+  its cover task each need about 13 minutes, so both are tagged ``long`` and run only with
+  ``FORMAL_LONG=1``, outside CI. In CI the slot rules at two modules are left to the concurrent
+  twins (``a_slot_rule``, ``a_stack_allowed``, ``a_whole_flit``) in the two-module tests. Not
+  proved at two modules at all: ``lk_rxretry`` in 68B format, the numbering and episodes of the
+  latency-optimized format, and closed stacks.
+* The cover point ``lk_adapter_chk.c_trail_repeat_credit_replay_start`` is judged at one module
+  only. Its test, ``retimer_parity_68b_trail_restart``, aims its replay ends by the chunk
+  positions of one module and is not in the two-module list. Run at two modules, it found no
+  replay end near a block and no credit hold. The point joins the two-module build once the test
+  computes its aim from the module count.
+* ``make synth UNIT=lk_txarb_ctl MODULES=2`` fails by -289.9 ps (total -65,202 ps, +88 ps in the
+  layout estimate). The path runs from ``mode_onehot_reg`` to the pop one-hot through a NAND2x1
+  that drives the shared mode one-hot table net, with 174 loads, and 1,159 table ports are at
+  -257.1 ps. Copies made in ``lk_txarb_ctl`` alone cannot split the net, because
+  ``lk_txarb_place`` takes one mode one-hot port. A fix that gives ``lk_txarb_place`` one copy of
+  the one-hot per group of counts, with unmerged register copies in ``lk_txarb_ctl`` and the same
+  cycles, is proposed but not built. At one module the unit passes (+251.2 ps). In the whole
+  two-module netlist this net is not among the path groups under +100 ps.
 
 Limits of the design
 ~~~~~~~~~~~~~~~~~~~~
@@ -508,8 +608,9 @@ Checks weaker than their rule
 * At the start of a stream, the gearbox checker checks only that no chunk has a block ahead, not
   the whole block-ahead mask, because the gearbox slices no longer keep that mask apart from their
   own flops.
-* ``make test`` runs the unit testbenches in Verilator only, and ``make unit-sim``, which runs them
-  in the simulator of the top-level tests, is not part of CI. Only the capability exchange,
+* ``make test`` runs the unit testbenches in Verilator only, CI runs them only in its coverage
+  chains (also Verilator), and ``make unit-sim``, which runs them in the simulator of the
+  top-level tests, is not part of CI. Only the capability exchange,
   sideband and register checkers disable their properties by the sampled reset. The other checkers
   use the current value, so where a testbench releases the reset on a clock edge (as the state
   hierarchy and transmit arbiter unit testbenches do), a property whose condition holds in the last
@@ -521,25 +622,33 @@ Formal proofs and models
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 * ``make formal`` keeps its 300 s limit for each proof. The two parity receive tasks need about
-  half of it on an idle machine and took up to 274 s for the whole target with 4 jobs in the
-  release pass, so a heavily loaded machine can push one past the limit. Such a failure is a
-  time-out, not a counterexample.
-* ``make formal`` was not timed with its default two jobs on this version. With three jobs it took
-  156 s beside other jobs, and an earlier version took 7.8 minutes with two, past the five minutes
-  that ``formal/README.rst`` sets for it. The parity receive proof and its cover task take most of
-  it, because they reason over the whole 2048-bit beat.
+  half of it on an idle machine, and ``lk_txretry_cover`` took 217 s in the last run of the
+  target, so a loaded machine can push one past the limit (``lk_txretry_cover`` once took 1,154 s
+  under heavy load). Such a failure is a time-out, not a counterexample.
+* ``make formal`` was not timed with its default two jobs on this version. The last run, with one
+  job and ``FORMAL_TIMEOUT=900`` on a machine at a load of 25 to 50, passed 29 tasks in 875 s, and
+  the two-module tasks that run in CI add about 105 s of task time. An earlier version took 7.8
+  minutes with two jobs, past the five minutes that ``formal/README.rst`` sets for it. The
+  arbiter task of that run was named ``prove_m2`` and has been renamed ``bmc_m2`` since, without
+  a new run of the target.
 * Some concurrent twins of the formal properties are weaker than the proofs, because the bound
   checkers cannot see the proofs' modelled partner: the acceptance model of the receive retry
   proof and the unreturned-bytes rule of the credit proof. ``formal/README.rst`` lists each twin.
-  The link state machine proof covers safety only.
+  The link state machine proof covers safety only. At two modules, the twin ``a_expected_step``
+  of "the ack moves only on passing second halves" sees only that a tail arrived, not its CRCs,
+  and no planted fault was simulated against ``a_number_module0``, so it is not shown to fire.
 * The retry model covers latency-optimized halves without replay separators, and standard 256B and
   68B with them. With separators on, the halves model did not finish in five minutes.
 
 Mutants
 ~~~~~~~
 
-* The mutation table holds 30 rows: 26 are caught by their tests, rows 18 and 28 are proved
-  equivalent, and rows 5 and 21 are waived with their reasons. Row 21 was caught by the arbiter's
+* The mutation table holds 42 rows: 38 are caught by their tests, rows 18 and 28 are proved
+  equivalent, and rows 5 and 21 are waived with their reasons. Rows 33 to 44 were drawn from the
+  lines that the two-module build changed, rows 35, 39 and 40 run at two modules, and row 6 moved
+  with its line to ``lk_txretry_ctl``. Rows 1 to 32 were decided by ``make mutants
+  MUTANT_UNITS=listed`` and rows 33 to 44 by ``make mutants MUTANT_IDS=...`` (25.5 minutes with
+  two jobs). The listed run of all 42 rows has not been timed. Row 21 was caught by the arbiter's
   unit testbench until the lane queue drain was added, so that testbench no longer checks the slot
   adjacency kept across a retrain. Row 30 left the table when its line was rewritten, and row 31
   was drawn in its place. Row 23 left it when the arbiter's control moved to ``lk_txarb_ctl`` and
@@ -555,8 +664,9 @@ Synthesis and layout
 
 * ``make synth UNIT=lk_ram_1p`` fails because the RAM wrapper holds only the macro, so synthesis
   prints no layout estimate for it, and the target fails on the missing note. The wrapper is
-  synthesized and laid out inside lk_txretry. ``make synth UNIT=name`` passes for every other
-  module.
+  synthesized and laid out inside the retry slices. In release 1.0 ``make synth UNIT=name``
+  passed for every other module, and the new ``lk_txretry_ctl`` and ``lk_txretry_slice`` pass at
+  one module.
 * The layout counts a unit's minimum input delays from its own earliest flop, which assumes that
   the adapter's top-level clock tree balances insertion delay across units. A unit with a short
   tree that drives one with a long tree could pass both unit checks and still fail hold in the
