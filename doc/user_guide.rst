@@ -413,7 +413,19 @@ lk_txretry_ctl     3,991 (+64.8 ps)       6,663 (+78.4 ps)
 lk_txretry_slice   31,232 (+46.6 ps)      the same logic, not run
 ================== ====================== ======================
 
-At two modules, ``make synth UNIT=lk_txarb_ctl MODULES=2`` fails by 289.9 ps (a known issue), and
+lk_txqueue likewise holds only instances and wiring: ``lk_txqueue_ctl`` (pointers, count, ready
+and the head count) and eight ``lk_txqueue_slice``, each a 64-bit column of every slot with its
+write and read selection. ``make synth UNIT=name`` gives:
+
+================== ====================== ======================
+Module             ``MODULES=1``          ``MODULES=2``
+================== ====================== ======================
+lk_txqueue_ctl     195 (+564.1 ps)        475 (+393.0 ps)
+lk_txqueue_slice   3,631 (+287.5 ps)      8,605 (+141.0 ps)
+================== ====================== ======================
+
+lk_txqueue itself has not been synthesized alone since the split. At two modules, ``make synth
+UNIT=lk_txarb_ctl MODULES=2`` fails by 289.9 ps (a known issue), and
 the other units of the two-module build have not been synthesized alone on this commit.
 
 Layout results
@@ -486,11 +498,15 @@ Two-module build
   arbiter slices (-87.7, -20.0 and -17.3 ps), the occupancy count of the second lane queue
   (-44.4 ps) and its ready (-7.8 ps), the credit unit (+1.4 ps) and the end room of
   ``lk_txarb_ctl`` (+2.0 ps). No replay RAM pin of ``lk_txretry`` is among the 5,000 worst
-  endpoints. ``make synth`` of the one-module build passes (see Synthesis under Results).
+  endpoints. ``make synth`` of the one-module build passes (see Synthesis under Results). With the lane
+  queue split and reworked but the older, unsplit ``lk_txretry``, the whole two-module design gave
+  626,915 cells and -76.3 ps (+6 ps in the estimate), the worst groups being the gearbox hold to
+  the replay RAM addresses (-76.3 ps), the credit unit's return count (-56.0 ps) and the lane
+  valids into the T1 data (-55.6 ps). The tree with both splits has not been synthesized whole.
 * ``make pnr`` has not been run at two modules, nor at one module since ``lk_txretry`` was split,
   so the layout results are those of release 1.0. At two modules ``lk_txretry`` (78,805 cells)
-  is over the 40,000-cell limit and is laid out as its units, and ``lk_txqueue`` (62,566 cells)
-  is over it with no units of its own, which the flow fails.
+  is over the 40,000-cell limit and is laid out as its units, and so is ``lk_txqueue``, laid out as its
+  control and eight slices.
 * The two-module arbiter proof is a bounded search of 12 steps (``lk_txarb_bmc_m2``), not an
   unbounded proof. Its placement table elaborates to about a million bits, building the model
   took 365 s of processor time, and a PDR run did not finish within 25 minutes. The search and
