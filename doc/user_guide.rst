@@ -240,11 +240,13 @@ test``. The run fails when any step fails or leaves no exit code, or when a coun
 Because ``make coverage COVERAGE_BUILT=yes`` fails on a failed or stale build, a failed build
 fails that size's coverage step too.
 
-Every step but ``make formal`` runs at ``nice -n 5``. Each proof has a wall-clock limit of 300 s,
-and the two parity receive tasks (``lk_parity_receive`` and ``lk_parity_receive_cover``) each need
-about half of it on an idle machine. On a machine that other jobs load, these tasks can still run
-past the limit and fail ``make formal``, because the lower priority of the other steps does not
-hold back processes outside the run. The limit is kept, so you must read such a failure as a
+Every step but ``make formal`` runs at ``nice -n 10``, which leaves the four proofs about three
+quarters of the cores beside the twelve jobs of the other chains. Each proof has a wall-clock
+limit of 300 s. The two parity receive tasks (``lk_parity_receive`` and
+``lk_parity_receive_cover``) each need about half of it on an idle machine, and
+``lk_txretry_cover`` needed 287 s in a trial of ``.ci/run`` on a machine with other work. On a
+machine that other jobs load, these tasks can run past the limit and fail ``make formal``,
+because the lower priority of the other steps does not hold back processes outside the run. The limit is kept, so you must read such a failure as a
 time-out and not as a counterexample.
 
 The time of the four chains is given in the README, where it is marked as not yet measured until
