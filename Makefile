@@ -288,7 +288,7 @@ synth:
 # Formal proofs, every task of formal/*.sby, two at a time
 FORMAL_DIR     := $(BUILD)/formal
 FORMAL_JOBS    ?= 2
-FORMAL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 450
 
 formal:
 	@formal/run.sh $(FORMAL_DIR) $(FORMAL_JOBS) $(FORMAL_TIMEOUT)

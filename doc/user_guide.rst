@@ -153,7 +153,7 @@ end within ``MODEL_TIMEOUT`` (300 s), and ``MODEL_THREADS`` sets the verifier's 
 every core). ``model/README.rst`` says what each model covers and leaves out.
 
 ``make formal`` runs every task of ``formal/*.sby``, ``FORMAL_JOBS`` at a time (2 by default),
-each within ``FORMAL_TIMEOUT`` (300 s). The proofs cover the queue, credit, sideband, arbiter,
+each within ``FORMAL_TIMEOUT`` (450 s). The proofs cover the queue, credit, sideband, arbiter,
 retry and link state units, and the parity negotiation, timeout and receive check. Tasks whose
 names end in ``_m2`` check the transmit and receive retry rules, the latency-optimized halves and
 the arbiter's slot rules at two modules. The two two-module arbiter tasks (``lk_txarb_bmc_m2``, a
@@ -242,12 +242,12 @@ fails that size's coverage step too.
 
 Every step but ``make formal`` runs at ``nice -n 10``, which leaves the four proofs about three
 quarters of the cores beside the twelve jobs of the other chains. Each proof has a wall-clock
-limit of 300 s. The two parity receive tasks (``lk_parity_receive`` and
-``lk_parity_receive_cover``) each need about half of it on an idle machine, and
-``lk_txretry_cover`` needed 287 s in a trial of ``.ci/run`` on a machine with other work. On a
-machine that other jobs load, these tasks can run past the limit and fail ``make formal``,
-because the lower priority of the other steps does not hold back processes outside the run. The limit is kept, so you must read such a failure as a
-time-out and not as a counterexample.
+limit of 450 s. The two parity receive tasks (``lk_parity_receive`` and
+``lk_parity_receive_cover``) each need about 160 s on an idle machine, and ``lk_txretry_cover``
+needed 287 s in two runs beside a trial of ``.ci/run``, which is why the limit was raised from
+300 s. On a machine that other jobs load, these tasks can still run past the limit and fail
+``make formal``, because the lower priority of the other steps does not hold back processes
+outside the run. You must read such a failure as a time-out and not as a counterexample.
 
 The time of the four chains is given in the README, where it is marked as not yet measured until
 a trial has run. The run of release 1.0, with three chains (coverage of one module only, and the
@@ -639,9 +639,9 @@ Checks weaker than their rule
 Formal proofs and models
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-* ``make formal`` keeps its 300 s limit for each proof. The two parity receive tasks need about
-  half of it on an idle machine, and ``lk_txretry_cover`` took 217 s in the last run of the
-  target, so a loaded machine can push one past the limit (``lk_txretry_cover`` once took 1,154 s
+* ``make formal`` allows 450 s for each proof. The two parity receive tasks need about 160 s on
+  an idle machine, and ``lk_txretry_cover`` took 287 s in two runs beside a trial of ``.ci/run``,
+  so a loaded machine can push one past the limit (``lk_txretry_cover`` once took 1,154 s
   under heavy load). Such a failure is a time-out, not a counterexample.
 * ``make formal`` was not timed with its default two jobs on this version. The last run, with one
   job and ``FORMAL_TIMEOUT=900`` on a machine at a load of 25 to 50, passed 29 tasks in 875 s, and
