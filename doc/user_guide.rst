@@ -494,17 +494,17 @@ Failing tests
 Two-module build
 ~~~~~~~~~~~~~~~~
 
-* ``make synth MODULES=2 SYNTH_THREADS=4`` misses 533 MHz: -87.7 ps of worst setup slack on the
-  netlist (+20 ps in the layout estimate), 635,018 cells. Every path group under +100 ps starts
-  at the flit port valids and lane valids and ends in ``lk_txarb``: the T1 data registers of the
-  arbiter slices (-87.7, -20.0 and -17.3 ps), the occupancy count of the second lane queue
-  (-44.4 ps) and its ready (-7.8 ps), the credit unit (+1.4 ps) and the end room of
-  ``lk_txarb_ctl`` (+2.0 ps). No replay RAM pin of ``lk_txretry`` is among the 5,000 worst
-  endpoints. ``make synth`` of the one-module build passes (see Synthesis under Results). With the lane
-  queue split and reworked but the older, unsplit ``lk_txretry``, the whole two-module design gave
-  626,915 cells and -76.3 ps (+6 ps in the estimate), the worst groups being the gearbox hold to
-  the replay RAM addresses (-76.3 ps), the credit unit's return count (-56.0 ps) and the lane
-  valids into the T1 data (-55.6 ps). The tree with both splits has not been synthesized whole.
+* ``make synth MODULES=2`` misses 533 MHz: -64.1 ps of worst setup slack on the netlist (+1 ps
+  in the layout estimate), 639,634 cells, on the design of this commit. Every path group under
+  +100 ps ends in ``lk_txarb``: the lane valids of both flit ports into the T1 data registers of
+  the arbiter slices (-64.1 ps, 2,061 endpoints, and -61.8 ps, 1,732 endpoints), the credit
+  unit's return count from its full count (-24.6 ps), the end room of ``lk_txarb_ctl`` from the
+  lane valids (-1.6 ps), and single registers of ``lk_txarb_ctl``, ``lk_txcredit`` and the second
+  lane queue from the lane valids (+60.8 to +79.1 ps). The replay RAM addresses of ``lk_txretry``
+  are no longer among them. Two cuts were tried on the T1 data path (each arbiter slice builds its
+  own head one-hot, and the picks are written as one OR over a vector); the next ones would be
+  arbiter slices of 32 bits or a 68B lane decode that relies on packed lanes. ``make synth`` of the
+  one-module build passes with +187.3 ps.
 * ``make pnr`` has not been run at two modules, nor at one module since ``lk_txretry`` was split,
   so the layout results are those of release 1.0. At two modules ``lk_txretry`` (78,805 cells)
   is over the 40,000-cell limit and is laid out as its units, and so is ``lk_txqueue``, laid out as its
@@ -530,6 +530,13 @@ Two-module build
   the one-hot per group of counts, with unmerged register copies in ``lk_txarb_ctl`` and the same
   cycles, is proposed but not built. At one module the unit passes (+251.2 ps). In the whole
   two-module netlist this net is not among the path groups under +100 ps.
+* A replay does not clear the flag that owes a NOP slot behind a limited stack's slot (DR-17), so
+  an idle link can send one NOP more than needed after a replay, and a lone flit that follows the
+  NOP slots of a replay can still wait for a separator. This was found by reading the RTL and is
+  not tested. Neither case breaks a slot rule or loses a flit.
+* The trial of ``.ci/run`` took CI_TIME on 8 cores, past the half hour that CI aims at. The
+  steps use about 21,000 s of processor time together (coverage of both sizes about 8,700 s,
+  ``make mutants`` 5,690 s), so four chains on 8 cores cannot end in much under 45 minutes.
 
 Limits of the design
 ~~~~~~~~~~~~~~~~~~~~
