@@ -249,8 +249,8 @@ needed 287 s in two runs beside a trial of ``.ci/run``, which is why the limit w
 ``make formal``, because the lower priority of the other steps does not hold back processes
 outside the run. You must read such a failure as a time-out and not as a counterexample.
 
-The time of the four chains is given in the README, where it is marked as not yet measured until
-a trial has run. The run of release 1.0, with three chains (coverage of one module only, and the
+The time of the four chains, from a trial, is given in the README and under the known issues. The
+run of release 1.0, with three chains (coverage of one module only, and the
 unit testbenches in ``make test``), took 27.6 minutes on 8 cores, while a layout run on four more
 processes and the model checks ran beside it. A second run on the commit that changed only the
 README, with nothing else on the machine, finished its chains in 898 s (15.0 minutes). The figures
@@ -534,9 +534,11 @@ Two-module build
   an idle link can send one NOP more than needed after a replay, and a lone flit that follows the
   NOP slots of a replay can still wait for a separator. This was found by reading the RTL and is
   not tested. Neither case breaks a slot rule or loses a flit.
-* The trial of ``.ci/run`` took CI_TIME on 8 cores, past the half hour that CI aims at. The
-  steps use about 21,000 s of processor time together (coverage of both sizes about 8,700 s,
-  ``make mutants`` 5,690 s), so four chains on 8 cores cannot end in much under 45 minutes.
+* The trial of ``.ci/run`` took 5,039 s (84 minutes) on 8 cores, with other runs beside it for part
+  of that time, past the half hour that CI aims at. Its steps used about 31,000 s of processor
+  time together (``make lint test elab`` 13,881 s, the coverage builds and runs of both sizes
+  10,895 s, ``make mutants`` 5,690 s), so 8 cores cannot end them in much under 65 minutes
+  however the chains are arranged.
 
 Limits of the design
 ~~~~~~~~~~~~~~~~~~~~
