@@ -24,13 +24,16 @@ tick. It passes through a two-flop synchronizer, so a tick is seen two to three 
 edge. Every timeout in this document is a number of ticks. A testbench can toggle the input faster
 than once per microsecond to shorten runs.
 
-While ``rst`` is high and in the first cycle after it falls, ``s_flit0_ready``,
-``s_flit1_ready``, ``m_raw_valid``, ``m_flit0_valid``, ``m_flit1_valid`` and ``m_sb_valid`` are
-low and ``raw_state_req`` is NOP. No port accepts a transfer while the logic behind it is in
-reset. Received raw beats and sideband messages are ignored during reset. ``s_apb_pready`` is low
-while ``rst`` is high, so an APB access during reset waits in its access phase until reset ends.
-Outside reset ``s_apb_pready`` is high in every access phase, and an access whose setup phase is
-the first cycle after reset ends completes normally. An access that is in its setup or access
+``s_flit0_ready``, ``s_flit1_ready``, ``m_raw_valid``, ``m_flit0_valid``, ``m_flit1_valid`` and
+``m_sb_valid`` are register outputs gated by ``rst``, so they are low from the first cycle in which
+``rst`` is high through the first cycle after it falls. ``raw_state_req`` is a registered level
+without that gate. It still shows its last request in the first cycle of reset and is NOP from the
+second cycle in which ``rst`` is high through the first cycle after ``rst`` falls. No port accepts
+a transfer while the logic behind it is in reset. Received raw beats and sideband messages are
+ignored during reset. ``s_apb_pready`` is low while ``rst`` is high, so an APB access during
+reset waits in its access phase until reset ends. Outside reset ``s_apb_pready`` is high in every
+access phase, and an access whose setup phase is the first cycle after reset ends completes
+normally. An access that is in its setup or access
 phase while ``rst`` is high completes in the first cycle after reset ends. A read then returns
 the reset value of its offset, with ``s_apb_pslverr`` as for any read of that offset, and a write
 takes effect in that cycle. Reset clears every register to its reset value, the negotiated
@@ -38,6 +41,9 @@ configuration, the retry state and the replay buffer's bookkeeping (the RAM cont
 cleared and are never read before being written). There is one clock domain, so a reset of the adapter is a reset of all of
 it. The link partner sees the effect through the PHY, which must take the raw interface through
 RESET before the adapter can use it again.
+
+Because the gated outputs and ``s_apb_pready`` follow ``rst`` in the same cycle, ``rst`` must
+arrive at the adapter no later than 20% of the clock period after the clock edge.
 
 Ports
 -----
@@ -49,7 +55,8 @@ Flit port transmit (one per stack, N is 0 or 1)
    Port                         Dir   Width  Description
    ============================ ===== ====== ==================================================
    ``s_flitN_valid``            in    1      Beat offered
-   ``s_flitN_ready``            out   1      Registered. Low in reset, while the stack is not
+   ``s_flitN_ready``            out   1      Register output gated by ``rst`` (see `Clocking
+                                             and reset`_). Low in reset, while the stack is not
                                              ACTIVE, while the lane queue cannot take a beat,
                                              before a power state request (see `Link
                                              states`_) and near a parity block in 68B format
@@ -71,7 +78,7 @@ Flit port receive (one per stack)
    ============================ ===== ====== ==================================================
    Port                         Dir   Width  Description
    ============================ ===== ====== ==================================================
-   ``m_flitN_valid``            out   1      Beat delivered
+   ``m_flitN_valid``            out   1      Beat delivered. Register output gated by ``rst``
    ``m_flitN_data``             out   2048   Flit image or lanes
    ``m_flitN_lane_valid``       out   4      Lanes that carry data
    ============================ ===== ====== ==================================================
@@ -105,8 +112,8 @@ Raw interface
    ============================ ===== ====== ==================================================
    Port                         Dir   Width  Description
    ============================ ===== ====== ==================================================
-   ``m_raw_valid``              out   1      Registered; never depends on ``m_raw_ready`` in
-                                             the same cycle
+   ``m_raw_valid``              out   1      Register output gated by ``rst``. Never depends
+                                             on ``m_raw_ready`` in the same cycle
    ``m_raw_ready``              in    1      The PHY takes the beat
    ``m_raw_data``               out   2048   Held while valid and not ready
    ``s_raw_valid``              in    1      Received beat, no backpressure
@@ -127,7 +134,8 @@ Sideband
    ============================ ===== ====== ==================================================
    Port                         Dir   Width  Description
    ============================ ===== ====== ==================================================
-   ``m_sb_valid``               out   1      Registered; message held until ready
+   ``m_sb_valid``               out   1      Register output gated by ``rst``. Message held
+                                             until ready
    ``m_sb_ready``               in    1      Serializer takes the message
    ``m_sb_data``                out   64     Message
    ``s_sb_valid``               in    1      Received message, no backpressure
@@ -137,8 +145,8 @@ Sideband
 APB and interrupt
    ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_paddr`` (12 bits),
    ``s_apb_pwdata`` (32), ``s_apb_pstrb`` (4), ``s_apb_pprot`` (3, ignored), ``s_apb_prdata``
-   (32, out), ``s_apb_pready`` (out) and ``s_apb_pslverr`` (out) form an AMBA APB4 slave with a
-   4 KB window. ``irq`` is a registered level output.
+   (32, out), ``s_apb_pready`` (out, the inverse of ``rst``) and ``s_apb_pslverr`` (out) form an
+   AMBA APB4 slave with a 4 KB window. ``irq`` is a registered level output.
 
 State codes
    The raw and stack state buses share one encoding. A request of 0 means no request.
