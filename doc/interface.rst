@@ -719,7 +719,8 @@ Link states
 -----------
 
 The adapter keeps a mirror of the raw interface state and one state machine per stack. A stack
-that the exchange did not enable stays in RESET.
+that the exchange did not enable stays in RESET, except that it enters LINKERROR when the raw
+interface reports LINKERROR or ``raw_linkerror_req`` rises.
 
 Bring-up
    After reset, with CTRL.link_en set, the adapter requests ACTIVE on the raw interface. The PHY
@@ -762,6 +763,11 @@ Transitions
 
    Retrain is requested by ``raw_phy_retrain_req``, by CTRL.retrain and by a replay count
    rollover. A retrain request is held until the raw interface leaves ACTIVE.
+
+   With no stack enabled (for example after a raw LINKRESET or DISABLED that ended an unfinished
+   exchange), the adapter never requests LINKRESET or DISABLED, and in raw LINKRESET or DISABLED
+   it requests no other state. The raw interface then leaves that state only when the partner's
+   side takes it through RESET.
 
 Handshake rules
    The adapter registers ``raw_state_sts`` and ``raw_phy_ue`` once, so every reaction to a PHY
