@@ -668,10 +668,12 @@ Sequence
    the partner's exchange has timed out by then. A replacing ADV_CAP starts the wait again. An
    ADV_CAP or FIN_CAP that the current step does not expect fails the exchange.
 
-   The adapter sends CAP_RESTART twice, one right after the other, when its reset ends and whenever
-   its raw interface enters RESET from another state, and it sends its next ADV_CAP or FIN_CAP only
-   after both. A received CAP_RESTART drops a kept ADV_CAP and a held PAR_REQ (see `Parity`_) and
-   has no other effect, so the second copy only matters when the first is lost. A partner that
+   The adapter sends CAP_RESTART twice when its reset ends and whenever its raw interface enters
+   RESET from another state, and it sends its next ADV_CAP or FIN_CAP only after both. The two
+   copies follow the class order of `Sideband messages`_, so link management, parity and stall
+   messages that wait can leave between them. A received CAP_RESTART drops a kept ADV_CAP and a
+   held PAR_REQ (see `Parity`_) and has no other effect, so the second copy only matters when the
+   first is lost. A partner that
    resets and returns therefore announces itself before its new ADV_CAP even when one of the two
    messages is lost to a sideband error, and the first exchange after its return resolves on its new
    capabilities, however soon it returns. This relies on a CAP_RESTART reaching the partner before
