@@ -302,6 +302,15 @@ Retimer credits
    transmitter leaves raw cycles empty. A retimer partner must send a NOP with its full count at
    least once for every four credits it frees, because the 3-bit field cannot tell a change of 8.
 
+   The transmitter sends a flit or group only when its credits also cover one fill NOP behind it,
+   the credit reserve. The exception is the fill NOP that completes the last beat of a unit (see
+   `Stream, phase and idle`_), which the reserve pays for. A flit or group that will end on a beat
+   boundary, with no other flit or group in the transmit pipeline, needs no reserve. A retimer
+   partner must therefore advertise at least 3 credits in 68B format and 1 in the 256B formats,
+   because with fewer the adapter never sends a unit. With parity at N of 1 or 2 the flits after a
+   block end off the beat boundary, so the 256B formats then need 2 credits, and with 1 the
+   transmitter stalls at the first block.
+
    A retrain empties the retimer's buffer, and beats in flight are lost. When the raw interface
    enters ACTIVE, the transmitter therefore restarts from the advertised credits, and a retimer
    partner restarts its cumulative count at zero and sends a NOP with its full count before it
@@ -1047,7 +1056,9 @@ Retimer credits
    one-module build, each module's count being the running count of the credits returned on
    that module. The transmitter adds the two counts. A retimer partner must send a NOP with its
    full count on a module at least once for every four credits that it returns on that module.
-   Both counts restart at zero when the raw interface enters ACTIVE.
+   Both counts restart at zero when the raw interface enters ACTIVE. The reserve is one NOP unit,
+   so a retimer partner must advertise at least 5 credits in 68B format and 2 in the 256B
+   formats, or 4 there with parity at N of 1 or 2.
 
 Parity
    Each module's stream gets its own parity blocks, at the same positions on both modules. The
