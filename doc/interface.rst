@@ -657,7 +657,8 @@ Local capabilities
    The adapter builds its word from CAP_EN and CTRL when the raw interface enters ACTIVE from
    RESET. Retry is advertised when CAP_EN.retry is set and ``raw_train_retry_ok`` is high. A
    format other than raw is advertised only together with retry. An adapter advertises retimer
-   0 and credits 0. Changes to CAP_EN and CTRL take effect at the next exchange.
+   0 and credits 0. Changes to CAP_EN, CTRL.dp and CTRL.streaming take effect at the next
+   exchange.
 
 Sequence
    The downstream port (CTRL.dp set) sends ADV_CAP, waits for the upstream port's ADV_CAP,
@@ -850,22 +851,31 @@ Offset      Name         Access  Fields (reset value)
 0x000       ID           RO      0x4C4B0100
 0x004       CTRL         RW      bit 0 dp (0), bit 1 streaming (0), bit 2 cap_hold (0),
                                  bit 3 link_en (1), bit 4 retrain (write 1 to request a
-                                 retrain, reads 0)
+                                 retrain, reads 0). The adapter requests ACTIVE from raw
+                                 RESET, LINKRESET, DISABLED and LINKERROR only while
+                                 link_en is set. Clearing it does not stop a running link,
+                                 a retrain or a wake from L1 or L2
 0x008       CAP_EN       RW      bits 11:0 in the capability word layout, bits 31:12 read
                                  zero (0x3FE: every
                                  format but raw, retry, static, dynamic, both stacks, no
                                  limits)
 0x00C       PARITY       RW      bit 0 enable (0), bits 2:1 N code: 0 for N=1, 1 for N=2,
                                  2 for N=4 (0). Code 3 is stored as written and acts as N=4
-0x010       REPLAY       RW      bits 8:0 replay timer threshold (0x100)
+0x010       REPLAY       RW      bits 8:0 replay timer threshold (0x100). It must be at
+                                 least the ack round trip of the link in cycles. A shorter
+                                 one replays units whose acks are on their way, and a much
+                                 shorter one (4 against a 48-cycle round trip) makes every
+                                 fourth expiry a retrain, so the link carries nothing
 0x020       CE_LOG       RW1C    bits 6:0 correctable error bits (0), bits 31:7 read zero
 0x024       CE_IRQ_EN    RW      bits 7:0 interrupt enables for CE_LOG (0), bits 31:8 read
                                  zero. Bit 7 has no source
 0x028       UE_LOG       RW1C    bits 6:0 uncorrectable error bits (0), bits 31:7 read zero
 0x02C       UE_IRQ_EN    RW      bits 7:0 interrupt enables for UE_LOG (0), bits 31:8 read
                                  zero. Bit 7 has no source
-0x030       REPLAY_CNT   RO/WC   replays started, saturating (0). Any write clears it
-0x034       NAK_CNT      RO/WC   NAKs sent, saturating (0). Any write clears it
+0x030       REPLAY_CNT   RO/WC   replays started, saturating (0). Any write clears it,
+                                 whatever its byte strobes
+0x034       NAK_CNT      RO/WC   NAKs sent, saturating (0). Any write clears it, whatever
+                                 its byte strobes
 0x040       RESULT       RO      bits 2:0 format, bit 3 retry, bits 5:4 mode, bits 7:6 stack
                                  enables, bits 9:8 partner limits, bit 10 partner retimer,
                                  bits 19:11 partner credits, bit 31 valid
