@@ -24,13 +24,16 @@ tick. It passes through a two-flop synchronizer, so a tick is seen two to three 
 edge. Every timeout in this document is a number of ticks. A testbench can toggle the input faster
 than once per microsecond to shorten runs.
 
-While ``rst`` is high and in the first cycle after it falls, ``s_flit0_ready``,
-``s_flit1_ready``, ``m_raw_valid``, ``m_flit0_valid``, ``m_flit1_valid`` and ``m_sb_valid`` are
-low and ``raw_state_req`` is NOP. No port accepts a transfer while the logic behind it is in
-reset. Received raw beats and sideband messages are ignored during reset. ``s_apb_pready`` is low
-while ``rst`` is high, so an APB access during reset waits in its access phase until reset ends.
-Outside reset ``s_apb_pready`` is high in every access phase, and an access whose setup phase is
-the first cycle after reset ends completes normally. An access that is in its setup or access
+``s_flit0_ready``, ``s_flit1_ready``, ``m_raw_valid``, ``m_flit0_valid``, ``m_flit1_valid`` and
+``m_sb_valid`` are register outputs gated by ``rst``, so they are low from the first cycle in which
+``rst`` is high through the first cycle after it falls. ``raw_state_req`` is a registered level
+without that gate. It still shows its last request in the first cycle of reset and is NOP from the
+second cycle in which ``rst`` is high through the first cycle after ``rst`` falls. No port accepts
+a transfer while the logic behind it is in reset. Received raw beats and sideband messages are
+ignored during reset. ``s_apb_pready`` is low while ``rst`` is high, so an APB access during
+reset waits in its access phase until reset ends. Outside reset ``s_apb_pready`` is high in every
+access phase, and an access whose setup phase is the first cycle after reset ends completes
+normally. An access that is in its setup or access
 phase while ``rst`` is high completes in the first cycle after reset ends. A read then returns
 the reset value of its offset, with ``s_apb_pslverr`` as for any read of that offset, and a write
 takes effect in that cycle. Reset clears every register to its reset value, the negotiated
@@ -38,6 +41,9 @@ configuration, the retry state and the replay buffer's bookkeeping (the RAM cont
 cleared and are never read before being written). There is one clock domain, so a reset of the adapter is a reset of all of
 it. The link partner sees the effect through the PHY, which must take the raw interface through
 RESET before the adapter can use it again.
+
+Because the gated outputs and ``s_apb_pready`` follow ``rst`` in the same cycle, ``rst`` must
+arrive at the adapter no later than 20% of the clock period after the clock edge.
 
 Ports
 -----
@@ -49,7 +55,8 @@ Flit port transmit (one per stack, N is 0 or 1)
    Port                         Dir   Width  Description
    ============================ ===== ====== ==================================================
    ``s_flitN_valid``            in    1      Beat offered
-   ``s_flitN_ready``            out   1      Registered. Low in reset, while the stack is not
+   ``s_flitN_ready``            out   1      Register output gated by ``rst`` (see `Clocking
+                                             and reset`_). Low in reset, while the stack is not
                                              ACTIVE, while the lane queue cannot take a beat,
                                              before a power state request (see `Link
                                              states`_) and near a parity block in 68B format
@@ -71,7 +78,7 @@ Flit port receive (one per stack)
    ============================ ===== ====== ==================================================
    Port                         Dir   Width  Description
    ============================ ===== ====== ==================================================
-   ``m_flitN_valid``            out   1      Beat delivered
+   ``m_flitN_valid``            out   1      Beat delivered. Register output gated by ``rst``
    ``m_flitN_data``             out   2048   Flit image or lanes
    ``m_flitN_lane_valid``       out   4      Lanes that carry data
    ============================ ===== ====== ==================================================
@@ -105,8 +112,8 @@ Raw interface
    ============================ ===== ====== ==================================================
    Port                         Dir   Width  Description
    ============================ ===== ====== ==================================================
-   ``m_raw_valid``              out   1      Registered; never depends on ``m_raw_ready`` in
-                                             the same cycle
+   ``m_raw_valid``              out   1      Register output gated by ``rst``. Never depends
+                                             on ``m_raw_ready`` in the same cycle
    ``m_raw_ready``              in    1      The PHY takes the beat
    ``m_raw_data``               out   2048   Held while valid and not ready
    ``s_raw_valid``              in    1      Received beat, no backpressure
@@ -127,7 +134,8 @@ Sideband
    ============================ ===== ====== ==================================================
    Port                         Dir   Width  Description
    ============================ ===== ====== ==================================================
-   ``m_sb_valid``               out   1      Registered; message held until ready
+   ``m_sb_valid``               out   1      Register output gated by ``rst``. Message held
+                                             until ready
    ``m_sb_ready``               in    1      Serializer takes the message
    ``m_sb_data``                out   64     Message
    ``s_sb_valid``               in    1      Received message, no backpressure
@@ -137,8 +145,8 @@ Sideband
 APB and interrupt
    ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_paddr`` (12 bits),
    ``s_apb_pwdata`` (32), ``s_apb_pstrb`` (4), ``s_apb_pprot`` (3, ignored), ``s_apb_prdata``
-   (32, out), ``s_apb_pready`` (out) and ``s_apb_pslverr`` (out) form an AMBA APB4 slave with a
-   4 KB window. ``irq`` is a registered level output.
+   (32, out), ``s_apb_pready`` (out, the inverse of ``rst``) and ``s_apb_pslverr`` (out) form an
+   AMBA APB4 slave with a 4 KB window. ``irq`` is a registered level output.
 
 State codes
    The raw and stack state buses share one encoding. A request of 0 means no request.
@@ -293,6 +301,15 @@ Retimer credits
    through the 3-bit header field and the 16-bit count in NOP bodies. Without credit the
    transmitter leaves raw cycles empty. A retimer partner must send a NOP with its full count at
    least once for every four credits it frees, because the 3-bit field cannot tell a change of 8.
+
+   The transmitter sends a flit or group only when its credits also cover one fill NOP behind it,
+   the credit reserve. The exception is the fill NOP that completes the last beat of a unit (see
+   `Stream, phase and idle`_), which the reserve pays for. A flit or group that will end on a beat
+   boundary, with no other flit or group in the transmit pipeline, needs no reserve. A retimer
+   partner must therefore advertise at least 3 credits in 68B format and 1 in the 256B formats,
+   because with fewer the adapter never sends a unit. With parity at N of 1 or 2 the flits after a
+   block end off the beat boundary, so the 256B formats then need 2 credits, and with 1 the
+   transmitter stalls at the first block.
 
    A retrain empties the retimer's buffer, and beats in flight are lost. When the raw interface
    enters ACTIVE, the transmitter therefore restarts from the advertised credits, and a retimer
@@ -640,7 +657,8 @@ Local capabilities
    The adapter builds its word from CAP_EN and CTRL when the raw interface enters ACTIVE from
    RESET. Retry is advertised when CAP_EN.retry is set and ``raw_train_retry_ok`` is high. A
    format other than raw is advertised only together with retry. An adapter advertises retimer
-   0 and credits 0. Changes to CAP_EN and CTRL take effect at the next exchange.
+   0 and credits 0. Changes to CAP_EN, CTRL.dp and CTRL.streaming take effect at the next
+   exchange.
 
 Sequence
    The downstream port (CTRL.dp set) sends ADV_CAP, waits for the upstream port's ADV_CAP,
@@ -660,10 +678,12 @@ Sequence
    the partner's exchange has timed out by then. A replacing ADV_CAP starts the wait again. An
    ADV_CAP or FIN_CAP that the current step does not expect fails the exchange.
 
-   The adapter sends CAP_RESTART twice, one right after the other, when its reset ends and whenever
-   its raw interface enters RESET from another state, and it sends its next ADV_CAP or FIN_CAP only
-   after both. A received CAP_RESTART drops a kept ADV_CAP and a held PAR_REQ (see `Parity`_) and
-   has no other effect, so the second copy only matters when the first is lost. A partner that
+   The adapter sends CAP_RESTART twice when its reset ends and whenever its raw interface enters
+   RESET from another state, and it sends its next ADV_CAP or FIN_CAP only after both. The two
+   copies follow the class order of `Sideband messages`_, so link management, parity and stall
+   messages that wait can leave between them. A received CAP_RESTART drops a kept ADV_CAP and a
+   held PAR_REQ (see `Parity`_) and has no other effect, so the second copy only matters when the
+   first is lost. A partner that
    resets and returns therefore announces itself before its new ADV_CAP even when one of the two
    messages is lost to a sideband error, and the first exchange after its return resolves on its new
    capabilities, however soon it returns. This relies on a CAP_RESTART reaching the partner before
@@ -711,7 +731,8 @@ Link states
 -----------
 
 The adapter keeps a mirror of the raw interface state and one state machine per stack. A stack
-that the exchange did not enable stays in RESET.
+that the exchange did not enable stays in RESET, except that it enters LINKERROR when the raw
+interface reports LINKERROR or ``raw_linkerror_req`` rises.
 
 Bring-up
    After reset, with CTRL.link_en set, the adapter requests ACTIVE on the raw interface. The PHY
@@ -754,6 +775,11 @@ Transitions
 
    Retrain is requested by ``raw_phy_retrain_req``, by CTRL.retrain and by a replay count
    rollover. A retrain request is held until the raw interface leaves ACTIVE.
+
+   With no stack enabled (for example after a raw LINKRESET or DISABLED that ended an unfinished
+   exchange), the adapter never requests LINKRESET or DISABLED, and in raw LINKRESET or DISABLED
+   it requests no other state. The raw interface then leaves that state only when the partner's
+   side takes it through RESET.
 
 Handshake rules
    The adapter registers ``raw_state_sts`` and ``raw_phy_ue`` once, so every reaction to a PHY
@@ -825,22 +851,31 @@ Offset      Name         Access  Fields (reset value)
 0x000       ID           RO      0x4C4B0100
 0x004       CTRL         RW      bit 0 dp (0), bit 1 streaming (0), bit 2 cap_hold (0),
                                  bit 3 link_en (1), bit 4 retrain (write 1 to request a
-                                 retrain, reads 0)
+                                 retrain, reads 0). The adapter requests ACTIVE from raw
+                                 RESET, LINKRESET, DISABLED and LINKERROR only while
+                                 link_en is set. Clearing it does not stop a running link,
+                                 a retrain or a wake from L1 or L2
 0x008       CAP_EN       RW      bits 11:0 in the capability word layout, bits 31:12 read
                                  zero (0x3FE: every
                                  format but raw, retry, static, dynamic, both stacks, no
                                  limits)
 0x00C       PARITY       RW      bit 0 enable (0), bits 2:1 N code: 0 for N=1, 1 for N=2,
                                  2 for N=4 (0). Code 3 is stored as written and acts as N=4
-0x010       REPLAY       RW      bits 8:0 replay timer threshold (0x100)
+0x010       REPLAY       RW      bits 8:0 replay timer threshold (0x100). It must be at
+                                 least the ack round trip of the link in cycles. A shorter
+                                 one replays units whose acks are on their way, and a much
+                                 shorter one (4 against a 48-cycle round trip) makes every
+                                 fourth expiry a retrain, so the link carries nothing
 0x020       CE_LOG       RW1C    bits 6:0 correctable error bits (0), bits 31:7 read zero
 0x024       CE_IRQ_EN    RW      bits 7:0 interrupt enables for CE_LOG (0), bits 31:8 read
                                  zero. Bit 7 has no source
 0x028       UE_LOG       RW1C    bits 6:0 uncorrectable error bits (0), bits 31:7 read zero
 0x02C       UE_IRQ_EN    RW      bits 7:0 interrupt enables for UE_LOG (0), bits 31:8 read
                                  zero. Bit 7 has no source
-0x030       REPLAY_CNT   RO/WC   replays started, saturating (0). Any write clears it
-0x034       NAK_CNT      RO/WC   NAKs sent, saturating (0). Any write clears it
+0x030       REPLAY_CNT   RO/WC   replays started, saturating (0). Any write clears it,
+                                 whatever its byte strobes
+0x034       NAK_CNT      RO/WC   NAKs sent, saturating (0). Any write clears it, whatever
+                                 its byte strobes
 0x040       RESULT       RO      bits 2:0 format, bit 3 retry, bits 5:4 mode, bits 7:6 stack
                                  enables, bits 9:8 partner limits, bit 10 partner retimer,
                                  bits 19:11 partner credits, bit 31 valid
@@ -1031,7 +1066,9 @@ Retimer credits
    one-module build, each module's count being the running count of the credits returned on
    that module. The transmitter adds the two counts. A retimer partner must send a NOP with its
    full count on a module at least once for every four credits that it returns on that module.
-   Both counts restart at zero when the raw interface enters ACTIVE.
+   Both counts restart at zero when the raw interface enters ACTIVE. The reserve is one NOP unit,
+   so a retimer partner must advertise at least 5 credits in 68B format and 2 in the 256B
+   formats, or 4 there with parity at N of 1 or 2.
 
 Parity
    Each module's stream gets its own parity blocks, at the same positions on both modules. The
