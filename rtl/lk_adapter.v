@@ -276,7 +276,6 @@ module lk_adapter #(
   wire [       FULL_W-1:0] rx_credit_full;
   wire                     ce_seq_gap;
   wire                     ce_numkind;
-  wire [      MODULES-1:0] crc_log;
   wire                     ue_closed_stack;
   wire                     ev_nak_sent;
   wire                     ue_slot_rule;
@@ -368,21 +367,13 @@ module lk_adapter #(
       .ce_parity         (ce_parity)
   );
 
-  // Log a numbered unit whose module 0 header holds an ack as a CRC failure
-  // of module 0
-  assign crc_log[0] = ce_crc[0] || ce_numkind;
-  generate
-    if (MODULES > 1) begin : g_crc_log
-      assign crc_log[MODULES-1:1] = ce_crc[MODULES-1:1];
-    end
-  endgenerate
-
+  // Error events
+  // The register block merges the per-module CRC and parity events into
+  // their CE_LOG bits, so the top holds no logic of its own
   assign ce_set = {
-    1'b0, raw_phy_ce, ce_sb, |ce_parity, ce_replay_roll, ce_replay_timeout, ce_seq_gap, |crc_log
+    1'b0, raw_phy_ce, ce_sb, 1'b0, ce_replay_roll, ce_replay_timeout, ce_seq_gap, 1'b0
   };
-
-  // Per-module CRC and parity logs
-  assign mod_ce_set = {{(4 - MODULES) {1'b0}}, ce_parity, {(4 - MODULES) {1'b0}}, crc_log};
+  assign mod_ce_set = {{(4 - MODULES) {1'b0}}, ce_parity, {(4 - MODULES) {1'b0}}, ce_crc};
 
   assign ue_set = {
     1'b0,
@@ -779,6 +770,7 @@ module lk_adapter #(
       .ce_set           (ce_set),
       .ue_set           (ue_set),
       .mod_ce_set       (mod_ce_set),
+      .ce_numkind       (ce_numkind),
       .ev_replay        (ev_replay),
       .ev_nak_sent      (ev_nak_sent),
       .cfg_fmt          (cfg_fmt),

@@ -18,6 +18,7 @@ module lk_regs #(
     ce_set,
     ue_set,
     mod_ce_set,
+    ce_numkind,
     ev_replay,
     ev_nak_sent,
     cfg_fmt,
@@ -68,10 +69,8 @@ module lk_regs #(
   // Hardware events
   input wire [`LK_ERR_W-1:0] ce_set;
   input wire [`LK_ERR_W-1:0] ue_set;
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the two-module build logs errors per module, so one module leaves this input open.
   input wire [`LK_ERR_W-1:0] mod_ce_set;
-  // verilator lint_on UNUSEDSIGNAL
+  input wire ce_numkind;
   input wire ev_replay;
   input wire ev_nak_sent;
 
@@ -257,13 +256,21 @@ module lk_regs #(
     end
   end
 
+  // Merge the per-module CRC and parity events
+  // A numbered unit whose module 0 header holds an ack counts as a CRC failure of module 0.
+  wire [`LK_ERR_W-1:0] module_events = mod_ce_set | ({{(`LK_ERR_W - 1) {1'b0}}, ce_numkind} << `LK_ME_CRC0);
+  wire module_crc = |(module_events & ((1 << `LK_ME_CRC0) | (1 << `LK_ME_CRC1)));
+  wire module_parity = |(module_events & ((1 << `LK_ME_PARITY0) | (1 << `LK_ME_PARITY1)));
+  wire [`LK_ERR_W-1:0] ce_events = ce_set | ({{(`LK_ERR_W - 1) {1'b0}}, module_crc} << `LK_CE_CRC) |
+      ({{(`LK_ERR_W - 1) {1'b0}}, module_parity} << `LK_CE_PARITY);
+
   // Log errors, a hardware set winning over a software clear
   always @(posedge clk) begin
     if (rst) begin
       ce_log_reg <= {`LK_ERR_W{1'b0}};
       ue_log_reg <= {`LK_ERR_W{1'b0}};
     end else begin
-      ce_log_reg <= (ce_log_reg & ~({`LK_ERR_W{wr_ce_log}} & clear_bits)) | ce_set;
+      ce_log_reg <= (ce_log_reg & ~({`LK_ERR_W{wr_ce_log}} & clear_bits)) | ce_events;
       ue_log_reg <= (ue_log_reg & ~({`LK_ERR_W{wr_ue_log}} & clear_bits)) | ue_set;
     end
   end
@@ -281,7 +288,7 @@ module lk_regs #(
           mod_log_reg <= {`LK_ERR_W{1'b0}};
         end else begin
           mod_log_reg <= (mod_log_reg & ~({`LK_ERR_W{wr_mod_log}} & clear_bits)) |
-              (mod_ce_set & MOD_LOG_BITS);
+              (module_events & MOD_LOG_BITS);
         end
       end
 

@@ -29,6 +29,7 @@ module lk_regs_chk #(
     replay_full_reg,
     nak_full_reg,
     mod_ce_set,
+    ce_numkind,
     mod_log_value
 );
   `include "lk_defs.vh"
@@ -59,11 +60,18 @@ module lk_regs_chk #(
   input logic [3:0] replay_full_reg;
   input logic [3:0] nak_full_reg;
   input logic [`LK_ERR_W-1:0] mod_ce_set;
+  input logic ce_numkind;
   input logic [`LK_ERR_W-1:0] mod_log_value;
 
   localparam logic MOD_MAPPED = (MODULES > 1);
   localparam logic [`LK_ERR_W-1:0] MOD_LOG_BITS = (1 << `LK_ME_CRC0) | (1 << `LK_ME_CRC1) |
       (1 << `LK_ME_PARITY0) | (1 << `LK_ME_PARITY1);
+  localparam logic [`LK_ERR_W-1:0] MOD_CRC_BITS = (1 << `LK_ME_CRC0) | (1 << `LK_ME_CRC1);
+  localparam logic [`LK_ERR_W-1:0] MOD_PARITY_BITS = (1 << `LK_ME_PARITY0) | (1 << `LK_ME_PARITY1);
+
+  // Module events, with a numbered unit's ack header counted on module 0
+  logic [`LK_ERR_W-1:0] module_set;
+  assign module_set = (mod_ce_set | (`LK_ERR_W'(ce_numkind) << `LK_ME_CRC0)) & MOD_LOG_BITS;
 
   logic setup;
   logic access;
@@ -140,6 +148,15 @@ module lk_regs_chk #(
   )) == $past(
       ce_set
   )));
+
+  // A module's CRC or parity event also sets its CE_LOG bit
+  a_module_crc_lands :
+  assert property (@(posedge clk) disable iff (rst_sampled)
+      ((module_set & MOD_CRC_BITS) != 0) |=> ce_log_reg[`LK_CE_CRC]);
+
+  a_module_parity_lands :
+  assert property (@(posedge clk) disable iff (rst_sampled)
+      ((module_set & MOD_PARITY_BITS) != 0) |=> ce_log_reg[`LK_CE_PARITY]);
 
   a_ue_set_lands :
   assert property (@(posedge clk) disable iff (rst_sampled) (ue_set != 0) |=> ((ue_log_reg & $past(
@@ -253,11 +270,11 @@ module lk_regs_chk #(
   // Module log: a hardware set always lands, a bit falls only on a write of one
   a_mod_set_lands :
   assert property (@(posedge clk) disable iff (rst_sampled)
-      ((mod_ce_set & MOD_LOG_BITS) != 0) |=>
+      ((module_set) != 0) |=>
       (!MOD_MAPPED || ((mod_log_value & $past(
-      mod_ce_set & MOD_LOG_BITS
+      module_set
   )) == $past(
-      mod_ce_set & MOD_LOG_BITS
+      module_set
   ))));
 
   a_mod_clear_by_write :
@@ -273,7 +290,7 @@ module lk_regs_chk #(
     if (MODULES > 1) begin : g_mod_cover
       c_mod_set_and_clear :
       cover property (@(posedge clk) disable iff (rst_sampled)
-          wr_mod_log && ((mod_ce_set & MOD_LOG_BITS) != 0));
+          wr_mod_log && ((module_set) != 0));
     end
   endgenerate
 
@@ -308,5 +325,6 @@ bind lk_regs lk_regs_chk #(
     .replay_full_reg(replay_full_reg),
     .nak_full_reg(nak_full_reg),
     .mod_ce_set(mod_ce_set),
+    .ce_numkind(ce_numkind),
     .mod_log_value(mod_log_value)
 );

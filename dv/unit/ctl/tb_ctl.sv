@@ -485,6 +485,7 @@ module tb_ctl;
   logic [7:0] r_ce_set;
   logic [7:0] r_ue_set;
   logic [7:0] r_mod_set;
+  logic r_numkind;
   logic r_ev_replay;
   logic r_ev_nak;
   logic [2:0] r_fmt;
@@ -529,6 +530,7 @@ module tb_ctl;
       .ce_set(r_ce_set),
       .ue_set(r_ue_set),
       .mod_ce_set(r_mod_set),
+      .ce_numkind(r_numkind),
       .ev_replay(r_ev_replay),
       .ev_nak_sent(r_ev_nak),
       .cfg_fmt(r_fmt),
@@ -992,16 +994,38 @@ module tb_ctl;
     end
     mod_log_expect(32'd0, "after reset");
 
-    $display("registers: MOD_LOG set by module errors, no CE_LOG bit and no interrupt");
-    reg_write(REG_CE_IRQ_EN, 32'hFF);
+    $display("registers: MOD_LOG and the CE_LOG CRC and parity bits set by module errors");
+    r_mod_set <= 8'hFF;
+    @(posedge clk);
+    r_mod_set <= 8'h00;
+    cycles(3);
+    reg_expect(REG_CE_LOG, 32'h11, "CE_LOG after module errors");
+    mod_log_expect(MOD_LOG_BITS, "all module errors");
+    reg_write(REG_CE_LOG, 32'hFF);
+    reg_expect(REG_CE_LOG, 32'h0, "CE_LOG after its clear");
+
+    $display("registers: an ack header of a numbered unit logged as a module 0 CRC failure");
+    mod_log_race(32'h0000_00FF, 4'h1, 8'h00);
+    mod_log_expect(32'h0, "MOD_LOG cleared");
+    r_numkind <= 1'b1;
+    @(posedge clk);
+    r_numkind <= 1'b0;
+    cycles(3);
+    reg_expect(REG_CE_LOG, 32'h01, "CE_LOG after the ack header");
+    mod_log_expect(32'h01, "MOD_LOG after the ack header");
+    reg_write(REG_CE_LOG, 32'hFF);
+
+    $display("registers: a module parity error raises the interrupt through CE_LOG bit 4");
+    reg_write(REG_CE_IRQ_EN, 32'h10);
     reg_write(REG_UE_IRQ_EN, 32'hFF);
     r_mod_set <= 8'hFF;
     @(posedge clk);
     r_mod_set <= 8'h00;
     cycles(3);
-    check(!o_irq, "MOD_LOG raised irq");
-    reg_expect(REG_CE_LOG, 32'h0, "CE_LOG after module errors");
-    mod_log_expect(MOD_LOG_BITS, "all module errors");
+    check(o_irq, "module errors did not raise irq with CE_IRQ_EN bit 4 set");
+    reg_write(REG_CE_LOG, 32'hFF);
+    cycles(2);
+    check(!o_irq, "irq still high after the CE_LOG clear");
     reg_write(REG_CE_IRQ_EN, 32'h0);
     reg_write(REG_UE_IRQ_EN, 32'h0);
 
@@ -1972,6 +1996,7 @@ module tb_ctl;
     r_ce_set = 8'd0;
     r_ue_set = 8'd0;
     r_mod_set = 8'd0;
+    r_numkind = 1'b0;
     x_modules_checked = 0;
     r_ev_replay = 1'b0;
     r_ev_nak = 1'b0;
