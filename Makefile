@@ -341,7 +341,7 @@ PNR_TIMEOUT   ?= 10800
 GATE_TEST    ?= std_random
 GATE_SEED    ?= 1
 GATE_TIMEOUT ?= 3600
-GATE_DIR     := $(BUILD)/gate
+GATE_DIR     := $(BUILD)/gate$(SIZE_TAG)
 GATE_NETLIST := $(BUILD)/synth/$(TOP)$(SIZE_TAG)/netlist.v
 GATE_CHECKER := dv/gate/lk_adapter_known_chk.sv
 

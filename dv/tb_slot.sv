@@ -38,9 +38,16 @@ module tb_slot (
   assign use_partner = env.use_partner;
   assign dut_rst = env.rst | use_partner;
 
+  // A synthesized netlist has no parameters and keeps the size it was built
+  // at, so a gate-level run leaves the override out. Its bound checker
+  // compares the netlist's size with the testbench's.
+`ifdef TB_GATE
+  lk_adapter u_adapter (
+`else
   lk_adapter #(
       .MODULES(MODULES)
   ) u_adapter (
+`endif
       .clk                  (clk),
       .rst                  (dut_rst),
       .tick_toggle          (env.tick_toggle),

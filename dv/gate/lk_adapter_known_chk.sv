@@ -3,6 +3,7 @@
 `include "lk_defs.vh"
 
 module lk_adapter_known_chk #(
+    parameter int LANES     = `LK_LANES,
     parameter int CONTROL_W = 1
 ) (
     input logic                 clk,
@@ -11,6 +12,14 @@ module lk_adapter_known_chk #(
 );
   int unsigned checked_cycles;
   bit          reset_seen;
+
+  // Stop when the netlist was built at another size than the testbench
+  initial begin
+    if (LANES != tb_pkg::MODULES * `LK_LANES)
+      $fatal(1, "%m: netlist has %0d lane valids per flit port, the testbench at MODULES=%0d has %0d", LANES,
+             tb_pkg::MODULES, tb_pkg::MODULES * `LK_LANES);
+    $display("%m: netlist and testbench at MODULES=%0d", tb_pkg::MODULES);
+  end
 
   // Count the cycles out of reset after a reset was seen
   always @(posedge clk) begin
@@ -31,7 +40,8 @@ module lk_adapter_known_chk #(
 endmodule
 
 bind lk_adapter lk_adapter_known_chk #(
-    .CONTROL_W(2 * (4 + `LK_LANES + `LK_STATE_W + `LK_FMT_W + `LK_MUX_W) + `LK_STATE_W + 6)
+    .LANES    ($bits(m_flit0_lane_valid)),
+    .CONTROL_W(2 * (4 + $bits(m_flit0_lane_valid) + `LK_STATE_W + `LK_FMT_W + `LK_MUX_W) + `LK_STATE_W + 6)
 ) u_lk_adapter_known_chk (
     .clk(clk),
     .rst(rst),
