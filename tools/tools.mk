@@ -158,6 +158,20 @@ endef
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
+# The testbench list of the size with its nested lists read in place, less
+# the RTL list and the checkers, whose modules the flat netlist lacks. The
+# list gets TB_GATE, so the testbench leaves out the MODULES override that
+# the netlist cannot take.
+gate_list = \
+  function take(file,  line, words) { \
+    if ((getline line < file) < 0) { print "gate: " file " missing" > "/dev/stderr"; exit 1 } \
+    do { split(line, words, " "); \
+      if (words[1] == "-f") { if (words[2] != "$(RTL_LIST)") take(words[2]) } \
+      else if (line !~ /^dv\/checkers\//) print line \
+    } while ((getline line < file) > 0); \
+    close(file) } \
+  BEGIN { take(ARGV[1]); exit }
+
 define gate_run
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
 	@test -f "$(ZLIB_SO)" || { echo "gate: libz.so not found, install zlib1g-dev"; exit 1; }
@@ -168,15 +182,16 @@ define gate_run
 	  grep '^synth: \(PASS\|FAIL\)' $(GATE_DIR)/synth.out || true; \
 	fi
 	@test -f $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) missing"; exit 1; }
-	@grep -v -e '^-f ' -e '^dv/checkers/' $(TB_LIST) > $(GATE_DIR)/gate.f
+	@echo "+define+TB_GATE" > $(GATE_DIR)/gate.f
+	@awk '$(gate_list)' $(TB_LIST) >> $(GATE_DIR)/gate.f
 	@for file in $(GATE_NETLIST) $(GATE_CELLS) $(GATE_CHECKER); do echo $$file >> $(GATE_DIR)/gate.f; done
 	@touch $(GATE_DIR)/built
-	@echo "gate: $(GATE_TEST) seed $(GATE_SEED) on the netlist of $(TOP), from X, log in $(GATE_DIR)/run.log"
+	@echo "gate: $(GATE_TEST) seed $(GATE_SEED) on the netlist of $(TOP) at MODULES=$(MODULES), from X, log in $(GATE_DIR)/run.log"
 	@dv/verdict.sh $(GATE_DIR)/result "gate $(GATE_TEST) $(GATE_SEED)" $(GATE_TIMEOUT) $(GATE_DIR)/built $(GATE_DIR)/run.log \
 	  poppy sim -f $(GATE_DIR)/gate.f $(DPI_SRCS) --top $(TB_TOP) -sv_lib $(basename $(ZLIB_SO)) -nospecify \
 	  --threads $(PNR_CORES) --build-threads $(PNR_CORES) \
 	  --seed $(GATE_SEED) +test=$(GATE_TEST) +seed=$(GATE_SEED)
-	@grep 'control outputs known in' $(GATE_DIR)/run.log || true
+	@grep -e 'netlist and testbench at' -e 'control outputs known in' $(GATE_DIR)/run.log || true
 	@checked=$$(grep -c 'control outputs known in' $(GATE_DIR)/run.log); \
 	  test $$checked -eq 2 || { echo "gate: FAIL, $$checked of 2 adapters checked for known control outputs"; exit 1; }
 	@echo "gate: PASS, test passed and every control output known out of reset"
