@@ -56,9 +56,11 @@ set_output_delay -min $capture_hold -clock clk [all_outputs]
 
 # Protocol layer
 # The protocol layer is placed next to the adapter and drives from flops, so
-# 30% of the period covers its launch and the wire. The adapter's outputs to
-# it are flop outputs, and it may decode them before its first flop, so it
-# gets half the period.
+# 30% of the period covers its launch and the wire. It may decode the
+# adapter's outputs before its first flop, so it gets half the period.
+# s_flitN_ready and m_flitN_valid are flops gated by rst, which arrives at
+# 20% of the period, so their path from rst has the remaining 30% for the
+# reset net and the gate.
 constrain_inputs {s_flit*_valid s_flit*_data* s_flit*_lane_valid* flit*_state_req* flit*_rx_active_ack} 0.30
 constrain_outputs {s_flit*_ready m_flit*_valid m_flit*_data* m_flit*_lane_valid* flit*_state_sts* flit*_rx_active_req flit*_pm_nak flit*_fmt* flit*_mux*} 0.50
 
