@@ -724,7 +724,8 @@ Bring-up
    for its answer. A timeout requests LINKERROR.
 
 Transmit permission
-   The transmitter may send while the raw interface is ACTIVE and no stack is still in RETRAIN.
+   The transmitter may send while the raw interface is ACTIVE, no stack is still in RETRAIN and
+   LINKERROR is not requested. Without the permission it sends no new unit.
 
 Transitions
    ============== ========== ==============================================================
@@ -736,8 +737,9 @@ Transitions
                              ACTIVE again, each stack repeats its ACTIVE handshake with its
                              receiver left open
    LINKERROR      bottom-up  Raw LINKERROR moves every stack to LINKERROR and wins over every
-                             other transition. It ends only when the raw interface goes to
-                             RESET
+                             other transition. A stack enters LINKERROR only this way, also
+                             when the adapter requested it (see LINKERROR request below).
+                             It ends only when the raw interface goes to RESET
    L1, L2         top-down   The protocol layer requests it. The adapter sends LM_REQ only
                              when none of the stack's units is unacknowledged. The partner
                              answers LM_RSP if its own protocol layer requests the same state,
@@ -754,6 +756,19 @@ Transitions
 
    Retrain is requested by ``raw_phy_retrain_req``, by CTRL.retrain and by a replay count
    rollover. A retrain request is held until the raw interface leaves ACTIVE.
+
+LINKERROR request
+   Each cause in `Errors`_ whose action is LINKERROR raises ``raw_linkerror_req``. The request
+   changes no stack state. Until the raw interface reports LINKERROR, the adapter behaves as
+   follows:
+
+   * Each stack keeps its state, apart from the transitions that the raw status, the partner's
+     requests or the answers to its own earlier requests cause. Its receiver stays as it was, so
+     the units that arrive are still delivered until the raw status leaves ACTIVE.
+   * Both flit ports' ready are low, and the transmitter has no permission to send.
+   * No stack sends a request of its own. A request that is not yet queued for the sideband
+     engine waits, and entering LINKERROR drops it. A stack whose handshake timed out keeps its
+     request open and does not ask again. Answers to the partner's requests are still sent.
 
 Handshake rules
    The adapter registers ``raw_state_sts`` and ``raw_phy_ue`` once, so every reaction to a PHY
