@@ -39,6 +39,7 @@ module lk_lsm_prop (
   localparam [3:0] ST_RETRAIN = 4'hB;
   localparam [3:0] ST_DISABLED = 4'hC;
   localparam [3:0] REQ_NOP = 4'h0;
+  localparam [5:0] OPC_LM_REQ = 6'h08;
 
   logic [3:0] raw_state_req;
   logic raw_linkerror_req;
@@ -129,14 +130,20 @@ module lk_lsm_prop (
   logic cfg_valid_q;
   logic [1:0] cfg_stack_en_q;
   logic par_done_q;
+  logic lm_valid_q;
+  logic lm_ready_q;
+  logic linkerror_req_q;
 
   always_ff @(posedge clk) begin
-    rst_q          <= rst;
-    raw_q          <= raw_state_sts;
-    raw_qq         <= raw_q;
-    cfg_valid_q    <= cfg_valid && !rst;
-    cfg_stack_en_q <= cfg_stack_en;
-    par_done_q     <= par_done;
+    rst_q           <= rst;
+    linkerror_req_q <= raw_linkerror_req && !rst;
+    lm_valid_q      <= lm_tx_valid && !rst;
+    lm_ready_q      <= lm_tx_ready;
+    raw_q           <= raw_state_sts;
+    raw_qq          <= raw_q;
+    cfg_valid_q     <= cfg_valid && !rst;
+    cfg_stack_en_q  <= cfg_stack_en;
+    par_done_q      <= par_done;
   end
 
   // Constrain the PHY, the exchange and the sideband
@@ -223,12 +230,19 @@ module lk_lsm_prop (
   end
 
   // Check LinkError over Disabled over LinkReset
+  // A stack enters LinkError only from the raw status. While the adapter's own request waits
+  // for it the transmitter stays closed, and from the cycle after the request rises no stack
+  // loads a request of its own.
   always_ff @(posedge clk) begin
     if (started && !rst && !rst_q) begin
       if (raw_linkerror_req) begin
         assert (raw_state_req == REQ_NOP);
-        assert (sts_linkerror == 2'b11);
+        assert (!tx_may_send && (stack_tx_open == 2'b00));
       end
+      if (linkerror_req_q && lm_tx_valid && (!lm_valid_q || lm_ready_q)) begin
+        assert (lm_tx_opc != OPC_LM_REQ);
+      end
+      if ((sts_linkerror & ~linkerror_q) != 2'b00) assert (raw_q == ST_LINKERROR);
       if (raw_q == ST_LINKERROR) assert (sts_linkerror == 2'b11);
       if (raw_q != ST_RESET) assert ((linkerror_q & ~sts_linkerror) == 2'b00);
       if (raw_state_req == ST_LINKRESET) assert ((disabled_q & enabled_q) == 2'b00);
@@ -255,6 +269,7 @@ module lk_lsm_prop (
       cover ((raw_state_req == ST_DISABLED) && (sts_linkreset != 2'b00));
       cover ((raw_state_req == ST_LINKRESET) && (raw_q == ST_ACTIVE));
       cover (raw_linkerror_req && (raw_q == ST_ACTIVE));
+      cover (raw_linkerror_req && (sts_active != 2'b00));
       cover ((raw_q == ST_DISABLED) && (disabled_q == 2'b00) && (sts_disabled != 2'b00));
     end
   end

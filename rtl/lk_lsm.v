@@ -128,6 +128,7 @@ module lk_lsm (
   wire [`LK_STATE_W-1:0] sts0;
   wire [`LK_STATE_W-1:0] sts1;
   wire [1:0] fresh_active;
+  wire [1:0] tx_open;
   wire [1:0] waking;
   wire [1:0] timeout;
   wire [1:0] act_rsp_valid;
@@ -187,10 +188,11 @@ module lk_lsm (
   // without reporting LINKERROR first
   wire le_active_next = ((le_active_reg && !le_exit_now) || le_cause) && !raw_is_reset;
   wire le_exit_next = (le_exit_reg || le_exit_now) && raw_is_linkerror && !le_cause;
-  // Send the stacks to LinkError without the exit decision
-  // The exit happens only while raw is in LinkError, which holds every stack
-  // there anyway, so the stack status stays out of its own next state.
-  wire stack_linkerror = ((le_active_reg || le_early) && !raw_is_reset) || raw_is_linkerror;
+  // Start no stack request once LinkError is due
+  // The stacks enter LinkError only when the raw interface reports it. Until then they keep
+  // their states, and the request register holds back their own requests, so a stack whose
+  // handshake timed out waits without asking again.
+  wire linkerror_pending = ((le_active_reg || le_early) && !raw_is_reset) || raw_is_linkerror;
 
   // Raw state request
   always @* begin
@@ -263,7 +265,9 @@ module lk_lsm (
       .rst(rst),
       .tick(tick),
       .raw_state_sts(raw_state_sts),
-      .linkerror(stack_linkerror),
+      .linkerror(raw_is_linkerror),
+      .linkerror_pending(linkerror_pending),
+      .linkerror_req(le_active_reg),
       .enabled(enabled[0]),
       .state_req(flit0_state_req_reg),
       .rx_active_ack(flit0_rx_active_ack),
@@ -287,7 +291,7 @@ module lk_lsm (
       .waking(waking[0]),
       .rx_active_req(flit0_rx_active_req),
       .pm_nak(flit0_pm_nak),
-      .tx_open(stack_tx_open[0]),
+      .tx_open(tx_open[0]),
       .tx_drain(stack_tx_drain[0]),
       .rx_open(stack_rx_open[0]),
       .rx_consume(stack_rx_consume[0]),
@@ -300,7 +304,9 @@ module lk_lsm (
       .rst(rst),
       .tick(tick),
       .raw_state_sts(raw_state_sts),
-      .linkerror(stack_linkerror),
+      .linkerror(raw_is_linkerror),
+      .linkerror_pending(linkerror_pending),
+      .linkerror_req(le_active_reg),
       .enabled(enabled[1]),
       .state_req(flit1_state_req_reg),
       .rx_active_ack(flit1_rx_active_ack),
@@ -324,7 +330,7 @@ module lk_lsm (
       .waking(waking[1]),
       .rx_active_req(flit1_rx_active_req),
       .pm_nak(flit1_pm_nak),
-      .tx_open(stack_tx_open[1]),
+      .tx_open(tx_open[1]),
       .tx_drain(stack_tx_drain[1]),
       .rx_open(stack_rx_open[1]),
       .rx_consume(stack_rx_consume[1]),
@@ -385,6 +391,7 @@ module lk_lsm (
   assign raw_active = raw_active_reg;
   assign raw_reset_seen = raw_reset_seen_reg;
   assign tx_may_send = raw_active_reg && !le_active_reg && (sts_retrain == 2'b00);
+  assign stack_tx_open = tx_open & {2{!le_active_reg}};
   assign flit0_state_sts = sts0;
   assign flit1_state_sts = sts1;
   assign lm_tx_valid = lm_valid_reg;

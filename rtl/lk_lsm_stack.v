@@ -6,6 +6,8 @@ module lk_lsm_stack (
     tick,
     raw_state_sts,
     linkerror,
+    linkerror_pending,
+    linkerror_req,
     enabled,
     state_req,
     rx_active_ack,
@@ -48,6 +50,8 @@ module lk_lsm_stack (
   input wire tick;
   input wire [`LK_STATE_W-1:0] raw_state_sts;
   input wire linkerror;
+  input wire linkerror_pending;
+  input wire linkerror_req;
   input wire enabled;
   input wire [`LK_STATE_W-1:0] state_req;
   input wire rx_active_ack;
@@ -192,10 +196,10 @@ module lk_lsm_stack (
   end
 
   wire start_active = (own_state_reg == `LK_REQ_NOP) && !tx_open_reg && raw_is_active &&
-      enabled && !linkerror && active_wanted;
+      enabled && !linkerror_pending && active_wanted;
 
   // Own LinkReset or Disabled request
-  wire start_down = (own_state_reg == `LK_REQ_NOP) && enabled && !linkerror && req_down &&
+  wire start_down = (own_state_reg == `LK_REQ_NOP) && enabled && !linkerror_pending && req_down &&
       ((state_reg == `LK_ST_ACTIVE) || (state_reg == `LK_ST_RETRAIN) ||
        ((state_reg == `LK_ST_LINKRESET) && (state_req == `LK_ST_DISABLED)));
 
@@ -527,7 +531,8 @@ module lk_lsm_stack (
   assign ans_valid = ans_valid_reg;
   assign ans_opc = ans_nak_reg ? `LK_OPC_LM_PMNAK : `LK_OPC_LM_RSP;
   assign ans_state = ans_state_reg;
-  assign own_valid = own_queued_reg && !(own_power && pm_held) &&
+  // Hold the own request back while LinkError is requested
+  assign own_valid = own_queued_reg && !(own_power && pm_held) && !linkerror_req &&
       !(unacked && state_down && (own_state_reg == `LK_ST_ACTIVE));
   assign own_state = own_state_reg;
   assign state_sts = state_reg;

@@ -191,8 +191,25 @@ module lk_lsm_chk (
   )) == 2'b00));
 
   // LinkError wins over every other state
+  // The stacks follow the raw status only. While the adapter's own request waits for it, the
+  // transmitter stays closed, and from the cycle after the request rises no stack loads a
+  // request of its own for the sideband.
   a_linkerror_req_stacks :
-  assert property (@(posedge clk) disable iff (rst) raw_linkerror_req |-> (sts_linkerror == 2'b11));
+  assert property (@(posedge clk) disable iff (rst)
+      raw_linkerror_req |-> (!tx_may_send && (stack_tx_open == 2'b00)));
+
+  a_linkerror_req_quiet :
+  assert property (@(posedge clk) disable iff (rst)
+      ($past(raw_linkerror_req) && lm_tx_valid && (!lm_valid_q || lm_ready_q)) |->
+      (lm_tx_opc != `LK_OPC_LM_REQ));
+
+  a_linkerror_entry0 :
+  assert property (@(posedge clk) disable iff (rst)
+      (sts_linkerror[0] && !$past(sts_linkerror[0])) |-> ($past(raw_state_sts) == `LK_ST_LINKERROR));
+
+  a_linkerror_entry1 :
+  assert property (@(posedge clk) disable iff (rst)
+      (sts_linkerror[1] && !$past(sts_linkerror[1])) |-> ($past(raw_state_sts) == `LK_ST_LINKERROR));
 
   a_linkerror_raw_stacks :
   assert property (@(posedge clk) disable iff (rst)
