@@ -422,3 +422,26 @@ a second reader with no part in it.
      - When the last slot of a unit carries such a stack and, in the next cycle in which the transmitter advances, neither stack has a flit waiting, the transmitter sends one NOP unit behind it. The reading of the proposal found four faults in its first wording, now part of it: the trigger must not count held or stalled cycles, or the 98% and 7.40 targets fail; the NOP that completes a unit not ending on a beat boundary is a fill NOP paid from the credit reserve; a lone flit is placed in module 0's slot only on an idle link; the rule is needed in the 256B formats only. It also found that the idle-link definition should require credit for two units beyond the reserve and room in the window. The rule is built at one module only, because at two modules the NOP slot in front of such a flit is module 0's slot of its own unit and leaves in the same beat. The idle-link definition has both conditions.
      - ``latency_parity_static`` and ``latency_parity_limit50`` in both builds, the arbiter checker's ``a_owed_nop`` and ``c_owed_nop``, and the issue model of the arbiter unit testbench.
      - Built. The latency tests pass in both builds with a transmit latency of at most 5 cycles
+
+Later findings
+--------------
+
+These faults were found in the released design after the reviews above. Each fix is in the
+specification and the RTL, and the test named with it fails on the design before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 9 26 21 10
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+     - State
+   * - L-1
+     - One module, standard 256B, traffic both ways. The partner sends a header whose ack number is 100 beyond the window. Both stacks entered LINKERROR in the cycle in which ``raw_linkerror_req`` rose, two cycles before the raw interface reported LINKERROR, and units already received were no longer delivered, among them a latency-optimized first half received three cycles before the request.
+     - rule violation
+     - A stack enters LINKERROR only from the registered raw status, for every cause of the request and at both module counts. Until then every stack keeps its state and its receiver, both flit ports and the transmitter stay closed, and no stack sends a request of its own.
+     - The LINKERROR cases of the state machine unit testbench, which wait 30 or 40 cycles for the PHY after each cause. The checker assertions ``a_linkerror_entry0``, ``a_linkerror_entry1``, ``a_linkerror_req_stacks`` and ``a_linkerror_req_quiet``, and the ``lk_lsm`` proof.
+     - Passed in ``make test UNITS=lsm``, both ``lk_lsm`` formal tasks and the LINKERROR, timeout and sideband tests of both sizes

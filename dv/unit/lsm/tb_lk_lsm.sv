@@ -54,6 +54,7 @@ module tb_lk_lsm;
   logic retrain_req[SIDES];
   logic ue_ack_window[SIDES];
   logic cap_fail[SIDES];
+  logic par_timeout[SIDES];
   logic par_done[SIDES];
   logic cfg_valid[SIDES];
   logic [1:0] cfg_stack_en;
@@ -100,7 +101,7 @@ module tb_lk_lsm;
         .retrain_req(retrain_req[s]),
         .ue_ack_window(ue_ack_window[s]),
         .cap_fail(cap_fail[s]),
-        .par_timeout(1'b0),
+        .par_timeout(par_timeout[s]),
         .par_done(par_done[s]),
         .cfg_valid(cfg_valid[s]),
         .cfg_stack_en(cfg_stack_en),
@@ -162,6 +163,7 @@ module tb_lk_lsm;
   int phy_wait;
   logic phy_force;
   logic [`LK_STATE_W-1:0] phy_force_state;
+  int le_delay;
 
   function automatic bit both_req(logic [`LK_STATE_W-1:0] st);
     return (raw_state_req[SIDE_A] == st) && (raw_state_req[SIDE_B] == st);
@@ -186,7 +188,7 @@ module tb_lk_lsm;
     end else if (raw_linkerror_req[SIDE_A] || raw_linkerror_req[SIDE_B]) begin
       if (phy_target != `LK_ST_LINKERROR) begin
         phy_target <= `LK_ST_LINKERROR;
-        phy_wait   <= 2;
+        phy_wait   <= le_delay;
       end else if (raw_state_sts != `LK_ST_LINKERROR) begin
         if (phy_wait > 0) phy_wait <= phy_wait - 1;
         else raw_state_sts <= phy_target;
@@ -526,6 +528,12 @@ module tb_lk_lsm;
         if (stack_tx_open[s][n] && (sts[s][n] != `LK_ST_ACTIVE))
           fail({where_is(s, n), " transmitter open in ", st_name(sts[s][n])});
 
+        // A stack enters LinkError only after the raw status that it decodes shows it
+        for (int n = 0; n < STACKS; n++)
+        if ((sts[s][n] == `LK_ST_LINKERROR) && (sts_d[s][n] != `LK_ST_LINKERROR) &&
+            (raw_seen != `LK_ST_LINKERROR))
+          fail({where_is(s, n), " entered LINKERROR while raw was ", st_name(raw_seen)});
+
         // A transmitter opens only toward an open receiver. LinkError reaches
         // the two sides a few cycles apart, so it is left out.
         for (int n = 0; n < STACKS; n++)
@@ -629,6 +637,7 @@ module tb_lk_lsm;
     PULSE_RETRAIN_REQ,
     PULSE_PHY_UE,
     PULSE_CAP_FAIL,
+    PULSE_PAR_TIMEOUT,
     PULSE_ACK_WINDOW
   } pulse_kind_e;
 
@@ -638,6 +647,7 @@ module tb_lk_lsm;
       PULSE_RETRAIN_REQ: retrain_req[s] <= value;
       PULSE_PHY_UE: phy_ue[s] <= value;
       PULSE_CAP_FAIL: cap_fail[s] <= value;
+      PULSE_PAR_TIMEOUT: par_timeout[s] <= value;
       default: ue_ack_window[s] <= value;
     endcase
   endtask
@@ -652,6 +662,12 @@ module tb_lk_lsm;
 
   function automatic int sent(int s, int o, int n, logic [`LK_STATE_W-1:0] st);
     return msg_count[s][o][n][st];
+  endfunction
+
+  function automatic int requests_sent(int s);
+    int total = 0;
+    for (int n = 0; n < STACKS; n++) for (int t = 0; t < 16; t++) total += msg_count[s][0][n][t];
+    return total;
   endfunction
 
   task automatic clear_counts();
@@ -673,6 +689,7 @@ module tb_lk_lsm;
     cfg_stack_en <= stack_en;
     phy_force <= 1'b0;
     phy_force_state <= `LK_ST_RESET;
+    le_delay = 2;
     ready_gap <= 4;
     watch_rx_open <= 1'b0;
     watch_no_down_req <= 1'b0;
@@ -687,6 +704,7 @@ module tb_lk_lsm;
       retrain_req[s] <= 1'b0;
       ue_ack_window[s] <= 1'b0;
       cap_fail[s] <= 1'b0;
+      par_timeout[s] <= 1'b0;
       par_hold[s] <= 1'b0;
       unacked[s] <= 2'b00;
       queue_empty[s] <= 2'b11;
@@ -1157,24 +1175,30 @@ module tb_lk_lsm;
 
   task automatic case_linkerror_timeout();
     longint ticks;
-    $display("[%0d] case: LinkError by handshake timeout", cycle);
+    $display("[%0d] case: LinkError by handshake timeout, with a slow PHY", cycle);
     reset_all(2'b11);
+    le_delay = 40;
     ack_en[SIDE_B][0] <= 1'b0;
     bring_up_partial();
     wait_sts(SIDE_A, 1, `LK_ST_ACTIVE, 600);
     wait_sts(SIDE_B, 1, `LK_ST_ACTIVE, 600);
-    while (timeout_count[SIDE_A] == 0) @(posedge clk);
+    step(200);
+    fork
+      watch_linkerror_window(SIDE_A, 40000);
+      begin
+        while (timeout_count[SIDE_A] == 0) @(posedge clk);
+        // Stack 1 asks for L1, which must not go out while LinkError is pending
+        post_req(SIDE_A, 1, `LK_ST_L1);
+      end
+    join
     ticks = timeout_tick[SIDE_A] - first_req_tick[SIDE_A][0];
     $display("[%0d] handshake timeout after %0d ticks", cycle, ticks);
     check((ticks >= longint'(`LK_TIMEOUT_TICKS) - 2) && (ticks <= longint'(`LK_TIMEOUT_TICKS)),
           $sformatf("timeout after %0d ticks, expected %0d", ticks, `LK_TIMEOUT_TICKS));
     check(timeout_count[SIDE_B] == 0, "timeout on the side that was answered");
-    step(2);
-    check(raw_linkerror_req[SIDE_A], "no LinkError request after timeout");
-    wait_raw(`LK_ST_LINKERROR, 20);
-    step(2);
-    wait_all(`LK_ST_LINKERROR, `LK_ST_LINKERROR, 2);
+    check(timeout_count[SIDE_A] == 1, "more than one timeout on the side that timed out");
     ack_en[SIDE_B][0] <= 1'b1;
+    le_delay = 2;
     bring_up();
   endtask
 
@@ -1196,6 +1220,117 @@ module tb_lk_lsm;
     @(posedge clk);
     check(raw_linkerror_req[SIDE_A], "no LinkError request after ack window error");
     wait_raw(`LK_ST_LINKERROR, 20);
+    bring_up();
+  endtask
+
+  // Check the stacks from a LinkError cause on side s until raw LinkError
+  // Every stack keeps its state and its receiver, and no flush comes. The requesting side
+  // closes its transmitter and sends no request. Raw LinkError then takes every stack.
+  task automatic watch_linkerror_window(int s, int limit);
+    logic [`LK_STATE_W-1:0] held[SIDES][STACKS];
+    logic [1:0] rx_held[SIDES];
+    int flushes[SIDES][STACKS];
+    bit reported[SIDES][STACKS];
+    int requests;
+    int i = 0;
+    bit requested = 0;
+    bit tx_reported = 0;
+    for (int x = 0; x < SIDES; x++) begin
+      rx_held[x] = stack_rx_open[x];
+      for (int n = 0; n < STACKS; n++) begin
+        held[x][n] = sts[x][n];
+        flushes[x][n] = flush_count[x][n];
+        reported[x][n] = 0;
+      end
+    end
+    while ((raw_state_sts !== `LK_ST_LINKERROR) && (i < limit)) begin
+      if (raw_linkerror_req[s] && !requested) begin
+        requested = 1;
+        requests  = requests_sent(s);
+      end
+
+      // Report the first change of each stack only
+      for (int x = 0; x < SIDES; x++) begin
+        for (int n = 0; n < STACKS; n++) begin
+          if (!reported[x][n] && (sts[x][n] !== held[x][n])) begin
+            reported[x][n] = 1;
+            fail({where_is(x, n), " went from ", st_name(held[x][n]), " to ", st_name(sts[x][n]),
+                  " before raw LINKERROR"});
+          end
+          if (!reported[x][n] && (flush_count[x][n] != flushes[x][n])) begin
+            reported[x][n] = 1;
+            fail({where_is(x, n), " flushed before raw LINKERROR"});
+          end
+          if (!reported[x][n] && (stack_rx_open[x][n] !== rx_held[x][n])) begin
+            reported[x][n] = 1;
+            fail({where_is(x, n), " receiver changed before raw LINKERROR"});
+          end
+        end
+      end
+
+      if (requested && !tx_reported && (tx_may_send[s] || (stack_tx_open[s] != 2'b00))) begin
+        tx_reported = 1;
+        fail({side_name(s), " transmitter open while LinkError is requested"});
+      end
+      @(posedge clk);
+      i++;
+    end
+    check(requested, {side_name(s), " did not request LinkError"});
+    if (requested)
+      check(requests_sent(s) == requests,
+            {side_name(s), " sent a request while LinkError was requested"});
+    wait_raw(`LK_ST_LINKERROR, 1);
+    step(1);
+    wait_all(`LK_ST_LINKERROR, `LK_ST_LINKERROR, 2);
+  endtask
+
+  task automatic case_linkerror_window();
+    $display("[%0d] case: stacks hold their states until raw LinkError, for every cause", cycle);
+    reset_all(2'b11);
+    le_delay = 30;
+    bring_up();
+
+    $display("[%0d] case: ack outside the window", cycle);
+    fork
+      pulse(PULSE_ACK_WINDOW, SIDE_A);
+      watch_linkerror_window(SIDE_A, 200);
+      begin
+        step(3);
+        post_req(SIDE_A, 1, `LK_ST_L1);
+      end
+    join
+    bring_up();
+
+    $display("[%0d] case: capability exchange failure", cycle);
+    fork
+      pulse(PULSE_CAP_FAIL, SIDE_B);
+      watch_linkerror_window(SIDE_B, 200);
+      begin
+        step(3);
+        post_req(SIDE_B, 0, `LK_ST_LINKRESET);
+      end
+    join
+    bring_up();
+
+    $display("[%0d] case: PHY uncorrectable error", cycle);
+    fork
+      pulse(PULSE_PHY_UE, SIDE_A);
+      watch_linkerror_window(SIDE_A, 200);
+    join
+    bring_up();
+
+    $display("[%0d] case: parity handshake timeout in retrain", cycle);
+    par_hold[SIDE_B] <= 1'b1;
+    pulse(PULSE_CTRL_RETRAIN, SIDE_A);
+    wait_raw(`LK_ST_RETRAIN, 50);
+    wait_all(`LK_ST_RETRAIN, `LK_ST_RETRAIN, 5);
+    step(10);
+    fork
+      pulse(PULSE_PAR_TIMEOUT, SIDE_B);
+      watch_linkerror_window(SIDE_B, 200);
+    join
+    par_hold[SIDE_B] <= 1'b0;
+    le_delay = 2;
     bring_up();
   endtask
 
@@ -1342,6 +1477,7 @@ module tb_lk_lsm;
     case_linkerror_other();
     case_resets();
     case_linkerror_timeout();
+    case_linkerror_window();
     case_soak(200);
     step(50);
     for (int s = 0; s < SIDES; s++) check(timeout_count[s] <= 1, "unexpected handshake timeouts");
