@@ -608,7 +608,9 @@ they were sent. The sideband can lose a message but must never repeat one. A rec
 bad parity or an unknown opcode is dropped and logged as a correctable error. Link management and
 parity messages are sent before stall messages, and stall messages before ADV_CAP, FIN_CAP and
 CAP_RESTART, which leave in the order in which they arose. When both a link management and a
-parity message wait, they take turns.
+parity message wait, they take turns. These rules apply to every waiting message, also to one
+that is held back because an earlier message of its own class has not left yet (a PAR_NAK behind
+a PAR_REQ, for example).
 
 Capability exchange
 -------------------
