@@ -155,13 +155,19 @@ module lk_sb (
   assign stall_take = stall_tx_valid && stall_tx_ready;
   assign cap_take = cap_tx_valid && cap_tx_ready;
 
+  // Count a message offered at a class input as waiting
+  // A buffer is empty for a cycle after its message moves to the output, while the next one
+  // of its class still waits at the input. A lower class must not go out in that cycle.
+  wire lm_wait = lm_buf_valid_reg || lm_tx_valid;
+  wire par_wait = par_buf_valid_reg || par_tx_valid;
+  wire stall_wait = stall_buf_valid_reg || stall_tx_valid;
+
   // Pick the next message by class priority
   assign out_free = !out_valid_reg || m_sb_ready;
-  assign load_lm = out_free && lm_buf_valid_reg && !(par_buf_valid_reg && par_first_reg);
-  assign load_par = out_free && par_buf_valid_reg && !load_lm;
-  assign load_stall = out_free && stall_buf_valid_reg && !lm_buf_valid_reg && !par_buf_valid_reg;
-  assign load_cap       = out_free && cap_buf_valid_reg && !lm_buf_valid_reg &&
-        !par_buf_valid_reg && !stall_buf_valid_reg;
+  assign load_lm = out_free && lm_buf_valid_reg && !(par_wait && par_first_reg);
+  assign load_par = out_free && par_buf_valid_reg && !(lm_wait && !par_first_reg);
+  assign load_stall = out_free && stall_buf_valid_reg && !lm_wait && !par_wait;
+  assign load_cap = out_free && cap_buf_valid_reg && !lm_wait && !par_wait && !stall_wait;
   assign load_any = load_lm || load_par || load_stall || load_cap;
 
   // Encode the picked message

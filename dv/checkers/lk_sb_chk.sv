@@ -190,13 +190,15 @@ module lk_sb_chk (
                         (cap_tx_opc == `LK_OPC_CAP_RESTART)));
 
   // Class priority at the output register
+  // A message offered at a class input waits as much as one in the class buffer.
   a_prio_stall :
   assert property (@(posedge clk) disable iff (rst_sampled)
-      load_stall |-> (!lm_buf_valid_reg && !par_buf_valid_reg));
+      load_stall |-> (!lm_buf_valid_reg && !lm_tx_valid && !par_buf_valid_reg && !par_tx_valid));
 
   a_prio_cap :
   assert property (@(posedge clk) disable iff (rst_sampled)
-      load_cap |-> (!lm_buf_valid_reg && !par_buf_valid_reg && !stall_buf_valid_reg));
+      load_cap |-> (!lm_buf_valid_reg && !lm_tx_valid && !par_buf_valid_reg && !par_tx_valid &&
+                    !stall_buf_valid_reg && !stall_tx_valid));
 
   a_load_one :
   assert property (@(posedge clk) disable iff (rst_sampled) $onehot0(
@@ -252,6 +254,7 @@ module lk_sb_chk (
   logic [3:0] owed_pop;
   logic [3:0] waiting;
   logic [3:0] waiting_q;
+  logic [3:0] pending_q;
   logic sent;
   logic [1:0] sent_class;
   logic out_loaded;
@@ -316,6 +319,7 @@ module lk_sb_chk (
     out_valid_q <= m_sb_valid && !rst;
     out_ready_q <= m_sb_ready;
     waiting_q   <= waiting;
+    pending_q   <= waiting | {cap_tx_valid, stall_tx_valid, par_tx_valid, lm_tx_valid};
     if (rst) begin
       turn_seen_q <= 1'b0;
       turn_par_q  <= 1'b0;
@@ -336,10 +340,16 @@ module lk_sb_chk (
   assert property (@(posedge clk) disable iff (rst_sampled)
       (owed_q[0] <= 2'd2) && (owed_q[1] <= 2'd2) && (owed_q[2] <= 2'd2) && (owed_q[3] <= 2'd2));
 
+  // Keep the class order on the port, counting offered messages as waiting
+  a_class_order :
+  assert property (@(posedge clk) disable iff (rst_sampled)
+      out_loaded |-> ((sent_class < 2'd2) || ((pending_q[1:0] == 2'b00) &&
+                                               ((sent_class == 2'd2) || !pending_q[2]))));
+
   // Link management and parity take turns while both wait
   a_lm_par_turns :
   assert property (@(posedge clk) disable iff (rst_sampled)
-      out_loaded && (sent_class <= 2'd1) && waiting_q[0] && waiting_q[1] && turn_seen_q |->
+      out_loaded && (sent_class <= 2'd1) && pending_q[0] && pending_q[1] && turn_seen_q |->
       ((sent_class == 2'd1) != turn_par_q));
 
   // Nothing stays behind once requests stop
