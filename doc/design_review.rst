@@ -445,3 +445,9 @@ specification and the RTL, and the test named with it fails on the design before
      - A stack enters LINKERROR only from the registered raw status, for every cause of the request and at both module counts. Until then every stack keeps its state and its receiver, both flit ports and the transmitter stay closed, and no stack sends a request of its own.
      - The LINKERROR cases of the state machine unit testbench, which wait 30 or 40 cycles for the PHY after each cause. The checker assertions ``a_linkerror_entry0``, ``a_linkerror_entry1``, ``a_linkerror_req_stacks`` and ``a_linkerror_req_quiet``, and the ``lk_lsm`` proof.
      - Passed in ``make test UNITS=lsm``, both ``lk_lsm`` formal tasks and the LINKERROR, timeout and sideband tests of both sizes
+   * - L-2
+     - DP with CTRL.cap_hold set and ``m_sb_ready`` low from 2,000 ticks after raw ACTIVE, so the first ADV_STALL waits. CTRL.cap_hold is cleared, the PHY retrains, the partner's PAR_REQ arrives 16 cycles into the retrain and ``m_sb_ready`` is high again 200 cycles in. The parity buffer was empty for one cycle after PAR_REQ moved to the output, before the waiting PAR_NAK could enter it, and ADV_CAP went out in that cycle, ahead of PAR_NAK. The link management and stall buffers had the same gap, and the second CAP_RESTART went ahead of a waiting PAR_NAK in the same way.
+     - rule violation
+     - A message offered at a class input counts as waiting, for the class order and for the turns of link management and parity messages. The output stays registered, and a class that is busy alone sends at the same rate as before.
+     - The transmit task of the ``lk_sb`` proof. The checker assertions ``a_prio_stall``, ``a_prio_cap``, ``a_class_order`` and ``a_lm_par_turns``, which fail on the old RTL in the ctl and parity unit testbenches.
+     - Passed in the ``lk_sb`` formal tasks, the ctl and parity unit testbenches of both sizes and the sideband, stall, restart and parity tests of both sizes

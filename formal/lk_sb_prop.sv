@@ -191,10 +191,13 @@ module lk_sb_prop (
     end
   end
 
-  // Find the messages still in a class buffer
-  // A class has a message waiting when it owes more than the one on the output, if any.
+  // Find the messages still in a class buffer or offered at its input
+  // A class has a message waiting when it owes more than the one on the output, if any, or
+  // when its source offers one.
   logic [CLASSES-1:0] waiting;
   logic [CLASSES-1:0] waiting_q;
+  logic [CLASSES-1:0] offered;
+  logic [CLASSES-1:0] pending_q;
   logic loaded;
   logic valid_q;
   logic ready_q;
@@ -202,6 +205,7 @@ module lk_sb_prop (
   logic [63:0] data_q;
   logic top_seen_q;
   logic top_last_q;
+  logic [1:0] last_class_q;
 
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
@@ -209,6 +213,7 @@ module lk_sb_prop (
     end
   end
 
+  assign offered = {cap_tx_valid, stall_tx_valid, par_tx_valid, lm_tx_valid};
   assign loaded = m_sb_valid && (!valid_q || ready_q);
 
   always_ff @(posedge clk) begin
@@ -217,6 +222,8 @@ module lk_sb_prop (
     data_q    <= m_sb_data;
     rst_q     <= rst;
     waiting_q <= waiting;
+    pending_q <= waiting | offered;
+    if (loaded) last_class_q <= sent_class;
     if (rst) begin
       top_seen_q <= 1'b0;
       top_last_q <= 1'b0;
@@ -269,9 +276,9 @@ module lk_sb_prop (
       end
       for (int c = 0; c < CLASSES; c++) assert (owed_q[c] <= 2'd2);
       if (!rst_q && loaded) begin
-        if (sent_class == STALL) assert (!waiting_q[LM] && !waiting_q[PAR]);
-        if (sent_class == CAP) assert (!waiting_q[LM] && !waiting_q[PAR] && !waiting_q[STALL]);
-        if (((sent_class == LM) || (sent_class == PAR)) && waiting_q[LM] && waiting_q[PAR] &&
+        if (sent_class == STALL) assert (!pending_q[LM] && !pending_q[PAR]);
+        if (sent_class == CAP) assert (!pending_q[LM] && !pending_q[PAR] && !pending_q[STALL]);
+        if (((sent_class == LM) || (sent_class == PAR)) && pending_q[LM] && pending_q[PAR] &&
             top_seen_q) begin
           assert ((sent_class == PAR) != top_last_q);
         end
@@ -301,6 +308,7 @@ module lk_sb_prop (
       cover (loaded && (sent_class == LM) && waiting_q[LM] && waiting_q[PAR] && top_seen_q);
       cover (m_sb_valid && (sent_class == CAP) && (owed_q[CAP] == 2'd2));
       cover (loaded && (m_sb_data[5:0] == OPC_CAP_RESTART) && waiting_q[CAP]);
+      cover (loaded && (sent_class == PAR) && (last_class_q == PAR) && waiting_q[CAP]);
       cover (loaded && (sent_class == STALL));
       cover (valid_q && !ready_q && m_sb_valid && (owed_q[LM] == 2'd2));
     end
