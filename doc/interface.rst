@@ -625,7 +625,9 @@ they were sent. The sideband can lose a message but must never repeat one. A rec
 bad parity or an unknown opcode is dropped and logged as a correctable error. Link management and
 parity messages are sent before stall messages, and stall messages before ADV_CAP, FIN_CAP and
 CAP_RESTART, which leave in the order in which they arose. When both a link management and a
-parity message wait, they take turns.
+parity message wait, they take turns. These rules apply to every waiting message, also to one
+that is held back because an earlier message of its own class has not left yet (a PAR_NAK behind
+a PAR_REQ, for example).
 
 Capability exchange
 -------------------
@@ -732,7 +734,7 @@ Link states
 
 The adapter keeps a mirror of the raw interface state and one state machine per stack. A stack
 that the exchange did not enable stays in RESET, except that it enters LINKERROR when the raw
-interface reports LINKERROR or ``raw_linkerror_req`` rises.
+interface reports LINKERROR.
 
 Bring-up
    After reset, with CTRL.link_en set, the adapter requests ACTIVE on the raw interface. The PHY
@@ -745,7 +747,8 @@ Bring-up
    for its answer. A timeout requests LINKERROR.
 
 Transmit permission
-   The transmitter may send while the raw interface is ACTIVE and no stack is still in RETRAIN.
+   The transmitter may send while the raw interface is ACTIVE, no stack is still in RETRAIN and
+   LINKERROR is not requested. Without the permission it sends no new unit.
 
 Transitions
    ============== ========== ==============================================================
@@ -757,8 +760,9 @@ Transitions
                              ACTIVE again, each stack repeats its ACTIVE handshake with its
                              receiver left open
    LINKERROR      bottom-up  Raw LINKERROR moves every stack to LINKERROR and wins over every
-                             other transition. It ends only when the raw interface goes to
-                             RESET
+                             other transition. A stack enters LINKERROR only this way, also
+                             when the adapter requested it (see LINKERROR request below).
+                             It ends only when the raw interface goes to RESET
    L1, L2         top-down   The protocol layer requests it. The adapter sends LM_REQ only
                              when none of the stack's units is unacknowledged. The partner
                              answers LM_RSP if its own protocol layer requests the same state,
@@ -780,6 +784,19 @@ Transitions
    exchange), the adapter never requests LINKRESET or DISABLED, and in raw LINKRESET or DISABLED
    it requests no other state. The raw interface then leaves that state only when the partner's
    side takes it through RESET.
+
+LINKERROR request
+   Each cause in `Errors`_ whose action is LINKERROR raises ``raw_linkerror_req``. The request
+   changes no stack state. Until the raw interface reports LINKERROR, the adapter behaves as
+   follows:
+
+   * Each stack keeps its state, apart from the transitions that the raw status, the partner's
+     requests or the answers to its own earlier requests cause. Its receiver stays as it was, so
+     the units that arrive are still delivered until the raw status leaves ACTIVE.
+   * Both flit ports' ready are low, and the transmitter has no permission to send.
+   * No stack sends a request of its own. A request that is not yet queued for the sideband
+     engine waits, and entering LINKERROR drops it. A stack whose handshake timed out keeps its
+     request open and does not ask again. Answers to the partner's requests are still sent.
 
 Handshake rules
    The adapter registers ``raw_state_sts`` and ``raw_phy_ue`` once, so every reaction to a PHY
