@@ -51,7 +51,7 @@ Flit port transmit (one per stack, N is 0 or 1)
    ``s_flitN_valid``            in    1      Beat offered
    ``s_flitN_ready``            out   1      Registered. Low in reset, while the stack is not
                                              ACTIVE, while the lane queue cannot take a beat,
-                                             before a power state request (see `Link
+                                             while the stack enters a power state (see `Link
                                              states`_) and near a parity block in 68B format
                                              (see `Parity`_)
    ``s_flitN_data``             in    2048   Byte i is bits 8i+7 to 8i
@@ -738,13 +738,12 @@ Transitions
    LINKERROR      bottom-up  Raw LINKERROR moves every stack to LINKERROR and wins over every
                              other transition. It ends only when the raw interface goes to
                              RESET
-   L1, L2         top-down   The protocol layer requests it. The adapter sends LM_REQ only
-                             when none of the stack's units is unacknowledged. The partner
-                             answers LM_RSP if its own protocol layer requests the same state,
-                             and LM_PMNAK otherwise, which pulses ``flitN_pm_nak`` and leaves
-                             the stack ACTIVE. When every enabled stack is in a power state,
-                             the adapter requests L1 (L2 when all are in L2) on the raw
-                             interface. A request for ACTIVE wakes the link
+   L1, L2         top-down   The protocol layer requests it, and one LM_REQ and its answer
+                             take both sides there (see Power states below). When every
+                             enabled stack is in a power state, the adapter requests L1 (L2
+                             when all are in L2) on the raw interface. The adapter relies on
+                             the PHY to enter L1 or L2 only when both adapters request it. A
+                             request for ACTIVE wakes the link
    LINKRESET,     top-down   Negotiated per stack with LM_REQ and LM_RSP and propagated to the
    DISABLED                  raw interface when every enabled stack has it, DISABLED over
                              LINKRESET. Raw LINKRESET or DISABLED moves every stack with it.
@@ -754,6 +753,41 @@ Transitions
 
    Retrain is requested by ``raw_phy_retrain_req``, by CTRL.retrain and by a replay count
    rollover. A retrain request is held until the raw interface leaves ACTIVE.
+
+Power states
+   A stack whose protocol layer requests L1 or L2 while it is ACTIVE closes its transmit side
+   (its flit port ready falls while the status stays ACTIVE). It sends LM_REQ once its lane queue
+   is empty and none of its units is unacknowledged, so no flit that the port took is held
+   through the power state. Until the adapter takes the request for the sideband, which is at the
+   latest when it is presented on ``m_sb_data``, a change of the protocol layer's request
+   withdraws it and reopens the port. A withdrawn request is never sent. A request that was taken
+   stands until its answer, whatever the protocol layer requests.
+
+   The partner answers LM_RSP if its stack is ACTIVE, its protocol layer requests the same state
+   and no request of its own for another state is under way, and LM_PMNAK otherwise. Before
+   LM_RSP it closes its transmit side and drains in the same way. If its protocol layer's request
+   changes or its raw interface leaves ACTIVE during that drain, it answers LM_PMNAK and reopens.
+   An answer is decided when the adapter loads it for the sideband and does not change after
+   that. A request of its own for the same state that was not yet taken is dropped, and the answer
+   stands in for it.
+
+   The answering stack enters the state when its LM_RSP is taken for the sideband, and the
+   requesting stack when the LM_RSP arrives. When the two requests cross, each side answers the
+   other's and enters on the first LM_RSP that it sends or receives. An answer to its own request
+   that arrives after that, or after its own LM_RSP for the same state was decided, changes
+   nothing.
+
+   An LM_PMNAK to the stack's own request pulses ``flitN_pm_nak`` and reopens its port, and the
+   stack stays ACTIVE. It does not request that state again until its protocol layer's request
+   changes or the stack leaves ACTIVE, but it still answers the partner's requests.
+
+   A RETRAIN keeps a request that was taken and an LM_RSP that was decided, and the stack enters
+   the power state from RETRAIN on them. An LM_PMNAK that arrives in RETRAIN pulses nothing and
+   is not remembered. While such a request or answer is open, the stack does not repeat its
+   ACTIVE handshake.
+
+   A stack in L1 or L2 that receives LM_REQ(ACTIVE) answers it as in bring-up and sends its own
+   LM_REQ(ACTIVE), whatever its protocol layer requests.
 
 Handshake rules
    The adapter registers ``raw_state_sts`` and ``raw_phy_ue`` once, so every reaction to a PHY
@@ -771,21 +805,22 @@ Handshake rules
    receiver and are dropped like beats in flight. With retry on, the partner replays them.
 
    Each side has at most one link management request outstanding per stack, and every request
-   gets exactly one answer, in order. A request that the sender abandons (because the stack went
-   down meanwhile) is void: its answer is discarded. An ACTIVE request that arrives while the
-   stack enters LINKRESET or DISABLED is answered with LM_PMNAK carrying ACTIVE. The answer to an
-   L1, L2, LINKRESET or DISABLED request grants the higher of the two sides' requested states when
-   both asked for LINKRESET or DISABLED.
+   gets exactly one answer, in order. A request stays outstanding until its answer arrives, also
+   after its stack has entered a power state. A request that the sender abandons (because the
+   stack went down meanwhile) is void: its answer is discarded. An ACTIVE request that arrives
+   while the stack enters LINKRESET or DISABLED is answered with LM_PMNAK carrying ACTIVE. The
+   answer to an L1, L2, LINKRESET or DISABLED request grants the higher of the two sides'
+   requested states when both asked for LINKRESET or DISABLED.
+
+   The adapter's reset and a raw RESET end every link management request and answer in both
+   directions. An answer that arrives while no request of its stack is outstanding, or that
+   names another state than the outstanding ACTIVE, L1 or L2 request, is dropped without effect.
+   A lost link management message is recovered only by the handshake timeout, which requests
+   LINKERROR.
 
    After a stack was taken down by the partner, the raw interface or LINKERROR, a request for
    ACTIVE that the protocol layer kept asserted does not count. The protocol layer must return
-   to NOP and request ACTIVE again. After a PM-NAK the stack does not request the same power
-   state again until the protocol layer's request changes.
-
-   Before a power state request is sent, the stack's transmit side closes (its flit port ready
-   falls while the status stays ACTIVE) and the request waits until the stack's lane queue is
-   empty and none of its units is unacknowledged, so no flit that the port took is held through
-   the power state.
+   to NOP and request ACTIVE again.
 
 Errors
 ------
