@@ -771,11 +771,11 @@ Power states
    that. A request of its own for the same state that was not yet taken is dropped, and the answer
    stands in for it.
 
-   The answering stack enters the state when its LM_RSP is taken for the sideband, and the
-   requesting stack when the LM_RSP arrives. When the two requests cross, each side answers the
-   other's and enters on the first LM_RSP that it sends or receives. An answer to its own request
-   that arrives after that, or after its own LM_RSP for the same state was decided, changes
-   nothing.
+   The answering stack enters the state in the cycle after the adapter takes its LM_RSP for the
+   sideband, and starts no request in that cycle. The requesting stack enters in the cycle after
+   the LM_RSP arrives. When the two requests cross, each side answers the other's and enters on
+   the first LM_RSP that it sends or receives. An answer to its own request that arrives after
+   that, or after its own LM_RSP for the same state was decided, changes nothing.
 
    An LM_PMNAK to the stack's own request pulses ``flitN_pm_nak`` and reopens its port, and the
    stack stays ACTIVE. It does not request that state again until its protocol layer's request
