@@ -39,6 +39,8 @@ module lk_lsm_prop (
   localparam [3:0] ST_RETRAIN = 4'hB;
   localparam [3:0] ST_DISABLED = 4'hC;
   localparam [3:0] REQ_NOP = 4'h0;
+  localparam [5:0] OPC_LM_REQ = 6'h08;
+  localparam [5:0] OPC_LM_RSP = 6'h09;
 
   logic [3:0] raw_state_req;
   logic raw_linkerror_req;
@@ -247,6 +249,70 @@ module lk_lsm_prop (
     end
   end
 
+  // Check that one request and its answer take a stack into a power state
+  // The answering stack enters one cycle after its LM_RSP is loaded for the sideband, the
+  // requesting stack one cycle after the LM_RSP for it arrives. A request is loaded only from an empty lane queue with
+  // every unit acknowledged. A grant is decided on that condition some cycles before it is
+  // loaded, and the free inputs here can raise the unit count behind a closed port, which the
+  // transmitter cannot, so the bound checker checks grants in simulation instead.
+  logic lm_valid_q;
+  logic lm_ready_q;
+  logic [1:0] queue_empty_q;
+  logic [1:0] unacked_q;
+  logic [1:0] rx_rsp_q;
+  logic [3:0] rx_state_q;
+  logic [3:0] sts_q[2];
+  logic lm_load;
+  logic [1:0] load_pm_req;
+  logic [1:0] load_pm_rsp;
+  logic [1:0] load_pm_rsp_q;
+  logic [3:0] lm_state_q;
+  logic [1:0] entered;
+  logic [3:0] sts[2];
+
+  function automatic logic power(input logic [3:0] state);
+    return (state == ST_L1) || (state == ST_L2);
+  endfunction
+
+  function automatic logic down_or_reset(input logic [3:0] state);
+    return (state == ST_LINKERROR) || (state == ST_LINKRESET) || (state == ST_DISABLED) ||
+        (state == ST_RESET);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    lm_valid_q    <= lm_tx_valid;
+    lm_ready_q    <= lm_tx_ready;
+    queue_empty_q <= stack_queue_empty;
+    unacked_q     <= stack_unacked;
+    rx_rsp_q      <= {rx_lm_rsp && rx_lm_stack, rx_lm_rsp && !rx_lm_stack};
+    rx_state_q    <= rx_lm_state;
+    sts_q[0]      <= flit0_state_sts;
+    sts_q[1]      <= flit1_state_sts;
+    load_pm_rsp_q <= load_pm_rsp;
+    lm_state_q    <= lm_tx_state;
+  end
+
+  assign sts[0] = flit0_state_sts;
+  assign sts[1] = flit1_state_sts;
+  assign lm_load = lm_tx_valid && (!lm_valid_q || lm_ready_q);
+  assign load_pm_req = {2{lm_load && (lm_tx_opc == OPC_LM_REQ) && power(lm_tx_state)}} &
+      {lm_tx_stack, !lm_tx_stack};
+  assign load_pm_rsp = {2{lm_load && (lm_tx_opc == OPC_LM_RSP) && power(lm_tx_state)}} &
+      {lm_tx_stack, !lm_tx_stack};
+  assign entered = {power(sts[1]) && !power(sts_q[1]), power(sts[0]) && !power(sts_q[0])};
+
+  always_ff @(posedge clk) begin
+    if (started && !rst && !rst_q) begin
+      for (int n = 0; n < 2; n++) begin
+        if (entered[n])
+          assert ((load_pm_rsp_q[n] && (lm_state_q == sts[n])) ||
+                  (rx_rsp_q[n] && (rx_state_q == sts[n])));
+        if (load_pm_rsp_q[n]) assert ((sts[n] == lm_state_q) || down_or_reset(sts[n]));
+        if (load_pm_req[n]) assert (queue_empty_q[n] && !unacked_q[n]);
+      end
+    end
+  end
+
   // Reach the interesting cases
   always_ff @(posedge clk) begin
     if (started && !rst && !rst_q) begin
@@ -256,6 +322,8 @@ module lk_lsm_prop (
       cover ((raw_state_req == ST_LINKRESET) && (raw_q == ST_ACTIVE));
       cover (raw_linkerror_req && (raw_q == ST_ACTIVE));
       cover ((raw_q == ST_DISABLED) && (disabled_q == 2'b00) && (sts_disabled != 2'b00));
+      cover (entered[0] && load_pm_rsp_q[0]);
+      cover (entered[1] && rx_rsp_q[1] && (sts_q[1] == ST_RETRAIN));
     end
   end
 

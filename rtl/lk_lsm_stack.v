@@ -131,10 +131,10 @@ module lk_lsm_stack (
   reg [`LK_STATE_W-1:0] pm_state_next;
   reg [DRAIN_W-1:0] pm_drain_reg;
   reg [DRAIN_W-1:0] pm_drain_next;
-  reg pm_own_done_reg;
-  reg pm_own_done_next;
-  reg pm_peer_done_reg;
-  reg pm_peer_done_next;
+  reg pm_grant_reg;
+  reg pm_grant_next;
+  reg [`LK_STATE_W-1:0] pm_taken_reg;
+  reg [`LK_STATE_W-1:0] pm_taken_next;
   reg pm_refused_reg;
   reg pm_refused_next;
   reg [`LK_STATE_W-1:0] refused_state_reg;
@@ -191,30 +191,43 @@ module lk_lsm_stack (
     endcase
   end
 
+  // A granted power answer goes first, and the stack enters the power state in the cycle after
+  // the sideband takes it
+  wire grant_rsp = ans_valid_reg && !ans_nak_reg && is_power(ans_state_reg);
+  wire grant_open = grant_rsp || (pm_taken_reg != `LK_REQ_NOP);
+
   wire start_active = (own_state_reg == `LK_REQ_NOP) && !tx_open_reg && raw_is_active &&
-      enabled && !linkerror && active_wanted;
+      enabled && !linkerror && active_wanted && !grant_open;
 
   // Own LinkReset or Disabled request
+  // It waits while a granted power answer is still to be taken.
   wire start_down = (own_state_reg == `LK_REQ_NOP) && enabled && !linkerror && req_down &&
-      ((state_reg == `LK_ST_ACTIVE) || (state_reg == `LK_ST_RETRAIN) ||
+      !grant_open && ((state_reg == `LK_ST_ACTIVE) || (state_reg == `LK_ST_RETRAIN) ||
        ((state_reg == `LK_ST_LINKRESET) && (state_req == `LK_ST_DISABLED)));
 
-  // Power requests
-  // A power request goes out only once the queued lanes have left and every unit is acknowledged.
+  // Power entry
+  // A power request or grant goes out only once the queued lanes have left and every unit is
+  // acknowledged. An own request is committed when the sideband takes it.
   wire pm_held = unacked || !queue_empty;
-  wire pm_wanted = req_power && !pm_refused_reg && (own_state_reg == `LK_REQ_NOP);
-  wire pm_withdrawable = (own_state_reg == `LK_REQ_NOP) && !pm_own_done_reg && !pm_peer_done_reg;
-  wire pm_accept = (state_reg == `LK_ST_ACTIVE) && !start_down &&
-      ((pm_state_reg == `LK_REQ_NOP) || (pm_state_reg == rx_state)) &&
-      ((state_req == rx_state) || (own_state_reg == rx_state) || pm_own_done_reg);
+  wire pm_drained = (pm_drain_reg == {DRAIN_W{1'b0}}) && !pm_held;
+  wire own_left = own_power && (!own_queued_reg || own_taken);
+  wire pm_wanted = req_power && !pm_refused_reg && (own_state_reg == `LK_REQ_NOP) && !grant_open;
+  wire pm_other = (pm_state_reg != `LK_REQ_NOP) && (pm_state_reg != rx_state);
+  wire pm_grant_ok = (state_reg == `LK_ST_ACTIVE) && !start_down && (state_req == rx_state) &&
+      !pm_other && !pm_grant_reg && !grant_open &&
+      ((own_state_reg == `LK_REQ_NOP) || (own_state_reg == rx_state));
+  wire live_entry = (state_reg == `LK_ST_ACTIVE) || (state_reg == `LK_ST_RETRAIN);
 
   // Answers to this stack's own request
+  // An answer that names another state than the request belongs to no request and is dropped.
+  // LinkReset and Disabled requests may be granted the higher of the two.
   wire own_sent = (own_state_reg != `LK_REQ_NOP) && !own_queued_reg;
-  wire answer_in = (rx_rsp || rx_pmnak) && own_sent;
+  wire answer_match = (rx_state == own_state_reg) || (rx_down && own_down);
+  wire answer_in = (rx_rsp || rx_pmnak) && own_sent && answer_match;
   wire rsp_down = rx_down && own_down;
 
   // Handshake timer
-  wire timer_run = (own_state_reg != `LK_REQ_NOP) || (pm_own_done_reg && !pm_peer_done_reg);
+  wire timer_run = own_state_reg != `LK_REQ_NOP;
 
   always @* begin
     state_next = state_reg;
@@ -232,8 +245,7 @@ module lk_lsm_stack (
     taken_down = 1'b0;
     pm_state_next = pm_state_reg;
     pm_drain_next = pm_drain_reg;
-    pm_own_done_next = pm_own_done_reg;
-    pm_peer_done_next = pm_peer_done_reg;
+    pm_grant_next = pm_grant_reg;
     pm_refused_next = pm_refused_reg;
     refused_state_next = refused_state_reg;
     pm_nak_next = 1'b0;
@@ -247,6 +259,15 @@ module lk_lsm_stack (
     end
     if (ans_taken) ans_valid_next = 1'b0;
     if (own_taken) own_queued_next = 1'b0;
+
+    // Refuse a grant that was still draining when the stack left Active
+    // The answer register holds the granted state while the grant drains. The refusal follows
+    // one cycle after the exit, so that the answer does not wait on the whole next-state decision.
+    if (pm_grant_reg && (state_reg != `LK_ST_ACTIVE) && !ans_valid_reg) begin
+      pm_grant_next  = 1'b0;
+      ans_valid_next = 1'b1;
+      ans_nak_next   = 1'b1;
+    end
 
     // Ask the protocol layer to open its receiver
     if (peer_active_reg && answer_allowed) rx_active_req_next = 1'b1;
@@ -266,9 +287,11 @@ module lk_lsm_stack (
       own_queued_next = 1'b1;
       tx_open_next = 1'b0;
       pm_state_next = `LK_REQ_NOP;
-      pm_drain_next = {DRAIN_W{1'b0}};
-      pm_own_done_next = 1'b0;
-      pm_peer_done_next = 1'b0;
+      pm_grant_next = 1'b0;
+      if (pm_grant_reg) begin
+        ans_valid_next = 1'b1;
+        ans_nak_next   = 1'b1;
+      end
     end
 
     // Step the power entry
@@ -279,18 +302,35 @@ module lk_lsm_stack (
           pm_drain_next = DRAIN_CYCLES;
           tx_open_next  = 1'b0;
         end
-      end else if (pm_own_done_reg && pm_peer_done_reg) begin
-        state_next = pm_state_reg;
       end else begin
         if (pm_drain_reg != {DRAIN_W{1'b0}}) pm_drain_next = pm_drain_reg - 1'b1;
-        if (pm_withdrawable && (state_req != pm_state_reg)) begin
-          pm_state_next = `LK_REQ_NOP;
-          pm_drain_next = {DRAIN_W{1'b0}};
-          tx_open_next  = raw_is_active;
-        end else if ((own_state_reg == `LK_REQ_NOP) && !pm_own_done_reg &&
-                     (pm_drain_reg == {DRAIN_W{1'b0}}) && !pm_held) begin
-          own_state_next  = pm_state_reg;
-          own_queued_next = 1'b1;
+
+        if (pm_grant_reg) begin
+          // Decide the grant once drained, or refuse it when the protocol layer moves on
+          if (state_req != pm_state_reg) begin
+            pm_state_next  = `LK_REQ_NOP;
+            pm_grant_next  = 1'b0;
+            tx_open_next   = raw_is_active;
+            ans_valid_next = 1'b1;
+            ans_nak_next   = 1'b1;
+            ans_state_next = pm_state_reg;
+          end else if (pm_drained) begin
+            pm_grant_next  = 1'b0;
+            ans_valid_next = 1'b1;
+            ans_nak_next   = 1'b0;
+            ans_state_next = pm_state_reg;
+          end
+        end else if (!grant_open && !own_left) begin
+          // Send the own request once drained, or withdraw it before the sideband takes it
+          if (state_req != pm_state_reg) begin
+            pm_state_next   = `LK_REQ_NOP;
+            tx_open_next    = raw_is_active;
+            own_state_next  = `LK_REQ_NOP;
+            own_queued_next = 1'b0;
+          end else if ((own_state_reg == `LK_REQ_NOP) && pm_drained) begin
+            own_state_next  = pm_state_reg;
+            own_queued_next = 1'b1;
+          end
         end
       end
     end
@@ -307,17 +347,24 @@ module lk_lsm_stack (
           if (state_reg != `LK_ST_LINKERROR) peer_active_next = 1'b1;
         end
         `LK_ST_L1, `LK_ST_L2: begin
-          ans_valid_next = 1'b1;
           ans_state_next = rx_state;
-          ans_nak_next   = !pm_accept;
-          if (pm_accept) begin
-            pm_state_next = rx_state;
-            pm_peer_done_next = 1'b1;
-            pm_refused_next = 1'b0;
-            if (pm_state_reg == `LK_REQ_NOP) begin
-              pm_drain_next = DRAIN_CYCLES;
-              tx_open_next  = 1'b0;
-            end
+
+          // Answer at once when the stack's own request for the state has left, because it left
+          // drained. Otherwise drain first, and let the answer stand in for an own request that
+          // the sideband has not taken.
+          if (pm_grant_ok && own_left) begin
+            ans_valid_next = 1'b1;
+            ans_nak_next   = 1'b0;
+          end else if (pm_grant_ok) begin
+            pm_state_next   = rx_state;
+            pm_grant_next   = 1'b1;
+            tx_open_next    = 1'b0;
+            own_state_next  = `LK_REQ_NOP;
+            own_queued_next = 1'b0;
+            if (pm_state_reg == `LK_REQ_NOP) pm_drain_next = DRAIN_CYCLES;
+          end else begin
+            ans_valid_next = 1'b1;
+            ans_nak_next   = 1'b1;
           end
         end
         `LK_ST_LINKRESET, `LK_ST_DISABLED: begin
@@ -344,7 +391,22 @@ module lk_lsm_stack (
     end
     if (answer_in && !own_void_reg && rx_rsp && (rx_state == own_state_reg)) begin
       if (own_state_reg == `LK_ST_ACTIVE) tx_open_next = raw_is_active;
-      if (own_power) pm_own_done_next = 1'b1;
+      if (own_power && live_entry) begin
+        state_next = own_state_reg;
+        tx_open_next = 1'b0;
+        rx_open_next = 1'b0;
+        rx_active_req_next = 1'b0;
+      end
+    end
+
+    // Enter the power state once the granted answer was taken
+    // The take is registered first, because it comes from the message arbiter late in the cycle.
+    pm_taken_next = (ans_taken && grant_rsp && live_entry) ? ans_state_reg : `LK_REQ_NOP;
+    if ((pm_taken_reg != `LK_REQ_NOP) && live_entry) begin
+      state_next = pm_taken_reg;
+      tx_open_next = 1'b0;
+      rx_open_next = 1'b0;
+      rx_active_req_next = 1'b0;
     end
     if (answer_in && !own_void_reg && rx_rsp && rsp_down && (state_reg != `LK_ST_LINKERROR)) begin
       down_target = down_max(rx_state, down_max(own_state_reg, state_reg));
@@ -352,15 +414,15 @@ module lk_lsm_stack (
     end
 
     // Handle a refused power request
-    if (answer_in && !own_void_reg && rx_pmnak && own_power) begin
+    // A refusal that crosses the stack's own grant of the state changes nothing, and one that
+    // arrives in Retrain leaves the stack on its way back to Active.
+    if (answer_in && !own_void_reg && rx_pmnak && own_power && (state_reg == `LK_ST_ACTIVE) &&
+        !(grant_open && (ans_state_reg == own_state_reg))) begin
       pm_state_next = `LK_REQ_NOP;
-      pm_drain_next = {DRAIN_W{1'b0}};
-      pm_own_done_next = 1'b0;
-      pm_peer_done_next = 1'b0;
       pm_refused_next = 1'b1;
       refused_state_next = own_state_reg;
       pm_nak_next = 1'b1;
-      tx_open_next = raw_is_active && (state_reg == `LK_ST_ACTIVE);
+      tx_open_next = raw_is_active;
     end
 
     // Follow a raw LinkReset or Disabled
@@ -388,9 +450,11 @@ module lk_lsm_stack (
     end
 
     // Close the transmitter while raw is not Active
+    // A power request that the sideband took stands through a retrain.
     if (!raw_is_active) begin
       tx_open_next = 1'b0;
-      if ((own_state_next == `LK_ST_ACTIVE) || is_power(own_state_next)) abandon = 1'b1;
+      if ((own_state_next == `LK_ST_ACTIVE) || (is_power(own_state_next) && own_queued_next))
+        abandon = 1'b1;
       if ((state_reg == `LK_ST_ACTIVE) && (state_next == `LK_ST_ACTIVE))
         state_next = `LK_ST_RETRAIN;
     end
@@ -428,11 +492,6 @@ module lk_lsm_stack (
       own_void_next = 1'b0;
       peer_active_next = 1'b0;
       ans_valid_next = 1'b0;
-    end
-
-    // Close both directions when a state is entered that carries no traffic
-    if ((state_next != state_reg) && !((state_next == `LK_ST_ACTIVE) ||
-                                       (state_next == `LK_ST_RETRAIN))) begin
       tx_open_next = 1'b0;
       rx_open_next = 1'b0;
       rx_active_req_next = 1'b0;
@@ -451,8 +510,6 @@ module lk_lsm_stack (
     if (state_next != `LK_ST_ACTIVE) begin
       pm_nak_next = 1'b0;
       pm_state_next = `LK_REQ_NOP;
-      pm_own_done_next = 1'b0;
-      pm_peer_done_next = 1'b0;
       pm_refused_next = 1'b0;
     end
   end
@@ -488,8 +545,8 @@ module lk_lsm_stack (
       own_void_reg <= 1'b0;
       pm_state_reg <= `LK_REQ_NOP;
       pm_drain_reg <= {DRAIN_W{1'b0}};
-      pm_own_done_reg <= 1'b0;
-      pm_peer_done_reg <= 1'b0;
+      pm_grant_reg <= 1'b0;
+      pm_taken_reg <= `LK_REQ_NOP;
       pm_refused_reg <= 1'b0;
       refused_state_reg <= `LK_REQ_NOP;
       rearmed_reg <= 1'b1;
@@ -511,8 +568,8 @@ module lk_lsm_stack (
       own_void_reg <= own_void_next;
       pm_state_reg <= pm_state_next;
       pm_drain_reg <= pm_drain_next;
-      pm_own_done_reg <= pm_own_done_next;
-      pm_peer_done_reg <= pm_peer_done_next;
+      pm_grant_reg <= pm_grant_next;
+      pm_taken_reg <= pm_taken_next;
       pm_refused_reg <= pm_refused_next;
       refused_state_reg <= refused_state_next;
       rearmed_reg <= rearmed_next;

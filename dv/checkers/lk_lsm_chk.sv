@@ -14,6 +14,7 @@ module lk_lsm_chk (
     stack_tx_open,
     stack_tx_drain,
     stack_queue_empty,
+    stack_unacked,
     stack_rx_open,
     stack_rx_consume,
     stack_flush,
@@ -24,6 +25,8 @@ module lk_lsm_chk (
     rx_lm_req,
     rx_lm_rsp,
     rx_lm_pmnak,
+    rx_lm_stack,
+    rx_lm_state,
     lm_tx_valid,
     lm_tx_ready,
     lm_tx_opc,
@@ -45,6 +48,7 @@ module lk_lsm_chk (
   input logic [1:0] stack_tx_open;
   input logic [1:0] stack_tx_drain;
   input logic [1:0] stack_queue_empty;
+  input logic [1:0] stack_unacked;
   input logic [1:0] stack_rx_open;
   input logic [1:0] stack_rx_consume;
   input logic [1:0] stack_flush;
@@ -55,6 +59,8 @@ module lk_lsm_chk (
   input logic rx_lm_req;
   input logic rx_lm_rsp;
   input logic rx_lm_pmnak;
+  input logic rx_lm_stack;
+  input logic [`LK_STATE_W-1:0] rx_lm_state;
   input logic lm_tx_valid;
   input logic lm_tx_ready;
   input logic [`LK_OPC_W-1:0] lm_tx_opc;
@@ -124,22 +130,95 @@ module lk_lsm_chk (
   assert property (@(posedge clk) disable iff (rst) (stack_tx_drain & (stack_tx_open | ~sts_active)) ==
                    2'b00);
 
-  // A power request is loaded for the sideband only from an empty lane queue
+  // A power request or grant is loaded for the sideband only from an empty lane queue
   logic [1:0] queue_empty_q;
+  logic [1:0] unacked_q;
   logic lm_valid_q;
   logic lm_ready_q;
+  logic lm_load;
+  logic [1:0] lm_load_pm_req;
+  logic [1:0] lm_load_pm_rsp;
 
   always_ff @(posedge clk) begin
     queue_empty_q <= stack_queue_empty;
+    unacked_q <= stack_unacked;
     lm_valid_q <= lm_tx_valid;
     lm_ready_q <= lm_tx_ready;
   end
 
+  function automatic logic power_state(logic [`LK_STATE_W-1:0] st);
+    return (st == `LK_ST_L1) || (st == `LK_ST_L2);
+  endfunction
+
+  assign lm_load = lm_tx_valid && (!lm_valid_q || lm_ready_q);
+  assign lm_load_pm_req[0] = lm_load && !lm_tx_stack && (lm_tx_opc == `LK_OPC_LM_REQ) &&
+      power_state(lm_tx_state);
+  assign lm_load_pm_req[1] = lm_load && lm_tx_stack && (lm_tx_opc == `LK_OPC_LM_REQ) &&
+      power_state(lm_tx_state);
+  assign lm_load_pm_rsp[0] = lm_load && !lm_tx_stack && (lm_tx_opc == `LK_OPC_LM_RSP) &&
+      power_state(lm_tx_state);
+  assign lm_load_pm_rsp[1] = lm_load && lm_tx_stack && (lm_tx_opc == `LK_OPC_LM_RSP) &&
+      power_state(lm_tx_state);
+
   a_pm_request_empty :
   assert property (@(posedge clk) disable iff (rst)
-      lm_tx_valid && (!lm_valid_q || lm_ready_q) && (lm_tx_opc == `LK_OPC_LM_REQ) &&
-      ((lm_tx_state == `LK_ST_L1) || (lm_tx_state == `LK_ST_L2)) |->
-      queue_empty_q[lm_tx_stack]);
+      (lm_load_pm_req | lm_load_pm_rsp) != 2'b00 |->
+      queue_empty_q[lm_tx_stack] && !unacked_q[lm_tx_stack]);
+
+  // One request and its answer take a stack into a power state. The answering stack enters
+  // one cycle after its LM_RSP is loaded for the sideband, the requesting stack one cycle after
+  // the partner's LM_RSP for it arrives.
+  logic [`LK_STATE_W-1:0] sts_q[2];
+  logic [1:0] rx_pm_rsp_q;
+  logic [`LK_STATE_W-1:0] rx_state_q;
+  logic [1:0] lm_pm_rsp_q;
+  logic [`LK_STATE_W-1:0] lm_state_q;
+  logic [1:0] pm_entry;
+
+  always_ff @(posedge clk) begin
+    sts_q[0] <= flit0_state_sts;
+    sts_q[1] <= flit1_state_sts;
+    rx_pm_rsp_q <= {rx_lm_rsp && rx_lm_stack, rx_lm_rsp && !rx_lm_stack};
+    rx_state_q <= rx_lm_state;
+    lm_pm_rsp_q <= lm_load_pm_rsp;
+    lm_state_q <= lm_tx_state;
+  end
+
+  assign pm_entry[0] = power_state(flit0_state_sts) && !power_state(sts_q[0]);
+  assign pm_entry[1] = power_state(flit1_state_sts) && !power_state(sts_q[1]);
+
+  a_pm_entry0 :
+  assert property (@(posedge clk) disable iff (rst)
+      pm_entry[0] |-> (lm_pm_rsp_q[0] && (lm_state_q == flit0_state_sts)) ||
+      (rx_pm_rsp_q[0] && (rx_state_q == flit0_state_sts)));
+
+  a_pm_entry1 :
+  assert property (@(posedge clk) disable iff (rst)
+      pm_entry[1] |-> (lm_pm_rsp_q[1] && (lm_state_q == flit1_state_sts)) ||
+      (rx_pm_rsp_q[1] && (rx_state_q == flit1_state_sts)));
+
+  // A stack that loaded a grant is in that state one cycle later, unless it was taken down
+  function automatic logic down_or_reset(logic [`LK_STATE_W-1:0] st);
+    return (st == `LK_ST_LINKERROR) || (st == `LK_ST_LINKRESET) || (st == `LK_ST_DISABLED) ||
+        (st == `LK_ST_RESET);
+  endfunction
+
+  a_pm_grant_enters0 :
+  assert property (@(posedge clk) disable iff (rst)
+      lm_pm_rsp_q[0] |-> (flit0_state_sts == lm_state_q) || down_or_reset(flit0_state_sts));
+
+  a_pm_grant_enters1 :
+  assert property (@(posedge clk) disable iff (rst)
+      lm_pm_rsp_q[1] |-> (flit1_state_sts == lm_state_q) || down_or_reset(flit1_state_sts));
+
+  // A PM-NAK pulse answers the stack's own power request
+  a_pm_nak_answer0 :
+  assert property (@(posedge clk) disable iff (rst)
+      flit0_pm_nak |-> $past(rx_lm_pmnak && !rx_lm_stack && power_state(rx_lm_state)));
+
+  a_pm_nak_answer1 :
+  assert property (@(posedge clk) disable iff (rst)
+      flit1_pm_nak |-> $past(rx_lm_pmnak && rx_lm_stack && power_state(rx_lm_state)));
 
   a_active_needs_rx :
   assert property (@(posedge clk) disable iff (rst) (sts_active & ~stack_rx_open) == 2'b00);
@@ -282,6 +361,7 @@ bind lk_lsm lk_lsm_chk u_lk_lsm_chk (
     .stack_tx_open(stack_tx_open),
     .stack_tx_drain(stack_tx_drain),
     .stack_queue_empty(stack_queue_empty),
+    .stack_unacked(stack_unacked),
     .stack_rx_open(stack_rx_open),
     .stack_rx_consume(stack_rx_consume),
     .stack_flush(stack_flush),
@@ -292,6 +372,8 @@ bind lk_lsm lk_lsm_chk u_lk_lsm_chk (
     .rx_lm_req(rx_lm_req),
     .rx_lm_rsp(rx_lm_rsp),
     .rx_lm_pmnak(rx_lm_pmnak),
+    .rx_lm_stack(rx_lm_stack),
+    .rx_lm_state(rx_lm_state),
     .lm_tx_valid(lm_tx_valid),
     .lm_tx_ready(lm_tx_ready),
     .lm_tx_opc(lm_tx_opc),
