@@ -276,11 +276,15 @@ module tb_lk_lsm;
   end
 
   // Sideband model: per-direction queue with delay, one delivery a cycle
+  // A scripted stack takes A's messages into script_log instead of B, drops
+  // B's own and delivers to A only what the case sends.
   sb_entry_t sb_queue[SIDES][$];
   int sb_slow[STACKS];
   int sb_slow_from[SIDES][STACKS];
   longint sb_last_due[SIDES][STACKS];
   int ready_gap;
+  bit script_on[STACKS];
+  lm_msg_t script_log[$];
 
   always @(posedge clk) begin
     for (int s = 0; s < SIDES; s++) begin
@@ -293,7 +297,13 @@ module tb_lk_lsm;
       end else begin
         // A raw Reset retrains the sideband, which loses what it carries
         if (raw_state_sts == `LK_ST_RESET) sb_queue[s].delete();
-        if (lm_tx_valid[s] && lm_tx_ready[s] && (raw_state_sts != `LK_ST_RESET)) begin
+        if (lm_tx_valid[s] && lm_tx_ready[s] && script_on[lm_tx_stack[s]]) begin
+          automatic lm_msg_t m;
+          m.opc = lm_tx_opc[s];
+          m.stack_index = lm_tx_stack[s];
+          m.state = lm_tx_state[s];
+          if (s == SIDE_A) script_log.push_back(m);
+        end else if (lm_tx_valid[s] && lm_tx_ready[s] && (raw_state_sts != `LK_ST_RESET)) begin
           automatic sb_entry_t e;
           e.msg.opc = lm_tx_opc[s];
           e.msg.stack_index = lm_tx_stack[s];
@@ -471,6 +481,10 @@ module tb_lk_lsm;
             fail({where_is(s, n), " asked ", st_name(lm_tx_state[s]), " with units unacked"});
           if ((o == 0) && is_pm_req(lm_tx_state[s]) && !queue_empty_d[s][n])
             fail({where_is(s, n), " asked ", st_name(lm_tx_state[s]), " with lanes queued"});
+          if ((o == 1) && is_pm_req(lm_tx_state[s]) && unacked_d[s][n])
+            fail({where_is(s, n), " granted ", st_name(lm_tx_state[s]), " with units unacked"});
+          if ((o == 1) && is_pm_req(lm_tx_state[s]) && !queue_empty_d[s][n])
+            fail({where_is(s, n), " granted ", st_name(lm_tx_state[s]), " with lanes queued"});
           if ((o != 2) && (lm_tx_state[s] == `LK_ST_ACTIVE) && unacked_d[s][n] &&
               ((sts_d[s][n] == `LK_ST_LINKRESET) || (sts_d[s][n] == `LK_ST_DISABLED)))
             fail({where_is(s, n), " sent an Active message in ", st_name(sts_d[s][n])});
@@ -527,10 +541,12 @@ module tb_lk_lsm;
           fail({where_is(s, n), " transmitter open in ", st_name(sts[s][n])});
 
         // A transmitter opens only toward an open receiver. LinkError reaches
-        // the two sides a few cycles apart, so it is left out.
+        // the two sides a few cycles apart, so it is left out, and so is a
+        // scripted stack, whose partner is not side B's.
         for (int n = 0; n < STACKS; n++)
-        if (stack_tx_open[s][n] && !stack_rx_open[1-s][n] && !raw_linkerror_req[SIDE_A] &&
-              !raw_linkerror_req[SIDE_B] && (raw_state_sts != `LK_ST_LINKERROR))
+        if (stack_tx_open[s][n] && !stack_rx_open[1-s][n] && !script_on[n] &&
+              !raw_linkerror_req[SIDE_A] && !raw_linkerror_req[SIDE_B] &&
+              (raw_state_sts != `LK_ST_LINKERROR))
           fail({where_is(s, n), " transmitter open toward a closed receiver"});
 
         if (watch_no_linkreset_req && (raw_state_req[s] == `LK_ST_LINKRESET))
@@ -654,6 +670,59 @@ module tb_lk_lsm;
     return msg_count[s][o][n][st];
   endfunction
 
+  // Send a message from the scripted partner to A's stack n
+  task automatic script_send(int n, logic [`LK_OPC_W-1:0] opc, logic [`LK_STATE_W-1:0] st);
+    sb_entry_t e;
+    e.msg.opc = opc;
+    e.msg.stack_index = 1'(n);
+    e.msg.state = st;
+    e.due = cycle + longint'(SB_DELAY);
+    if (e.due <= sb_last_due[SIDE_B][n]) e.due = sb_last_due[SIDE_B][n] + 1;
+    sb_last_due[SIDE_B][n] = e.due;
+    sb_queue[SIDE_B].push_back(e);
+    if (trace) $display("[%0d] partner of A%0d sends %s", cycle, n, msg_text(opc_index(opc), st));
+  endtask
+
+  // Wait for A's next message on a scripted stack and compare it
+  task automatic script_expect(int n, logic [`LK_OPC_W-1:0] opc, logic [`LK_STATE_W-1:0] st,
+                               int limit, string why);
+    int i = 0;
+    lm_msg_t m;
+    string want = msg_text(opc_index(opc), st);
+    while ((script_log.size() == 0) && (i < limit)) begin
+      @(posedge clk);
+      i++;
+    end
+    if (script_log.size() == 0) begin
+      fail($sformatf("%s: A%0d sent no %s within %0d cycles", why, n, want, limit));
+      return;
+    end
+    m = script_log.pop_front();
+    if ((m.opc != opc) || (m.state != st) || (int'(m.stack_index) != n))
+      fail($sformatf("%s: A%0d sent %s for stack %0d, expected %s", why, n,
+                     msg_text(opc_index(m.opc), m.state), m.stack_index, want));
+  endtask
+
+  // Check that A sends nothing on a scripted stack for a while
+  task automatic script_quiet(int n, int cycles, string why);
+    step(cycles);
+    while (script_log.size() != 0) begin
+      automatic lm_msg_t m = script_log.pop_front();
+      fail($sformatf("%s: A%0d sent %s", why, n, msg_text(opc_index(m.opc), m.state)));
+    end
+  endtask
+
+  // Wake A's scripted stack as a partner that follows the ACTIVE handshake
+  task automatic script_wake(int n, string why);
+    script_expect(n, `LK_OPC_LM_REQ, `LK_ST_ACTIVE, 200, why);
+    script_send(n, `LK_OPC_LM_RSP, `LK_ST_ACTIVE);
+    script_send(n, `LK_OPC_LM_REQ, `LK_ST_ACTIVE);
+    script_expect(n, `LK_OPC_LM_RSP, `LK_ST_ACTIVE, 200, why);
+    wait_sts(SIDE_A, n, `LK_ST_ACTIVE, 100);
+    step(2);
+    check(stack_tx_open[SIDE_A][n], $sformatf("%s: A%0d port closed after the wake", why, n));
+  endtask
+
   task automatic clear_counts();
     for (int s = 0; s < SIDES; s++) begin
       timeout_count[s] = 0;
@@ -677,7 +746,11 @@ module tb_lk_lsm;
     watch_rx_open <= 1'b0;
     watch_no_down_req <= 1'b0;
     watch_no_linkreset_req <= 1'b0;
-    for (int n = 0; n < STACKS; n++) sb_slow[n] = 0;
+    script_log.delete();
+    for (int n = 0; n < STACKS; n++) begin
+      sb_slow[n] = 0;
+      script_on[n] = 1'b0;
+    end
     for (int s = 0; s < SIDES; s++) begin
       for (int n = 0; n < STACKS; n++) sb_slow_from[s][n] = 0;
       ctrl_link_en[s] <= 1'b1;
@@ -840,13 +913,15 @@ module tb_lk_lsm;
     step(300);
     check(sent(SIDE_A, 0, 1, `LK_ST_L1) == 0, "A asked L1 with units unacked");
     check(sent(SIDE_B, 0, 1, `LK_ST_L1) == 1, "B did not ask L1");
-    check(sent(SIDE_A, 1, 1, `LK_ST_L1) == 1, "A did not accept B's L1");
+    check(sent(SIDE_A, 1, 1, `LK_ST_L1) == 0, "A granted B's L1 with units unacked");
     expect_sts(SIDE_A, 1, `LK_ST_ACTIVE, "L1 waits for unacked");
     expect_sts(SIDE_B, 1, `LK_ST_ACTIVE, "L1 waits for the partner");
     check(!stack_tx_open[SIDE_A][1], "A1 transmitter open while entering L1");
     unacked[SIDE_A] <= 2'b00;
     wait_sts(SIDE_A, 1, `LK_ST_L1, 200);
     wait_sts(SIDE_B, 1, `LK_ST_L1, 200);
+    check(sent(SIDE_A, 1, 1, `LK_ST_L1) == 1, "A did not grant B's L1 once drained");
+    check(sent(SIDE_A, 0, 1, `LK_ST_L1) == 0, "A asked L1 although its grant stood in");
     step(200);
     check(raw_state_sts == `LK_ST_ACTIVE, "raw left ACTIVE with stack 0 up");
     for (int s = 0; s < SIDES; s++) begin
@@ -982,7 +1057,8 @@ module tb_lk_lsm;
     queue_empty[SIDE_A] <= 2'b11;
     wait_sts(SIDE_A, 0, `LK_ST_L1, 200);
     wait_sts(SIDE_B, 0, `LK_ST_L1, 200);
-    check(sent(SIDE_A, 0, 0, `LK_ST_L1) == 1, "A0 did not ask L1 once its queue was empty");
+    check(sent(SIDE_A, 1, 0, `LK_ST_L1) == 1, "A0 did not grant L1 once its queue was empty");
+    check(sent(SIDE_A, 0, 0, `LK_ST_L1) == 0, "A0 asked L1 although its grant stood in");
     for (int s = 0; s < SIDES; s++) check(!stack_tx_drain[s][0], "stack 0 draining in L1");
     auto_wake[SIDE_B][0] <= 1'b1;
     set_req(SIDE_A, 0, `LK_ST_ACTIVE);
@@ -992,6 +1068,171 @@ module tb_lk_lsm;
     set_req(SIDE_B, 0, `LK_ST_ACTIVE);
     step(50);
     for (int s = 0; s < SIDES; s++) check(stack_tx_open[s][0], "stack 0 transmitter not open after wake");
+  endtask
+
+  // Start a case of side A's stack 0 against a scripted partner, with stack 1
+  // keeping the raw interface ACTIVE
+  task automatic script_begin(string why, string what);
+    reset_all(2'b11);
+    bring_up();
+    clear_counts();
+    script_on[0] = 1'b1;
+    $display("[%0d] case: %s against a scripted partner, %s", cycle, why, what);
+  endtask
+
+  // End a scripted case with the PM-NAK pulses it expects and no timeout
+  task automatic script_end(string why, int naks);
+    check(pm_nak_count[SIDE_A][0] == naks,
+          $sformatf("%s: A0 pulsed pm_nak %0d times, expected %0d", why,
+                    pm_nak_count[SIDE_A][0], naks));
+    check(timeout_count[SIDE_A] == 0, {why, ": handshake timeout"});
+  endtask
+
+  // The scripted partner follows the power rule as written. A0 is ACTIVE and
+  // open at the start of each case.
+  task automatic case_pm_scripted();
+    string why;
+
+    // The partner asks L1 and is refused, so it does not ask again. A's own
+    // L1 request is granted and must be enough.
+    why = "case A";
+    script_begin(why, "A0 asks L1 after refusing the partner's request");
+    script_send(0, `LK_OPC_LM_REQ, `LK_ST_L1);
+    script_expect(0, `LK_OPC_LM_PMNAK, `LK_ST_L1, 100, why);
+    step(200);
+    set_req(SIDE_A, 0, `LK_ST_L1);
+    script_expect(0, `LK_OPC_LM_REQ, `LK_ST_L1, 200, why);
+    check(!stack_tx_open[SIDE_A][0], {why, ": A0 port open with its L1 request out"});
+    script_send(0, `LK_OPC_LM_RSP, `LK_ST_L1);
+    wait_sts(SIDE_A, 0, `LK_ST_L1, 100);
+    script_quiet(0, 300, why);
+    set_req(SIDE_A, 0, `LK_ST_ACTIVE);
+    script_wake(0, why);
+    script_end(why, 0);
+
+    // The partner's own L1 request waited behind unacknowledged units, and its
+    // layer asked ACTIVE before the request left, so it only answers.
+    why = "case B";
+    script_begin(why, "the partner grants A0's L1 and sends no request");
+    set_req(SIDE_A, 0, `LK_ST_L1);
+    script_expect(0, `LK_OPC_LM_REQ, `LK_ST_L1, 200, why);
+    script_send(0, `LK_OPC_LM_RSP, `LK_ST_L1);
+    wait_sts(SIDE_A, 0, `LK_ST_L1, 100);
+    script_quiet(0, 300, why);
+    set_req(SIDE_A, 0, `LK_ST_ACTIVE);
+    script_wake(0, why);
+    script_end(why, 0);
+
+    // A grant waits for the drain, and the answer stands in for A's own request
+    why = "grant after the drain";
+    script_begin(why, "the partner asks L1 while A0 has units unacked");
+    unacked[SIDE_A] <= 2'b01;
+    set_req(SIDE_A, 0, `LK_ST_L1);
+    step(20);
+    check(!stack_tx_open[SIDE_A][0], {why, ": A0 port open while it asks L1"});
+    script_send(0, `LK_OPC_LM_REQ, `LK_ST_L1);
+    script_quiet(0, 200, why);
+    expect_sts(SIDE_A, 0, `LK_ST_ACTIVE, why);
+    check(!stack_tx_open[SIDE_A][0], {why, ": A0 port open while its grant drains"});
+    check(stack_tx_drain[SIDE_A][0], {why, ": A0 queue not draining for its grant"});
+    unacked[SIDE_A] <= 2'b00;
+    script_expect(0, `LK_OPC_LM_RSP, `LK_ST_L1, 100, why);
+    expect_sts(SIDE_A, 0, `LK_ST_L1, {why, ": LM_RSP left"});
+    script_quiet(0, 100, why);
+    check(sent(SIDE_A, 0, 0, `LK_ST_L1) == 0, {why, ": A0 asked L1 although its grant stood in"});
+    set_req(SIDE_A, 0, `LK_ST_ACTIVE);
+    script_wake(0, why);
+    script_end(why, 0);
+
+    // The layer changes during the grant's drain
+    why = "grant withdrawn";
+    script_begin(why, "A0's layer asks ACTIVE while its grant drains");
+    unacked[SIDE_A] <= 2'b01;
+    set_req(SIDE_A, 0, `LK_ST_L1);
+    step(20);
+    script_send(0, `LK_OPC_LM_REQ, `LK_ST_L1);
+    step(50);
+    set_req(SIDE_A, 0, `LK_ST_ACTIVE);
+    script_expect(0, `LK_OPC_LM_PMNAK, `LK_ST_L1, 100, why);
+    step(5);
+    expect_sts(SIDE_A, 0, `LK_ST_ACTIVE, why);
+    check(stack_tx_open[SIDE_A][0], {why, ": A0 port not reopened"});
+    unacked[SIDE_A] <= 2'b00;
+    script_quiet(0, 200, why);
+    script_end(why, 0);
+
+    // Crossing requests: A grants the partner's and enters on its own LM_RSP.
+    // Its request stays outstanding, so the wake waits for the partner's late
+    // LM_PMNAK, which changes nothing.
+    why = "crossing";
+    script_begin(why, "the requests for L1 cross and the partner refuses late");
+    set_req(SIDE_A, 0, `LK_ST_L1);
+    script_expect(0, `LK_OPC_LM_REQ, `LK_ST_L1, 200, why);
+    script_send(0, `LK_OPC_LM_REQ, `LK_ST_L1);
+    script_expect(0, `LK_OPC_LM_RSP, `LK_ST_L1, 50, why);
+    expect_sts(SIDE_A, 0, `LK_ST_L1, {why, ": LM_RSP left"});
+    set_req(SIDE_A, 0, `LK_ST_ACTIVE);
+    script_quiet(0, 100, {why, ", wake with the L1 request outstanding"});
+    script_send(0, `LK_OPC_LM_PMNAK, `LK_ST_L1);
+    script_wake(0, why);
+    script_end(why, 0);
+
+    // A request for another state than A's own outstanding one is refused
+    why = "other state";
+    script_begin(why, "the partner asks L1 while A0's L2 request is out");
+    set_req(SIDE_A, 0, `LK_ST_L2);
+    script_expect(0, `LK_OPC_LM_REQ, `LK_ST_L2, 200, why);
+    set_req(SIDE_A, 0, `LK_ST_L1);
+    script_send(0, `LK_OPC_LM_REQ, `LK_ST_L1);
+    script_expect(0, `LK_OPC_LM_PMNAK, `LK_ST_L1, 50, why);
+    script_send(0, `LK_OPC_LM_PMNAK, `LK_ST_L2);
+    step(30);
+    expect_sts(SIDE_A, 0, `LK_ST_ACTIVE, why);
+    check(pm_nak_count[SIDE_A][0] == 1, {why, ": A0 did not pulse pm_nak once"});
+    script_expect(0, `LK_OPC_LM_REQ, `LK_ST_L1, 200, why);
+    script_send(0, `LK_OPC_LM_PMNAK, `LK_ST_L1);
+    script_quiet(0, 200, {why, ", after a refusal of L1"});
+    check(stack_tx_open[SIDE_A][0], {why, ": A0 port closed after the refusals"});
+    script_end(why, 2);
+
+    // Answers without a request, or for another state, are dropped
+    why = "stale answers";
+    script_begin(why, "LM_RSP without a request and for another state");
+    script_send(0, `LK_OPC_LM_RSP, `LK_ST_L1);
+    step(30);
+    expect_sts(SIDE_A, 0, `LK_ST_ACTIVE, {why, ": LM_RSP without a request"});
+    check(stack_tx_open[SIDE_A][0], {why, ": A0 port closed by an LM_RSP without a request"});
+    set_req(SIDE_A, 0, `LK_ST_L1);
+    script_expect(0, `LK_OPC_LM_REQ, `LK_ST_L1, 200, why);
+    script_send(0, `LK_OPC_LM_RSP, `LK_ST_L2);
+    script_quiet(0, 30, why);
+    expect_sts(SIDE_A, 0, `LK_ST_ACTIVE, {why, ": LM_RSP for another state"});
+    script_send(0, `LK_OPC_LM_RSP, `LK_ST_L1);
+    wait_sts(SIDE_A, 0, `LK_ST_L1, 100);
+    set_req(SIDE_A, 0, `LK_ST_ACTIVE);
+    script_wake(0, why);
+    script_end(why, 0);
+
+    // A retrain keeps a request that has left. B's own stack 0 is left out
+    // of the sideband and cannot finish its retrain, so a reset follows.
+    why = "retrain";
+    script_begin(why, "A0's L1 request is answered after a retrain");
+    set_req(SIDE_A, 0, `LK_ST_L1);
+    script_expect(0, `LK_OPC_LM_REQ, `LK_ST_L1, 200, why);
+    pulse(PULSE_CTRL_RETRAIN, SIDE_A);
+    wait_raw(`LK_ST_RETRAIN, 50);
+    step(2);
+    expect_sts(SIDE_A, 0, `LK_ST_RETRAIN, why);
+    wait_raw(`LK_ST_ACTIVE, 200);
+    script_quiet(0, 100, {why, ", ACTIVE handshake with the L1 request outstanding"});
+    expect_sts(SIDE_A, 0, `LK_ST_RETRAIN, why);
+    script_send(0, `LK_OPC_LM_RSP, `LK_ST_L1);
+    wait_sts(SIDE_A, 0, `LK_ST_L1, 100);
+    set_req(SIDE_A, 0, `LK_ST_ACTIVE);
+    script_wake(0, why);
+    script_end(why, 0);
+    reset_all(2'b11);
+    bring_up();
   endtask
 
   task automatic case_pm_nak();
@@ -1337,6 +1578,7 @@ module tb_lk_lsm;
     case_stale_answer();
     case_pm_waits_for_acks();
     case_pm_waits_for_queue();
+    case_pm_scripted();
     case_disabled_over_linkreset();
     case_linkerror_phy();
     case_linkerror_other();
