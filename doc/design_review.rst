@@ -422,3 +422,28 @@ a second reader with no part in it.
      - When the last slot of a unit carries such a stack and, in the next cycle in which the transmitter advances, neither stack has a flit waiting, the transmitter sends one NOP unit behind it. The reading of the proposal found four faults in its first wording, now part of it: the trigger must not count held or stalled cycles, or the 98% and 7.40 targets fail; the NOP that completes a unit not ending on a beat boundary is a fill NOP paid from the credit reserve; a lone flit is placed in module 0's slot only on an idle link; the rule is needed in the 256B formats only. It also found that the idle-link definition should require credit for two units beyond the reserve and room in the window. The rule is built at one module only, because at two modules the NOP slot in front of such a flit is module 0's slot of its own unit and leaves in the same beat. The idle-link definition has both conditions.
      - ``latency_parity_static`` and ``latency_parity_limit50`` in both builds, the arbiter checker's ``a_owed_nop`` and ``c_owed_nop``, and the issue model of the arbiter unit testbench.
      - Built. The latency tests pass in both builds with a transmit latency of at most 5 cycles
+
+Later findings
+--------------
+
+These faults were found after the reviews above, each with a failing case. The proposed fix of a
+row was read by a reader with no part in it, who worked its cases by hand through the
+specification, and checked in a model where the row names one. The last column gives the state
+on the commit that added the row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 9 26 21 10
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+     - State
+   * - PM-1
+     - One module, standard 256B, stack 0 in traffic both ways. The partner asks L1 and is refused, and 200 cycles later this side's protocol layer asks L1. Its request is granted, but the partner may not ask again after a refusal, and the stack waited for the partner's own request whatever its protocol layer asked. When the layer asks ACTIVE 300 cycles later, ``s_flit0_ready`` stays low and the handshake timer requests LINKERROR 8,192 ticks later (UE bit 2). A partner whose own request waits behind unacknowledged units and is dropped when its layer asks ACTIVE gives the same end.
+     - hang
+     - One request and its answer take both sides into the power state. The answering side drains before it decides LM_RSP and enters as the answer is taken, the requester as it arrives. The reading of the proposal found seven faults, now part of it: when a request is committed and an answer decided, that a request stays outstanding after entry, that a retrain keeps a taken request or a decided grant, that a woken stack sends its own ACTIVE request, that reset ends every request and a stray answer is dropped, that a refusal ends when the stack leaves ACTIVE, and that a lost message costs a handshake timeout. The model found an eighth: a stack with a request of its own for another state refuses the partner's.
+     - The power entry model ``pm.m`` with its switches ``OLD_RULE`` (cases A and B as deadlocks), ``OTHER_STATE_NAK`` and ``RETRAIN_KEEPS_ENTRY``. The scripted-partner cases of the lsm unit testbench (case A, case B, grant after the drain, grant withdrawn, crossing, other state, stale answers, retrain), which fail on the old RTL. The checker's ``a_pm_entry0``, ``a_pm_entry1``, ``a_pm_grant_enters0``, ``a_pm_grant_enters1`` and ``a_pm_request_empty``, and the entry assertions of the ``lk_lsm`` proof. ``l1_one_stack``, ``l1_streaming_share``, ``l1_both_stacks``, ``l2_entry_exit``, ``pm_nak_unacked``, ``pm_nak_crossing`` and ``parity_l1_wake`` in both builds.
+     - Built. ``make model``, ``make test UNITS=lsm``, the ``lk_lsm`` proof and cover tasks and the seven tests in both builds pass
