@@ -427,7 +427,10 @@ Later findings
 --------------
 
 These faults were found in the released design after the reviews above. Each fix is in the
-specification and the RTL, and the test named with it fails on the design before the fix.
+specification and the RTL, and the test named with it fails on the design before the fix. The
+proposed fix of PM-1 was also read by a reader with no part in it, who worked its cases by hand
+through the specification, and was checked in a model. The last column gives the state on the
+commit that added the row.
 
 .. list-table::
    :header-rows: 1
@@ -451,3 +454,9 @@ specification and the RTL, and the test named with it fails on the design before
      - A message offered at a class input counts as waiting, for the class order and for the turns of link management and parity messages. The output stays registered, and a class that is busy alone sends at the same rate as before.
      - The transmit task of the ``lk_sb`` proof. The checker assertions ``a_prio_stall``, ``a_prio_cap``, ``a_class_order`` and ``a_lm_par_turns``, which fail on the old RTL in the ctl and parity unit testbenches.
      - Passed in the ``lk_sb`` formal tasks, the ctl and parity unit testbenches of both sizes and the sideband, stall, restart and parity tests of both sizes
+   * - PM-1
+     - One module, standard 256B, stack 0 in traffic both ways. The partner asks L1 and is refused, and 200 cycles later this side's protocol layer asks L1. Its request is granted, but the partner may not ask again after a refusal, and the stack waited for the partner's own request whatever its protocol layer asked. When the layer asks ACTIVE 300 cycles later, ``s_flit0_ready`` stays low and the handshake timer requests LINKERROR 8,192 ticks later (UE bit 2). A partner whose own request waits behind unacknowledged units and is dropped when its layer asks ACTIVE gives the same end.
+     - hang
+     - One request and its answer take both sides into the power state. The answering side drains before it decides LM_RSP and enters as the answer is taken, the requester as it arrives. The reading of the proposal found seven faults, now part of it: when a request is committed and an answer decided, that a request stays outstanding after entry, that a retrain keeps a taken request or a decided grant, that a woken stack sends its own ACTIVE request, that reset ends every request and a stray answer is dropped, that a refusal ends when the stack leaves ACTIVE, and that a lost message costs a handshake timeout. The model found an eighth: a stack with a request of its own for another state refuses the partner's.
+     - The power entry model ``pm.m`` with its switches ``OLD_RULE`` (cases A and B as deadlocks), ``OTHER_STATE_NAK`` and ``RETRAIN_KEEPS_ENTRY``. The scripted-partner cases of the lsm unit testbench (case A, case B, grant after the drain, grant withdrawn, crossing, other state, stale answers, retrain), which fail on the old RTL. The checker's ``a_pm_entry0``, ``a_pm_entry1``, ``a_pm_grant_enters0``, ``a_pm_grant_enters1`` and ``a_pm_request_empty``, and the entry assertions of the ``lk_lsm`` proof. ``l1_one_stack``, ``l1_streaming_share``, ``l1_both_stacks``, ``l2_entry_exit``, ``pm_nak_unacked``, ``pm_nak_crossing`` and ``parity_l1_wake`` in both builds.
+     - Built. ``make model``, ``make test UNITS=lsm``, the ``lk_lsm`` proof and cover tasks and the seven tests in both builds pass
