@@ -26,7 +26,7 @@ class tb_phy;
   bit                link_go;
   bit [1:0]          retry_ok = 2'b11;
 
-  // Requests latched per state
+  // Requests latched per state, and power requests as held this cycle
   bit [1:0]          exit_req;
   bit [1:0]          l1_req;
   bit [1:0]          l2_req;
@@ -122,8 +122,10 @@ class tb_phy;
       req_linkreset[s] = !in_reset[s] && (vif[s].raw_state_req == `LK_ST_LINKRESET);
       req_disabled[s] = !in_reset[s] && (vif[s].raw_state_req == `LK_ST_DISABLED);
       req_error[s] = !in_reset[s] && (vif[s].raw_linkerror_req === 1'b1);
-      if (!in_reset[s] && vif[s].raw_state_req == `LK_ST_L1) l1_req[s] = 1'b1;
-      if (!in_reset[s] && vif[s].raw_state_req == `LK_ST_L2) l2_req[s] = 1'b1;
+      // Take a power request only while it is held. An adapter drops it to NOP when a wake makes
+      // it unwanted, and a latched copy would take the link down later with a stack Active.
+      l1_req[s] = !in_reset[s] && vif[s].raw_state_req == `LK_ST_L1;
+      l2_req[s] = !in_reset[s] && vif[s].raw_state_req == `LK_ST_L2;
     end
     timer++;
 
