@@ -23,6 +23,7 @@ class tb_phy;
   int                train_cycles = 60;
   int                retrain_cycles = 30;
   int                linkreset_cycles = 40;
+  int                linkerror_lag;      // cycles the PHY takes to report LINKERROR after the request
   bit                link_go;
   bit [1:0]          retry_ok = 2'b11;
 
@@ -37,6 +38,7 @@ class tb_phy;
   bit [1:0]          phy_retrain_hold;
   bit [1:0]          ce_pulse;
   bit [1:0]          ue_pulse;
+  int                error_held;         // drives in a row with a LinkError request
 
   // Events of this cycle, read by the other components after drive
   bit                ev_enter_active;
@@ -112,6 +114,7 @@ class tb_phy;
     bit [1:0] req_error;
     bit [1:0] in_reset;
     bit [3:0] old_sts;
+    bit       error_due;
 
     prev_state = state;
     old_sts = sts_code();
@@ -128,8 +131,10 @@ class tb_phy;
       l2_req[s] = !in_reset[s] && vif[s].raw_state_req == `LK_ST_L2;
     end
     timer++;
+    error_held = (|req_error) ? error_held + 1 : 0;
+    error_due = error_held > linkerror_lag;
 
-    if ((|req_error) && state != PHY_LINKERROR && !(|in_reset))
+    if (error_held == 1 && state != PHY_LINKERROR && !(|in_reset))
       tb_log::info("phy", $sformatf("LinkError requested by %s%s (raw %s)", req_error[0] ? "A" : "",
                                     req_error[1] ? "B" : "", state.name()));
 
@@ -144,11 +149,11 @@ class tb_phy;
           if (link_go && ((&req_active) || (|hold_reset && |req_active))) goto(PHY_TRAIN);
         end
         PHY_TRAIN: begin
-          if (|req_error) goto(PHY_LINKERROR);
+          if (error_due) goto(PHY_LINKERROR);
           else if (timer >= train_cycles) goto(PHY_ACTIVE);
         end
         PHY_ACTIVE: begin
-          if (|req_error) goto(PHY_LINKERROR);
+          if (error_due) goto(PHY_LINKERROR);
           else if (|req_disabled) goto(PHY_DISABLED);
           else if (|req_linkreset) goto(PHY_LINKRESET);
           else if ((|req_retrain) || force_retrain) goto(PHY_RETRAIN);
@@ -158,19 +163,19 @@ class tb_phy;
         PHY_RETRAIN: begin
           // A request seen in the first cycles is still the one from before the retrain
           if (timer > 4) exit_req |= req_active;
-          if (|req_error) goto(PHY_LINKERROR);
+          if (error_due) goto(PHY_LINKERROR);
           else if ((&exit_req) && timer >= retrain_cycles) goto(PHY_RETRAIN_EXIT);
         end
         PHY_RETRAIN_EXIT: begin
-          if (|req_error) goto(PHY_LINKERROR);
+          if (error_due) goto(PHY_LINKERROR);
           else if (timer >= 4) goto(PHY_ACTIVE);
         end
         PHY_L1: begin
-          if (|req_error) goto(PHY_LINKERROR);
+          if (error_due) goto(PHY_LINKERROR);
           else if (|req_active) goto(PHY_RETRAIN);
         end
         PHY_L2: begin
-          if (|req_error) goto(PHY_LINKERROR);
+          if (error_due) goto(PHY_LINKERROR);
           else if (|req_active) goto(PHY_RESET);
         end
         PHY_LINKRESET: begin
