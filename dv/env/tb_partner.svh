@@ -1,6 +1,12 @@
 // Scripted partner adapter
 
 typedef enum int {
+  PM_IDLE,
+  PM_DRAIN,     // transmit side closed, LM_REQ waits for the drain or for the sideband
+  PM_SENT       // LM_REQ has left, the answer is awaited
+} pm_req_e;
+
+typedef enum int {
   CAP_IDLE,
   CAP_STALL,
   CAP_WAIT_ADV,
@@ -94,6 +100,20 @@ class tb_partner;
   bit [1:0]          tx_open;
   bit [1:0]          rsp_sent;
   bit [1:0]          was_active;
+
+  // Power entry per stack: own request, answer to the other side's, refusal and entry
+  pm_req_e           pm_req[2];
+  bit [3:0]          pm_target[2];     // state of the own request
+  bit [1:0]          pm_answer_due;    // an LM_REQ(L1/L2) waits for the drain before LM_RSP
+  bit [3:0]          pm_answer_state[2];
+  bit [3:0]          pm_rsp_state[2];  // own LM_RSP queued or sent, entry when it is taken
+  bit [3:0]          pm_refused[2];    // state refused by LM_PMNAK while the layer keeps asking it
+  bit [1:0]          pm_nak_now;
+  int                pm_wait_ticks[2];
+  int                pm_requests[2];
+  int                pm_answers_rsp[2];
+  int                pm_answers_nak[2];
+  int                pm_entries[2];
 
   // Sideband transmit
   sbmsg_t            q_lm[$];
@@ -264,6 +284,8 @@ class tb_partner;
     tx_open = 0;
     rsp_sent = 0;
     was_active = 0;
+    for (int k = 0; k < 2; k++) pm_clear(k);
+    pm_nak_now = 0;
     q_lm.delete();
     q_stall.delete();
     q_cap.delete();
@@ -434,8 +456,15 @@ class tb_partner;
     end
     case (opc)
       `LK_OPC_ADV_CAP, `LK_OPC_FIN_CAP, `LK_OPC_ADV_STALL, `LK_OPC_FIN_STALL: cap_rx(opc, msg[31:7]);
-      `LK_OPC_LM_REQ: if (!ignore_lm && state == `LK_ST_ACTIVE) rx_req[stack_id] = 1;
-      `LK_OPC_LM_RSP: if (state == `LK_ST_ACTIVE) tx_open[stack_id] = 1;
+      `LK_OPC_LM_REQ: begin
+        if (!ignore_lm && state == `LK_ST_ACTIVE) rx_req[stack_id] = 1;
+        if (!ignore_lm && state inside {`LK_ST_L1, `LK_ST_L2}) pm_request_in(stack_id, state);
+      end
+      `LK_OPC_LM_RSP: begin
+        if (state == `LK_ST_ACTIVE) tx_open[stack_id] = 1;
+        if (state inside {`LK_ST_L1, `LK_ST_L2}) pm_answer_in(stack_id, opc, state);
+      end
+      `LK_OPC_LM_PMNAK: if (state inside {`LK_ST_L1, `LK_ST_L2}) pm_answer_in(stack_id, opc, state);
       `LK_OPC_PAR_REQ: begin
         if (!par_mute && raw_sts != `LK_ST_RETRAIN) begin
           par_held++;
@@ -454,11 +483,184 @@ class tb_partner;
     endcase
   endfunction
 
+  // Forget every power request and answer, as LINKERROR and raw RESET do. An answer that
+  // arrives later finds no request and is dropped.
+  function void pm_clear(int k);
+    pm_req[k] = PM_IDLE;
+    pm_target[k] = `LK_REQ_NOP;
+    pm_answer_due[k] = 0;
+    pm_answer_state[k] = `LK_REQ_NOP;
+    pm_rsp_state[k] = `LK_REQ_NOP;
+    pm_refused[k] = `LK_REQ_NOP;
+    pm_wait_ticks[k] = 0;
+  endfunction
+
+  // A request whose LM_REQ was taken, or an LM_RSP that was decided, holds back the stack's
+  // ACTIVE handshake until it is settled
+  function bit pm_open(int k);
+    return pm_req[k] == PM_SENT || pm_rsp_state[k] != `LK_REQ_NOP;
+  endfunction
+
+  // Drop link management messages still queued, except the one on the port
+  function void lm_queue_flush();
+    for (int i = q_lm.size() - 1; i >= 0; i--) begin
+      if (!(q_lm[i][`LK_SB_OPC] inside {`LK_OPC_LM_REQ, `LK_OPC_LM_RSP, `LK_OPC_LM_PMNAK})) continue;
+      if (i == 0 && sb_valid && sb_class == 0) continue;
+      q_lm.delete(i);
+    end
+  endfunction
+
+  // The stack's transmit side is closed while a power request or answer is in progress
+  function bit pm_closed(int k);
+    return pm_req[k] != PM_IDLE || pm_answer_due[k] || pm_rsp_state[k] != `LK_REQ_NOP;
+  endfunction
+
+  // A payload unit of this stack that is not acknowledged yet
+  function bit stack_unacked(int k);
+    for (bit [7:0] n = 8'(ack_ptr + 1); n != next_seq; n++) begin
+      for (int m = 0; m < MODULES; m++) begin
+        if (res.fmt == `LK_FMT_68B) begin
+          for (int l = 0; l < 4; l++)
+            if (rb_kinds[n][m][l] && rb_lstacks[n][m][l] == k[0]) return 1;
+        end else if (MODULES > 1) begin
+          if (rb_slot_pay[n][m] && rb_slot_stack[n][m] == k[0]) return 1;
+        end else if (rb_stack[n] == k[0]) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Nothing of the stack is held before a power state: lane queue empty and every unit acknowledged
+  function bit pm_drained(int k);
+    return txq[k].size() == 0 && txl[k].size() == 0 && !stack_unacked(k);
+  endfunction
+
+  // Take a queued power request back while it has not reached the sideband port
+  function bit pm_withdraw_request(int k);
+    for (int i = q_lm.size() - 1; i >= 0; i--) begin
+      if (!pm_is_request(q_lm[i], k)) continue;
+      if (i == 0 && sb_valid && sb_class == 0) return 0;
+      q_lm.delete(i);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Enter L1 or L2 and forget the ACTIVE handshake, which the wake repeats. An own request stays
+  // outstanding until its answer arrives.
+  function void pm_enter(int k, bit [3:0] state);
+    tb_log::info(name, $sformatf("stack %0d enters %s", k, state_name(state)));
+    st_sts[k] = state;
+    pm_answer_due[k] = 0;
+    pm_rsp_state[k] = `LK_REQ_NOP;
+    pm_refused[k] = `LK_REQ_NOP;
+    pm_entries[k]++;
+    req_sent[k] = 0;
+    rsp_sent[k] = 0;
+    rx_open[k] = 0;
+    tx_open[k] = 0;
+  endfunction
+
+  // LM_REQ for L1 or L2 from the other side: LM_RSP once drained when the layer asks the same
+  // state and the stack is ACTIVE, LM_PMNAK otherwise. The answer stands in for an own request
+  // of that state that has not left.
+  function void pm_request_in(int k, bit [3:0] state);
+    if (st_sts[k] == `LK_ST_ACTIVE && in.flit_state_req[k] == state && pm_rsp_state[k] == `LK_REQ_NOP) begin
+      if (pm_req[k] == PM_DRAIN && pm_target[k] == state) begin
+        void'(pm_withdraw_request(k));
+        pm_req[k] = PM_IDLE;
+      end
+      pm_answer_due[k] = 1;
+      pm_answer_state[k] = state;
+      return;
+    end
+    send_lm(`LK_OPC_LM_PMNAK, k, state);
+    pm_answers_nak[k]++;
+  endfunction
+
+  // Answer to an own L1 or L2 request. An answer without an outstanding request, or for another
+  // state, is dropped. One that arrives after this side entered or decided its own LM_RSP for
+  // the state changes nothing. LM_PMNAK outside ACTIVE returns to the retrain path without a
+  // pulse or a remembered refusal.
+  function void pm_answer_in(int k, bit [5:0] opc, bit [3:0] state);
+    if (pm_req[k] != PM_SENT || pm_target[k] != state) return;
+    pm_req[k] = PM_IDLE;
+    pm_wait_ticks[k] = 0;
+    if (st_sts[k] inside {`LK_ST_L1, `LK_ST_L2} || pm_rsp_state[k] == state) return;
+    if (opc == `LK_OPC_LM_RSP) begin
+      pm_enter(k, state);
+      return;
+    end
+    if (st_sts[k] != `LK_ST_ACTIVE) return;
+    tb_log::info(name, $sformatf("stack %0d request for %s refused", k, state_name(state)));
+    pm_refused[k] = state;
+    pm_nak_now[k] = 1;
+  endfunction
+
+  // Own request and pending answer of one ACTIVE stack
+  function void pm_step(int k);
+    bit [3:0] want;
+    want = in.flit_state_req[k];
+
+    // A refusal holds until the layer's request changes
+    if (pm_refused[k] != `LK_REQ_NOP && want != pm_refused[k]) pm_refused[k] = `LK_REQ_NOP;
+
+    // Answer once drained, or refuse when the layer changed its request meanwhile
+    if (pm_answer_due[k]) begin
+      if (want != pm_answer_state[k]) begin
+        send_lm(`LK_OPC_LM_PMNAK, k, pm_answer_state[k]);
+        pm_answers_nak[k]++;
+        pm_answer_due[k] = 0;
+      end else if (pm_drained(k)) begin
+        send_lm(`LK_OPC_LM_RSP, k, pm_answer_state[k]);
+        pm_answers_rsp[k]++;
+        pm_rsp_state[k] = pm_answer_state[k];
+        pm_answer_due[k] = 0;
+      end
+    end
+
+    // Own request: close, drain, send; dropped while it has not left if the layer changes
+    case (pm_req[k])
+      PM_IDLE:
+        if ((want == `LK_ST_L1 || want == `LK_ST_L2) && want != pm_refused[k] && !pm_answer_due[k] &&
+            pm_rsp_state[k] == `LK_REQ_NOP) begin
+          pm_req[k] = PM_DRAIN;
+          pm_target[k] = want;
+        end
+      PM_DRAIN:
+        if (want != pm_target[k]) begin
+          if (pm_withdraw_request(k) || !pm_queued(k)) pm_req[k] = PM_IDLE;
+        end else if (!pm_queued(k) && pm_drained(k)) begin
+          send_lm(`LK_OPC_LM_REQ, k, pm_target[k]);
+          pm_requests[k]++;
+        end
+      default: ;
+    endcase
+  endfunction
+
+  // An own power request waits in the sideband queue
+  function bit pm_queued(int k);
+    foreach (q_lm[i]) if (pm_is_request(q_lm[i], k)) return 1;
+    return 0;
+  endfunction
+
+  function bit pm_is_request(sbmsg_t msg, int k);
+    return msg[`LK_SB_OPC] == `LK_OPC_LM_REQ && msg[`LK_SB_STACK] == k[0] && msg[10:7] inside {`LK_ST_L1, `LK_ST_L2};
+  endfunction
+
+  // A stack in L1 or L2 wakes on its layer's ACTIVE request or on the other side's
+  function bit pm_waking(int k);
+    return in.flit_state_req[k] == `LK_ST_ACTIVE || rx_req[k] || rx_open[k];
+  endfunction
+
   // Stack state machines
   function void stacks_step();
     for (int s = 0; s < 2; s++) begin
+      // A refusal also ends when the stack leaves ACTIVE
+      if (st_sts[s] != `LK_ST_ACTIVE) pm_refused[s] = `LK_REQ_NOP;
       if (linkerror || raw_sts == `LK_ST_LINKERROR) begin
         st_sts[s] = cfg_valid && stack_en()[s] ? `LK_ST_LINKERROR : `LK_ST_RESET;
+        pm_clear(s);
         continue;
       end
       if (!cfg_valid || !stack_en()[s]) begin
@@ -481,25 +683,37 @@ class tb_partner;
           tx_open[s] = 0;
           req_sent[s] = 0;
           rsp_sent[s] = 0;
+
+          // A retrain keeps a request that was taken and an answer that was decided. An answer
+          // still waiting for the drain becomes LM_PMNAK, and a request not taken is dropped.
+          pm_refused[s] = `LK_REQ_NOP;
+          if (pm_answer_due[s]) begin
+            send_lm(`LK_OPC_LM_PMNAK, s, pm_answer_state[s]);
+            pm_answers_nak[s]++;
+            pm_answer_due[s] = 0;
+          end
+          if (pm_req[s] == PM_DRAIN && (pm_withdraw_request(s) || !pm_queued(s))) pm_req[s] = PM_IDLE;
         end
         continue;
       end
       if (raw_sts != `LK_ST_ACTIVE) continue;
-      if (!req_sent[s] && in.flit_state_req[s] == `LK_ST_ACTIVE) begin
+
+      // A stack in L1 or L2 that the other side wakes sends its own request, whatever its layer asks
+      if (!req_sent[s] && !pm_open(s) &&
+          (in.flit_state_req[s] == `LK_ST_ACTIVE || (st_sts[s] inside {`LK_ST_L1, `LK_ST_L2} && rx_req[s]))) begin
         send_lm(`LK_OPC_LM_REQ, s, `LK_ST_ACTIVE);
         req_sent[s] = 1;
       end
-      if (rx_req[s]) begin
+      if (rx_req[s] && !pm_open(s)) begin
         if (rx_open[s] || in.flit_rx_active_ack[s] === 1'b1) begin
           rx_open[s] = 1;
-          if (!rsp_sent[s]) begin
-            send_lm(`LK_OPC_LM_RSP, s, `LK_ST_ACTIVE);
-            rsp_sent[s] = 1;
-          end
+          send_lm(`LK_OPC_LM_RSP, s, `LK_ST_ACTIVE);
+          rsp_sent[s] = 1;
           rx_req[s] = 0;
         end
       end
       if (rx_open[s] && tx_open[s] && rsp_sent[s]) st_sts[s] = `LK_ST_ACTIVE;
+      if (st_sts[s] == `LK_ST_ACTIVE) pm_step(s);
     end
   endfunction
 
@@ -1447,6 +1661,7 @@ class tb_partner;
         1: void'(q_stall.pop_front());
         default: void'(q_cap.pop_front());
       endcase
+      if (sb_class == 0) pm_message_left(sb_msg);
     end
 
     // Announce the end of reset and every RESET entry ahead of the next capability message
@@ -1465,6 +1680,8 @@ class tb_partner;
       req_sent = 0;
       rsp_sent = 0;
       rx_req = 0;
+      for (int k = 0; k < 2; k++) pm_clear(k);
+      lm_queue_flush();
       reset_retry();
     end
     if (!(raw_sts inside {`LK_ST_ACTIVE, `LK_ST_RETRAIN})) begin
@@ -1521,6 +1738,18 @@ class tb_partner;
     prev_raw = raw_sts;
 
     if (tick && raw_sts == `LK_ST_ACTIVE) cap_tick();
+
+    // Every power request waits at most 8192 ticks for its answer
+    for (int k = 0; k < 2; k++) begin
+      if (pm_req[k] != PM_SENT) continue;
+      if (tick) pm_wait_ticks[k]++;
+      if (pm_wait_ticks[k] >= 8192 && !linkerror) begin
+        tb_log::note(name, $sformatf("stack %0d: no answer to LM_REQ(%s) in %0d ticks, LinkError", k,
+                                     state_name(pm_target[k]), pm_wait_ticks[k]));
+        linkerror = 1;
+      end
+    end
+    pm_nak_now = 0;
     // Resend an unanswered request every 2048 ticks and give up at 8192
     if (tick && raw_sts == `LK_ST_RETRAIN && par_req_sent && !par_answered) begin
       par_wait_ticks++;
@@ -1603,7 +1832,36 @@ class tb_partner;
       return `LK_ST_RETRAIN;
     end
     if (raw_sts == `LK_ST_RETRAIN && par_req_sent && !par_answered) return `LK_REQ_NOP;
+    if (raw_sts inside {`LK_ST_ACTIVE, `LK_ST_L1, `LK_ST_L2} && power_request() != `LK_REQ_NOP) return power_request();
     return `LK_ST_ACTIVE;
+  endfunction
+
+  // Raw power state while every enabled stack is in one and none is waking: L2 when all are in L2
+  function bit [3:0] power_request();
+    bit all_l2;
+    if (!cfg_valid || stack_en() == 2'b00) return `LK_REQ_NOP;
+    all_l2 = 1;
+    for (int k = 0; k < 2; k++) begin
+      if (!stack_en()[k]) continue;
+      if (!(st_sts[k] inside {`LK_ST_L1, `LK_ST_L2}) || pm_waking(k)) return `LK_REQ_NOP;
+      if (st_sts[k] != `LK_ST_L2) all_l2 = 0;
+    end
+    return all_l2 ? `LK_ST_L2 : `LK_ST_L1;
+  endfunction
+
+  // Own power request or answer that the sideband took
+  function void pm_message_left(sbmsg_t msg);
+    int       k;
+    bit [3:0] state;
+    k = msg[`LK_SB_STACK];
+    state = msg[10:7];
+    if (!(state inside {`LK_ST_L1, `LK_ST_L2})) return;
+    if (msg[`LK_SB_OPC] == `LK_OPC_LM_REQ && pm_req[k] == PM_DRAIN && pm_target[k] == state) begin
+      pm_req[k] = PM_SENT;
+      pm_wait_ticks[k] = 0;
+    end
+    if (msg[`LK_SB_OPC] == `LK_OPC_LM_RSP && pm_rsp_state[k] == state && st_sts[k] inside {`LK_ST_ACTIVE, `LK_ST_RETRAIN})
+      pm_enter(k, state);
   endfunction
 
   task automatic drive_outputs();
@@ -1614,13 +1872,14 @@ class tb_partner;
     out.m_sb_valid = sb_valid;
     out.m_sb_data = sb_valid ? sb_msg : '0;
     for (int s = 0; s < 2; s++) begin
-      out.s_flit_ready[s] = !in.rst && st_sts[s] == `LK_ST_ACTIVE && txq[s].size() < 8 && txl[s].size() < 28;
+      out.s_flit_ready[s] = !in.rst && st_sts[s] == `LK_ST_ACTIVE && !pm_closed(s) && txq[s].size() < 8 &&
+                            txl[s].size() < 28;
       out.m_flit_valid[s] = mf_valid[s];
       out.m_flit_data[s] = mf_valid[s] ? mf_data[s] : '0;
       out.m_flit_lane_valid[s] = mf_valid[s] ? mf_lanes[s] : '0;
       out.flit_state_sts[s] = st_sts[s];
       out.flit_rx_active_req[s] = rx_req[s] || rx_open[s];
-      out.flit_pm_nak[s] = 1'b0;
+      out.flit_pm_nak[s] = !in.rst && pm_nak_now[s];
       out.flit_fmt[s] = res.fmt;
       out.flit_mux[s] = res.mux;
     end
