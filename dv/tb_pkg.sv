@@ -24,5 +24,6 @@ package tb_pkg;
   `include "tb_tests_aggregate.svh"
   `include "tb_tests_modules.svh"
   `include "tb_tests_ack.svh"
+  `include "tb_tests_power.svh"
   `include "tb_test_factory.svh"
 endpackage
