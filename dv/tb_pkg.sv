@@ -25,5 +25,6 @@ package tb_pkg;
   `include "tb_tests_modules.svh"
   `include "tb_tests_ack.svh"
   `include "tb_tests_power.svh"
+  `include "tb_tests_linkerror.svh"
   `include "tb_test_factory.svh"
 endpackage

@@ -53,6 +53,10 @@ class tb_partner;
   int                replay_threshold = 256;
   bit                retrain_now;
   int                ack_skew;
+  bit                bad_ack_nop;      // send the next ack, moved by bad_ack_skew, in a NOP of its own
+  int                bad_ack_skew;
+  int                bad_ack_edge = -1;
+  bit [7:0]          bad_ack_value;
   int                fault;        // testbench self-test only: 1 no replay NOP, 2 window 70, 3 drop a delivery,
                                    // 4 bad CRC, 5 explicit on every flit, 6 NOP body not zero,
                                    // 8 status kept Active in a retrain, 10 parity bit 0 inverted,
@@ -1361,6 +1365,16 @@ class tb_partner;
     end
     if (post_nop) begin
       post_nop = 0;
+      emit_nop();
+      return 1;
+    end
+
+    // A NOP between payload units whose ack is moved by bad_ack_skew
+    if (bad_ack_nop) begin
+      bad_ack_nop = 0;
+      ack_skew = bad_ack_skew;
+      bad_ack_edge = tb_log::cyc;
+      bad_ack_value = 8'(expected - 1 + bad_ack_skew);
       emit_nop();
       return 1;
     end
