@@ -69,4 +69,5 @@ interface tb_side_if (
   logic [31:0]           hits_nak_in_replay;
   logic [31:0]           hits_trail_restart;
   logic [31:0]           hits_trail_restart_credit;
+  logic [31:0]           hits_episode_end_nak;
 endinterface

@@ -33,6 +33,7 @@ module tb_slot (
   logic [31:0]         hits_nak_in_replay;
   logic [31:0]         hits_trail_restart;
   logic [31:0]         hits_trail_restart_credit;
+  logic [31:0]         hits_episode_end_nak;
 
   // Hold the adapter in reset while the partner stands in
   assign use_partner = env.use_partner;
@@ -127,4 +128,5 @@ module tb_slot (
   assign env.hits_nak_in_replay = hits_nak_in_replay;
   assign env.hits_trail_restart = hits_trail_restart;
   assign env.hits_trail_restart_credit = hits_trail_restart_credit;
+  assign env.hits_episode_end_nak = hits_episode_end_nak;
 endmodule

@@ -42,7 +42,10 @@ module lk_adapter_chk #(
     t2_valid,
     t2_kind,
     t2_unit,
-    rx_credit_valid
+    rx_credit_valid,
+    raw_reset_seen,
+    episode,
+    nak_pending
 );
   `include "lk_defs.vh"
 
@@ -86,6 +89,9 @@ module lk_adapter_chk #(
   input logic [MODULES*`LK_LANES*`LK_KIND_W-1:0] t2_kind;
   input logic t2_unit;
   input logic [MODULES-1:0] rx_credit_valid;
+  input logic raw_reset_seen;
+  input logic episode;
+  input logic nak_pending;
 
   localparam int STREAM_BEATS = 32;
 
@@ -245,6 +251,22 @@ module lk_adapter_chk #(
     end
   end
 
+  // Count episodes that end while their NAK is still pending
+  logic episode_prev_reg;
+  logic [31:0] episode_end_nak_hits;
+
+  always_ff @(posedge clk) begin
+    episode_prev_reg <= episode;
+    if (rst) begin
+      episode_end_nak_hits <= '0;
+    end else if (episode_prev_reg && !episode && nak_pending && !raw_reset_seen) begin
+      episode_end_nak_hits <= episode_end_nak_hits + 32'd1;
+    end
+  end
+
+  c_episode_end_nak_pending :
+  cover property (episode_prev_reg && !episode && nak_pending);
+
   // Replay start while credit holds a repeated trailing NOP group
   // The hold counts from the first cycle without credit in the repeat until the repeat ends.
   logic credit_held;
@@ -399,5 +421,8 @@ bind lk_adapter lk_adapter_chk #(
     .t2_valid(t2_valid),
     .t2_kind(t2_kind),
     .t2_unit(t2_unit),
-    .rx_credit_valid(rx_credit_valid)
+    .rx_credit_valid(rx_credit_valid),
+    .raw_reset_seen(raw_reset_seen),
+    .episode(u_rxretry.episode_reg),
+    .nak_pending(u_rxretry.nak_pending_reg)
 );

@@ -476,10 +476,10 @@ class tb_env;
     end
     for (int s = 0; s < 2; s++)
       if (!use_partner[s] && !$isunknown({vif[s].hits_nak_in_replay, vif[s].hits_trail_restart,
-                                          vif[s].hits_trail_restart_credit}))
-        tb_log::note("summary", $sformatf("%s: %0d NAKs received during a replay, %0d replay starts during a repeated trailing NOP, %0d of them under a credit hold (checker counts)",
+                                          vif[s].hits_trail_restart_credit, vif[s].hits_episode_end_nak}))
+        tb_log::note("summary", $sformatf("%s: %0d NAKs received during a replay, %0d replay starts during a repeated trailing NOP, %0d of them under a credit hold, %0d episodes ended with their NAK pending (checker counts)",
                                           side_name(s), vif[s].hits_nak_in_replay, vif[s].hits_trail_restart,
-                                          vif[s].hits_trail_restart_credit));
+                                          vif[s].hits_trail_restart_credit, vif[s].hits_episode_end_nak));
     for (int d = 0; d < 2; d++) begin
       tb_monitor m;
       m = mon[d];

@@ -134,6 +134,8 @@ class tb_monitor;
   int           new_lanes;
   int           crc_bad;
   int           naks;
+  int           nak_units;         // units with a NAK in any header, one per unit
+  int           nak_unit_edge = -1;
   int           max_outstanding;
   int           parity_blocks;
   int           blocks_in_units;   // blocks placed inside a 68B group
@@ -268,6 +270,9 @@ class tb_monitor;
     d = num - last_ack_num;
     if (nak) begin
       naks++;
+      // The ack headers of one unit arrive at one edge, and no edge ends two units
+      if (edge_seen != nak_unit_edge) nak_units++;
+      nak_unit_edge = edge_seen;
       nak_num.push_back(num);
       nak_due.push_back(edge_seen + ((rev != null) ? rev.latency : latency));
     end
@@ -978,6 +983,8 @@ class tb_monitor;
   //   4: data byte next to a parity block
   //   5: second half of a payload flit
   //   6: first half of a NOP flit
+  //   7: first half of a NOP flit that carries an ack (256B formats), or flit 3 of a 68B group
+  //      whose four flits are NOPs; module 0's slot stands for the unit
   function int locate(beat_t beat, int what, int arg);
     longint count;
     bit     pending;
@@ -988,6 +995,7 @@ class tb_monitor;
     bit     behind_block;
     bit [7:0] h0;
     bit [7:0] h1;
+    bit [7:0] group_hdr[8];
     int     hits[$];
     if (!active || cfg.fmt == `LK_FMT_RAW || !cfg.valid) return -1;
     count = data_count;
@@ -999,6 +1007,7 @@ class tb_monitor;
     ulen = (cfg.fmt == `LK_FMT_68B) ? 272 : 256;
     h0 = ub[0];
     h1 = ub[1];
+    for (int f = 0; f < 8; f++) group_hdr[f] = ub[(f / 2) * 68 + f % 2];
     for (int i = 0; i < 256; i++) begin
       bit [7:0] b;
       hdr_t     hdr;
@@ -1022,6 +1031,7 @@ class tb_monitor;
       end
       if (len == 0) h0 = b;
       if (len == 1) h1 = b;
+      if (ulen == 272 && len % 68 < 2) group_hdr[(len / 68) * 2 + len % 68] = b;
       hdr = {h1, h0};
       // Flit 0 of a 68B group stands for the group
       if (len >= 2 && hdr.typ == `LK_TYPE_PAYLOAD) begin
@@ -1031,6 +1041,13 @@ class tb_monitor;
         if (what == 5 && ulen == 256 && len >= 130 && len < 250) hits.push_back(i);
       end
       if (len >= 2 && len < 124 && hdr.typ == `LK_TYPE_NOP && what == 6 && ulen == 256) hits.push_back(i);
+      if (what == 7 && ulen == 256 && len >= 2 && len < 124 && hdr.typ == `LK_TYPE_NOP &&
+          hdr.numkind == `LK_NUMKIND_ACK)
+        hits.push_back(i);
+      if (what == 7 && ulen == 272 && len >= 206 && len < 266 && group_hdr[0][1:0] == `LK_TYPE_NOP &&
+          group_hdr[2][1:0] == `LK_TYPE_NOP && group_hdr[4][1:0] == `LK_TYPE_NOP &&
+          group_hdr[6][1:0] == `LK_TYPE_NOP)
+        hits.push_back(i);
       len++;
       if (len == ulen) begin
         len = 0;

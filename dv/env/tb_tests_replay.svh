@@ -552,6 +552,91 @@ class test_retimer_trail_restart extends test_parity_replay_end;
   endtask
 endclass
 
+// An error episode that ends before its NAK has left. A's payload runs at half load, so NOP units
+// sit between its payload units, and B sends a unit in every cycle. Each round corrupts one NOP
+// unit on the A to B wire. That starts an episode at B, and the next payload unit that A sends with
+// an explicit number ends it, often while the NAK is still on its way through B's transmitter and
+// B's ack moves on. Each episode must give exactly one unit with a NAK on the B to A wire, one
+// count in B's NAK_CNT and one replay at A.
+class test_nak_episode_end extends test_traffic;
+  int rounds = 16;
+
+  function new(tb_env env, string name);
+    super.new(env, name);
+    drain_limit = 40000;
+    env.chan[0].mon = env.mon[0];
+  endfunction
+
+  // Keep both flit ports offering
+  task automatic run_cycles(int n);
+    for (int i = 0; i < n; i++) begin
+      if (env.proto[0][0].to_send - env.proto[0][0].sent < 500) env.start_traffic(0, 0, 1000, 50);
+      if (env.proto[1][0].to_send - env.proto[1][0].sent < 500) env.start_traffic(1, 0, 1000, 100);
+      env.cycles(1);
+    end
+  endtask
+
+  task automatic one_round(int round);
+    int hits_then;
+    int naks_then;
+    int n;
+    hits_then = env.chan[0].corrupted;
+    naks_then = env.mon[0].nak_units;
+    env.chan[0].add_hit(HIT_STREAM, 7);
+    n = 0;
+    while (env.chan[0].corrupted == hits_then && n < 400) begin
+      run_cycles(1);
+      n++;
+    end
+    if (env.chan[0].corrupted == hits_then) begin
+      env.chan[0].hits.delete();
+      tb_log::error(name, $sformatf("round %0d: no NOP unit on the A to B wire within 400 cycles", round));
+      return;
+    end
+    run_cycles(400);
+    tb_log::note(name, $sformatf("round %0d: NOP unit corrupted, B sent %0d units with a NAK", round,
+                                 env.mon[0].nak_units - naks_then));
+    if (env.mon[0].nak_units - naks_then != 1)
+      tb_log::error(name, $sformatf("round %0d: B sent %0d units with a NAK for one episode, expected 1", round,
+                                    env.mon[0].nak_units - naks_then));
+  endtask
+
+  virtual task body();
+    bit [31:0] data;
+    int        ended;
+    env.scfg[0].replay_threshold = 9'h1FF;
+    env.scfg[1].replay_threshold = 9'h1FF;
+    start_reset();
+    bring_up();
+    expect_negotiated(want_fmt, -1);
+    run_cycles(400);
+    env.apb[0].read(REG_REPLAY_CNT, data);
+    expect_true(data == 0, $sformatf("A started %0d replays before the case", data));
+    env.apb[1].read(REG_NAK_CNT, data);
+    expect_true(data == 0, $sformatf("B sent %0d NAKs before the case", data));
+    ended = env.vif[1].hits_episode_end_nak;
+    for (int r = 0; r < rounds; r++) one_round(r);
+
+    // Stop offering, then drain
+    env.proto[0][0].to_send = env.proto[0][0].sent;
+    env.proto[1][0].to_send = env.proto[1][0].sent;
+    env.wait_delivered(drain_limit);
+    env.cycles(200);
+
+    ended = env.vif[1].hits_episode_end_nak - ended;
+    tb_log::note(name, $sformatf("%0d of %0d episodes at B ended while their NAK was pending, B sent %0d units with a NAK",
+                                 ended, rounds, env.mon[0].nak_units));
+    expect_true(ended > 0, "no episode at B ended while its NAK was pending, so the case was not reached");
+    expect_true(env.mon[0].nak_units == rounds,
+                $sformatf("B sent %0d units with a NAK for %0d episodes", env.mon[0].nak_units, rounds));
+    env.apb[1].read(REG_NAK_CNT, data);
+    expect_true(data == rounds, $sformatf("B NAK_CNT %0d after %0d episodes", data, rounds));
+    env.apb[0].read(REG_REPLAY_CNT, data);
+    expect_true(data == rounds, $sformatf("A REPLAY_CNT %0d after %0d NAKs", data, rounds));
+    log_bit_expect(0, REG_CE_LOG, `LK_CE_REPLAY_TIMEOUT, 1'b0, "replay timer expiry at A");
+  endtask
+endclass
+
 function automatic tb_test make_replay_test(tb_env env, string name);
   case (name)
     "nak_mid_replay_std", "nak_mid_replay_lat", "nak_mid_replay_68b": begin
@@ -563,6 +648,25 @@ function automatic tb_test make_replay_test(tb_env env, string name);
           q.want_fmt = `LK_FMT_STD;
         end
         "nak_mid_replay_lat": begin
+          set_caps(env, 12'h124);
+          q.want_fmt = `LK_FMT_LAT;
+        end
+        default: begin
+          set_caps(env, 12'h130);
+          q.want_fmt = `LK_FMT_68B;
+        end
+      endcase
+      return q;
+    end
+    "nak_episode_end_std", "nak_episode_end_lat", "nak_episode_end_68b": begin
+      test_nak_episode_end q;
+      q = new(env, name);
+      case (name)
+        "nak_episode_end_std": begin
+          set_caps(env, 12'h122);
+          q.want_fmt = `LK_FMT_STD;
+        end
+        "nak_episode_end_lat": begin
           set_caps(env, 12'h124);
           q.want_fmt = `LK_FMT_LAT;
         end
