@@ -330,8 +330,9 @@ Acks and NAKs
 
    The receiver owes an ack when its ack number has changed since the last header that carried
    an ack and left the transmitter whole, when a NAK is waiting, or when it has received a
-   duplicate since the last such header. A header counts as sent once the last byte of its flit
-   or group has entered the raw transmit buffer.
+   duplicate since the last such header. A unit samples the ack number and NAK bit once, a few
+   cycles before it is sent. A header counts as sent once the last byte of its flit or group has
+   entered the raw transmit buffer.
 
 Receiving units
    The receiver keeps the expected number, which is 0 after reset. For a unit with a good CRC
@@ -348,14 +349,24 @@ Receiving units
    A CRC failure also starts an error episode and is logged as correctable. A gap is logged as
    correctable only when it starts an episode. The gaps that follow inside an open episode are the
    expected result of the error that opened it and are not logged again, while every CRC failure is
-   logged. A duplicate received inside an episode still makes the receiver owe an ack. The NAK
-   stays pending until a header carrying a NAK for the current ack point has left. An episode sends
-   exactly one NAK and discards everything until a unit arrives with numkind 0, a number equal to
-   the expected one and a good CRC. That unit ends the episode and is accepted. In the
-   latency-optimized formats the good CRC is that of the first half, and the first half ends the
-   episode (see Latency-optimized halves below). Implicit numbers (numkind 1 on a payload flit)
-   follow from the last good payload flit, accepted or duplicate. Inside an episode, flits with
-   implicit numbers are discarded. There is no NAK withdrawal and no selective NAK.
+   logged. A duplicate received inside an episode still makes the receiver owe an ack. An episode
+   discards everything until a unit arrives with numkind 0, a number equal to the expected one and
+   a good CRC. That unit ends the episode and is accepted. In the latency-optimized formats the
+   good CRC is that of the first half, and the first half ends the episode (see Latency-optimized
+   halves below). Implicit numbers (numkind 1 on a payload flit) follow from the last good payload
+   flit, accepted or duplicate. Inside an episode, flits with implicit numbers are discarded.
+   There is no NAK withdrawal and no selective NAK.
+
+   An episode start makes a NAK pending. The first unit with an ack header that is sampled while
+   the NAK is pending carries the NAK with the ack number of that moment, in flits 1 and 3 of a
+   68B group. Units sampled after it carry plain acks. The pending NAK is cleared once a unit with
+   a NAK has been sent, unless an episode is open whose ack point is not that NAK's number. The
+   next unit carries the NAK again in two cases only: the raw interface leaves ACTIVE before the
+   unit that carried it has been sent, or an episode starts after the ack number has moved since
+   that unit was sampled. An episode that starts at the number of a NAK that is sampled but still
+   pending therefore shares that NAK. The NAK is sent even when its episode has ended before any
+   unit sampled it, so the partner replays once for it. No episode sends more than one NAK, and
+   every episode sends one unless an earlier episode's NAK clears the pending NAK first.
 
 Replay
    A replay resends every unacknowledged unit from the NAKed point plus one (after a NAK) or from
@@ -840,7 +851,7 @@ Offset      Name         Access  Fields (reset value)
 0x02C       UE_IRQ_EN    RW      bits 7:0 interrupt enables for UE_LOG (0), bits 31:8 read
                                  zero. Bit 7 has no source
 0x030       REPLAY_CNT   RO/WC   replays started, saturating (0). Any write clears it
-0x034       NAK_CNT      RO/WC   NAKs sent, saturating (0). Any write clears it
+0x034       NAK_CNT      RO/WC   units sent with a NAK, saturating (0). Any write clears it
 0x040       RESULT       RO      bits 2:0 format, bit 3 retry, bits 5:4 mode, bits 7:6 stack
                                  enables, bits 9:8 partner limits, bit 10 partner retimer,
                                  bits 19:11 partner credits, bit 31 valid
