@@ -17,7 +17,8 @@ module lk_rxretry_halves_prop #(
     input logic raw_active,
     input logic tx_ack_done,
     input logic [7:0] tx_ack_done_num,
-    input logic tx_ack_done_nak
+    input logic tx_ack_done_nak,
+    input logic nak_take
 );
 
   localparam int LANES = 4 * MODULES;
@@ -61,6 +62,7 @@ module lk_rxretry_halves_prop #(
       .tx_ack_done    (tx_ack_done),
       .tx_ack_done_num(tx_ack_done_num),
       .tx_ack_done_nak(tx_ack_done_nak),
+      .tx_nak_sampled (nak_take && ack_nak),
       .r3_valid       (r3_valid),
       .r3_data        (r3_data),
       .r3_lane_deliver(r3_lane_deliver),

@@ -39,6 +39,7 @@ module lk_rxretry_prop #(
   logic tx_ack_done;
   logic [7:0] tx_ack_done_num;
   logic tx_ack_done_nak;
+  logic tx_nak_sampled;
   logic r3_valid;
   logic [2048*MODULES-1:0] r3_data;
   logic [LANES-1:0] r3_lane_deliver;
@@ -80,6 +81,7 @@ module lk_rxretry_prop #(
       .tx_ack_done         (tx_ack_done),
       .tx_ack_done_num     (tx_ack_done_num),
       .tx_ack_done_nak     (tx_ack_done_nak),
+      .tx_nak_sampled      (tx_nak_sampled),
       .r3_valid            (r3_valid),
       .r3_data             (r3_data),
       .r3_lane_deliver     (r3_lane_deliver),
@@ -197,6 +199,8 @@ module lk_rxretry_prop #(
   end
 
   // Model the headers the local transmitter sends
+  // A header is built only while the raw interface is active, takes the NAK when one is offered,
+  // and is lost when the raw interface leaves ACTIVE before it is sent.
   logic header_valid_q;
   logic [7:0] header_num_q;
   logic header_nak_q;
@@ -204,9 +208,10 @@ module lk_rxretry_prop #(
   assign tx_ack_done = header_done && header_valid_q;
   assign tx_ack_done_num = header_num_q;
   assign tx_ack_done_nak = header_nak_q;
+  assign tx_nak_sampled = header_build && raw_active && ack_nak;
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || !raw_active) begin
       header_valid_q <= 1'b0;
     end else if (header_build) begin
       header_valid_q <= 1'b1;
@@ -243,9 +248,14 @@ module lk_rxretry_prop #(
   end
 
   // Count NAK requests in each episode
+  // An episode start allows one header with a NAK, and so does a retrain while the NAK is still
+  // pending. Clearing the pending NAK withdraws the allowance.
   logic nak_q;
   logic nak_asked_q;
   logic nak_cleared_ok_q;
+  logic nak_taken_q;
+  logic nak_pending_q;
+  logic nak_allowed_q;
   logic clear_q;
   logic accept_q;
   logic cause_q;
@@ -256,6 +266,8 @@ module lk_rxretry_prop #(
   always_ff @(posedge clk) begin
     for (int i = 0; i < LANES; i++) accept_lanes_q[i] <= send_payload[i/4];
     nak_q <= ack_nak;
+    nak_taken_q <= tx_nak_sampled;
+    nak_pending_q <= u_dut.nak_pending_reg;
     rst_q <= rst;
     clear_q <= clear;
     accept_q <= accept && !clear;
@@ -264,8 +276,11 @@ module lk_rxretry_prop #(
     ack_num_q <= ack_num;
     nak_cleared_ok_q <= tx_ack_done && tx_ack_done_nak &&
         (!episode_q || (tx_ack_done_num == ack_num));
-    if (clear || ends_episode) nak_asked_q <= 1'b0;
+    if (clear || ends_episode || !raw_active) nak_asked_q <= 1'b0;
     else if (ack_nak && episode_q) nak_asked_q <= 1'b1;
+    if (clear) nak_allowed_q <= 1'b0;
+    else nak_allowed_q <= (cause && !episode_q) || (!raw_active && u_dut.nak_pending_reg) ||
+        (nak_allowed_q && u_dut.nak_pending_reg && !tx_nak_sampled);
   end
 
   // Check the expected number, delivery and NAKs
@@ -274,9 +289,11 @@ module lk_rxretry_prop #(
       assert (ack_num == (accept_q ? (ack_num_q + 8'd1) : ack_num_q));
       assert ((r3_lane_deliver != '0) == accept_q);
       if (accept_q) assert (r3_lane_deliver == accept_lanes_q);
-      if (cause_q && !episode_was_q) assert (ack_nak);
+      if (cause_q && !episode_was_q) assert (u_dut.nak_pending_reg);
       if (ack_nak && !nak_q) assert (!nak_asked_q);
-      if (nak_q && !ack_nak && !cause_q) assert (nak_cleared_ok_q);
+      if (nak_q && !ack_nak) assert (nak_cleared_ok_q || nak_taken_q);
+      if (nak_pending_q && !u_dut.nak_pending_reg && !cause_q) assert (nak_cleared_ok_q);
+      if (tx_nak_sampled) assert (nak_allowed_q);
     end
   end
 
@@ -289,6 +306,8 @@ module lk_rxretry_prop #(
       cover (nak_q && !ack_nak);
       cover (nak_asked_q);
       cover (episode_q && ack_nak);
+      cover (tx_nak_sampled && !episode_q);
+      cover (u_dut.nak_renew);
     end
   end
 
@@ -325,6 +344,9 @@ module lk_rxretry_prop #(
         assert (u_dut.last_inc_reg == ptr_q);
       end
       if (nak_asked_q) assert (episode_q);
+      if (ack_nak) assert (nak_allowed_q);
+      if (u_dut.nak_sampled_reg) assert (u_dut.nak_pending_reg);
+      assert (ack_nak == (u_dut.nak_pending_reg && !u_dut.nak_sampled_reg));
       if (!rst_q) assert (u_dut.retry_reg && !u_dut.fmt_68b_reg && !u_dut.fmt_lat_reg);
     end
   end

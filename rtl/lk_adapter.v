@@ -246,6 +246,7 @@ module lk_adapter #(
   wire                     tx_ack_done;
   wire [    `LK_SEQ_W-1:0] tx_ack_done_num;
   wire                     tx_ack_done_nak;
+  wire                     tx_nak_sampled;
 
   // R2
   wire                     r2_valid;
@@ -528,7 +529,8 @@ module lk_adapter #(
       .gb_need_fill   (gb_need_fill),
       .tx_ack_done    (tx_ack_done),
       .tx_ack_done_num(tx_ack_done_num),
-      .tx_ack_done_nak(tx_ack_done_nak)
+      .tx_ack_done_nak(tx_ack_done_nak),
+      .tx_nak_sampled (tx_nak_sampled)
   );
 
   // Receive deformatter
@@ -576,6 +578,7 @@ module lk_adapter #(
       .tx_ack_done         (tx_ack_done),
       .tx_ack_done_num     (tx_ack_done_num),
       .tx_ack_done_nak     (tx_ack_done_nak),
+      .tx_nak_sampled      (tx_nak_sampled),
       .r3_valid            (r3_valid),
       .r3_data             (r3_data),
       .r3_lane_deliver     (r3_lane_deliver),

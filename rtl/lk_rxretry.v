@@ -20,6 +20,7 @@ module lk_rxretry #(
     tx_ack_done,
     tx_ack_done_num,
     tx_ack_done_nak,
+    tx_nak_sampled,
     r3_valid,
     r3_data,
     r3_lane_deliver,
@@ -95,6 +96,7 @@ module lk_rxretry #(
   input wire tx_ack_done;
   input wire [`LK_SEQ_W-1:0] tx_ack_done_num;
   input wire tx_ack_done_nak;
+  input wire tx_nak_sampled;
   output wire r3_valid;
   output wire [DATA_W-1:0] r3_data;
   output wire [LANES-1:0] r3_lane_deliver;
@@ -137,6 +139,10 @@ module lk_rxretry #(
   reg [`LK_SEQ_W-1:0] last_done_reg;
   reg ack_dirty_reg;
   reg nak_pending_reg;
+  reg nak_sampled_reg;
+  reg [`LK_SEQ_W-1:0] nak_num_reg;
+  reg nak_started_reg;
+  reg nak_send_reg;
   reg ack_force_reg;
 
   // Open latency-optimized flit, as framed by the deformatter
@@ -253,6 +259,9 @@ module lk_rxretry #(
   wire episode_next;
   wire marker_valid_next;
   wire nak_clear;
+  wire nak_pending_next;
+  wire nak_renew;
+  wire nak_sampled_next;
   wire [`LK_SEQ_W-1:0] done_ack;
   wire ack_dirty_next;
   wire partner_ack_valid;
@@ -476,6 +485,17 @@ module lk_rxretry #(
   // NAK that left after its episode ended does not cover a newer episode.
   assign nak_clear = tx_ack_done && tx_ack_done_nak && nak_pending_reg &&
       (!episode_reg || (tx_ack_done_num == ack_num_reg));
+  assign nak_pending_next = episode_start || (nak_pending_reg && !nak_clear);
+
+  // Offer the pending NAK to one unit only
+  // A unit that took the NAK is lost when the raw interface leaves ACTIVE. An
+  // episode that starts after the ack has moved past the NAK that a unit took
+  // needs a unit of its own. That is judged one cycle after the start, from
+  // flops, to keep the receive decode off these flops, so such a NAK is
+  // offered a cycle later.
+  assign nak_renew = nak_started_reg && nak_sampled_reg && (ack_num_reg != nak_num_reg);
+  assign nak_sampled_next = raw_active && !nak_clear && !nak_renew &&
+      (nak_sampled_reg || tx_nak_sampled);
   assign done_ack = tx_ack_done ? tx_ack_done_num : last_done_reg;
   assign ack_dirty_next = advance ? (expected_reg != done_ack) : (ack_num_reg != done_ack);
 
@@ -610,12 +630,25 @@ module lk_rxretry #(
       last_done_reg   <= SEQ_LAST;
       ack_dirty_reg   <= 1'b0;
       nak_pending_reg <= 1'b0;
+      nak_sampled_reg <= 1'b0;
+      nak_started_reg <= 1'b0;
+      nak_send_reg    <= 1'b0;
       ack_force_reg   <= 1'b0;
     end else begin
       last_done_reg   <= done_ack;
       ack_dirty_reg   <= ack_dirty_next;
-      nak_pending_reg <= episode_start || (nak_pending_reg && !nak_clear);
+      nak_pending_reg <= nak_pending_next;
+      nak_sampled_reg <= nak_sampled_next;
+      nak_started_reg <= episode_start;
+      nak_send_reg    <= nak_pending_next && !nak_sampled_next;
       ack_force_reg   <= head_dup || (ack_force_reg && !tx_ack_done);
+    end
+  end
+
+  // Remember the ack number that the NAK went out with
+  always @(posedge clk) begin
+    if (tx_nak_sampled) begin
+      nak_num_reg <= ack_num_reg;
     end
   end
 
@@ -665,7 +698,7 @@ module lk_rxretry #(
       ce_seq_gap_reg <= head_gap && !mid_episode;
       ce_numkind_reg <= head && head_numkind_bad;
       ue_closed_stack_reg <= head_refuse;
-      ev_nak_sent_reg <= nak_clear;
+      ev_nak_sent_reg <= tx_ack_done && tx_ack_done_nak;
     end
   end
 
@@ -693,7 +726,7 @@ module lk_rxretry #(
   assign r3_slot_kind = r3_slot_kind_reg;
   assign r3_slot_stack = r3_slot_stack_reg;
   assign ack_num = ack_num_reg;
-  assign ack_nak = nak_pending_reg;
+  assign ack_nak = nak_send_reg;
   assign ack_req = ack_dirty_reg || nak_pending_reg || ack_force_reg;
   assign rx_ack_valid = rx_ack_valid_reg;
   assign rx_ack_num = rx_ack_num_reg;

@@ -18,15 +18,13 @@ module lk_txasm #(
     ack_num,
     ack_nak,
     hold,
-    unit_ack_any,
     unit_valid,
     unit_image,
     unit_image_par,
     unit_late,
     unit_late_par,
     unit_must,
-    unit_carries_ack,
-    unit_nak
+    unit_carries_ack
 );
   `include "lk_defs.vh"
 
@@ -59,7 +57,6 @@ module lk_txasm #(
   input wire [`LK_SEQ_W-1:0] ack_num;
   input wire ack_nak;
   input wire hold;
-  input wire unit_ack_any;
   output wire unit_valid;
   output wire [UNIT_W-1:0] unit_image;
   output wire [UNIT_BYTES-1:0] unit_image_par;
@@ -67,7 +64,6 @@ module lk_txasm #(
   output wire [LATE_BYTES-1:0] unit_late_par;
   output wire unit_must;
   output wire unit_carries_ack;
-  output wire unit_nak;
 
   // Byte masks of the 256B payload fields
   function [BEAT_W-1:0] byte_range;
@@ -239,16 +235,6 @@ module lk_txasm #(
     end
   end
 
-
-  // Send each NAK in one header only
-  // The receive side keeps its NAK pending until a header carrying it has
-  // left whole, which takes several cycles. Headers formed meanwhile carry
-  // the plain ack, so the partner sees one NAK per error episode. A flush
-  // clears the mark, so a NAK lost with the flushed beats is sent again.
-  reg nak_formed_reg;
-  reg [`LK_SEQ_W-1:0] nak_formed_num_reg;
-  wire nak_field = ack_nak && !(nak_formed_reg && (nak_formed_num_reg == ack_num));
-
   // Register the format for T4
   // The format changes only before the first unit of a stream reaches T1,
   // and a flop keeps its input delay off the header CRC paths.
@@ -261,7 +247,7 @@ module lk_txasm #(
   // Fill in the ack fields at T4
   // The header CRC is linear, so the registered fields, the ack number and
   // the NAK bit go through separate trees and meet in the last XOR. The NAK
-  // bit comes from a compare with ack_num, so its column is kept to one gate.
+  // bit comes straight from a flop of the receive side, so its tree is short.
   reg [HDR4_W-1:0] hdr_num;
   reg [HDR4_W-1:0] hdr_nak;
   integer ack_lane;
@@ -275,7 +261,7 @@ module lk_txasm #(
     for (ack_lane = 0; ack_lane < `LK_LANES; ack_lane = ack_lane + 1) begin
       if (t3_hdr_ack_reg[ack_lane]) begin
         hdr_num[ack_lane*`LK_HDR_W+HDR_NUM_LSB+:`LK_SEQ_W] = ack_num;
-        hdr_nak[ack_lane*`LK_HDR_W+`LK_HDR_NAK] = 1'b1;
+        hdr_nak[ack_lane*`LK_HDR_W+`LK_HDR_NAK] = ack_nak;
       end
     end
   end
@@ -329,7 +315,7 @@ module lk_txasm #(
   wire [LATE_W-1:0] late_fixed = late_bytes(t4_fmt_reg, t3_hdr_reg, crc_fixed);
   wire [LATE_W-1:0] late_num = late_bytes(t4_fmt_reg, hdr_num, crc_num);
   wire [LATE_W-1:0] late_nak = late_bytes(t4_fmt_reg, hdr_nak, crc_nak);
-  assign unit_late = late_fixed ^ late_num ^ (late_nak & {LATE_W{nak_field}});
+  assign unit_late = late_fixed ^ late_num ^ late_nak;
 
   // Find which ack number bits flip the parity of each late byte
   // Each CRC unit here sees one constant bit of the number in every lane, so
@@ -370,21 +356,7 @@ module lk_txasm #(
       late_lane_ack = (t4_fmt_reg == `LK_FMT_68B) ? t3_hdr_ack_reg[par_byte/4] : t3_hdr_ack_reg[0];
       late_par[par_byte] = ^late_fixed[par_byte*8+:8] ^
           (late_lane_ack && ^(ack_num & num_rows[par_byte*`LK_SEQ_W+:`LK_SEQ_W])) ^
-          (nak_field && ^late_nak[par_byte*8+:8]);
-    end
-  end
-
-  // Mark the NAK as formed
-  // Each module keeps its own copy, set when any module's header of the
-  // unit carried the NAK, so all copies agree.
-  wire consume = raw_active && t3_valid_reg && !hold;
-
-  always @(posedge clk) begin
-    if (rst || !raw_active || !ack_nak) begin
-      nak_formed_reg <= 1'b0;
-    end else if (consume && unit_ack_any && nak_field) begin
-      nak_formed_reg     <= 1'b1;
-      nak_formed_num_reg <= ack_num;
+          ^late_nak[par_byte*8+:8];
     end
   end
 
@@ -395,6 +367,5 @@ module lk_txasm #(
   assign unit_late_par = late_par;
   assign unit_must = t3_must_reg;
   assign unit_carries_ack = t3_carries_ack_reg;
-  assign unit_nak = nak_field;
 
 endmodule

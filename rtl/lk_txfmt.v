@@ -26,7 +26,8 @@ module lk_txfmt #(
     gb_need_fill,
     tx_ack_done,
     tx_ack_done_num,
-    tx_ack_done_nak
+    tx_ack_done_nak,
+    tx_nak_sampled
 );
   `include "lk_defs.vh"
 
@@ -65,6 +66,7 @@ module lk_txfmt #(
   output wire tx_ack_done;
   output wire [`LK_SEQ_W-1:0] tx_ack_done_num;
   output wire tx_ack_done_nak;
+  output wire tx_nak_sampled;
 
   wire [MODULES-1:0] module_valid;
   wire [MODULES*UNIT_W-1:0] unit_image;
@@ -73,14 +75,12 @@ module lk_txfmt #(
   wire [MODULES*LATE_BYTES-1:0] unit_late_par;
   wire [MODULES-1:0] module_must;
   wire [MODULES-1:0] module_carries_ack;
-  wire [MODULES-1:0] module_nak;
 
   // The modules advance in lockstep, so the unit needs completion or carries
   // an ack when any module's slot does.
   wire unit_valid = module_valid[0];
   wire unit_must = |module_must;
   wire unit_carries_ack = |module_carries_ack;
-  wire unit_nak = module_nak[0];
 
   // Assemble each module's slot and its late header bytes (T3)
   genvar module_index;
@@ -106,15 +106,13 @@ module lk_txfmt #(
           .ack_num         (ack_num),
           .ack_nak         (ack_nak),
           .hold            (hold),
-          .unit_ack_any    (unit_carries_ack),
           .unit_valid      (module_valid[module_index]),
           .unit_image      (unit_image[module_index*UNIT_W+:UNIT_W]),
           .unit_image_par  (unit_image_par[module_index*UNIT_BYTES+:UNIT_BYTES]),
           .unit_late       (unit_late[module_index*LATE_W+:LATE_W]),
           .unit_late_par   (unit_late_par[module_index*LATE_BYTES+:LATE_BYTES]),
           .unit_must       (module_must[module_index]),
-          .unit_carries_ack(module_carries_ack[module_index]),
-          .unit_nak        (module_nak[module_index])
+          .unit_carries_ack(module_carries_ack[module_index])
       );
     end
   endgenerate
@@ -122,13 +120,17 @@ module lk_txfmt #(
   assign t3_valid = unit_valid;
 
   // Leave the other modules' copies of the shared flops unread
-  // Every module's stage loads its valid and NAK-formed flops from the same
-  // inputs, so module 0's valid and NAK bit serve all of them.
+  // Every module's stage loads its valid flop from the same inputs, so
+  // module 0's valid serves all of them.
   generate
     if (MODULES > 1) begin : g_copies
-      wire unused_copies = &{module_valid[MODULES-1:1], module_nak[MODULES-1:1]};
+      wire unused_copies = &module_valid[MODULES-1:1];
     end
   endgenerate
+
+  // Report the unit that takes the NAK
+  // The receive side offers the NAK to this unit alone.
+  assign tx_nak_sampled = raw_active && unit_valid && !hold && unit_carries_ack && ack_nak;
 
   // Pack into raw beats (T4)
   lk_txgearbox #(
@@ -148,7 +150,7 @@ module lk_txfmt #(
       .unit_must       (unit_must),
       .unit_carries_ack(unit_carries_ack),
       .ack_num         (ack_num),
-      .ack_nak         (unit_nak),
+      .ack_nak         (ack_nak),
       .m_raw_valid     (m_raw_valid),
       .m_raw_ready     (m_raw_ready),
       .m_raw_data      (m_raw_data),

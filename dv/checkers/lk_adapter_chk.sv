@@ -43,9 +43,14 @@ module lk_adapter_chk #(
     t2_kind,
     t2_unit,
     rx_credit_valid,
+    raw_active,
     raw_reset_seen,
+    episode_start,
     episode,
-    nak_pending
+    nak_pending,
+    consume,
+    unit_carries_ack,
+    unit_nak
 );
   `include "lk_defs.vh"
 
@@ -89,9 +94,14 @@ module lk_adapter_chk #(
   input logic [MODULES*`LK_LANES*`LK_KIND_W-1:0] t2_kind;
   input logic t2_unit;
   input logic [MODULES-1:0] rx_credit_valid;
+  input logic raw_active;
   input logic raw_reset_seen;
+  input logic episode_start;
   input logic episode;
   input logic nak_pending;
+  input logic consume;
+  input logic unit_carries_ack;
+  input logic unit_nak;
 
   localparam int STREAM_BEATS = 32;
 
@@ -250,6 +260,27 @@ module lk_adapter_chk #(
       nak_in_replay_hits <= nak_in_replay_hits + 32'd1;
     end
   end
+
+  // One NAK unit per error episode
+  // An episode start allows one unit with a NAK, and so does a retrain while the NAK is still
+  // pending, since the unit that carried it may have been discarded. Clearing the pending NAK
+  // withdraws the allowance.
+  logic nak_unit;
+  logic nak_allowed_reg;
+
+  assign nak_unit = consume && unit_carries_ack && unit_nak;
+
+  always_ff @(posedge clk) begin
+    if (rst || raw_reset_seen) begin
+      nak_allowed_reg <= 1'b0;
+    end else begin
+      nak_allowed_reg <= episode_start || (!raw_active && nak_pending) ||
+          (nak_allowed_reg && nak_pending && !nak_unit);
+    end
+  end
+
+  a_one_nak_per_episode :
+  assert property (nak_unit |-> nak_allowed_reg);
 
   // Count episodes that end while their NAK is still pending
   logic episode_prev_reg;
@@ -422,7 +453,12 @@ bind lk_adapter lk_adapter_chk #(
     .t2_kind(t2_kind),
     .t2_unit(t2_unit),
     .rx_credit_valid(rx_credit_valid),
+    .raw_active(raw_active),
     .raw_reset_seen(raw_reset_seen),
+    .episode_start(u_rxretry.episode_start),
     .episode(u_rxretry.episode_reg),
-    .nak_pending(u_rxretry.nak_pending_reg)
+    .nak_pending(u_rxretry.nak_pending_reg),
+    .consume(u_txfmt.u_gearbox.consume),
+    .unit_carries_ack(u_txfmt.u_gearbox.unit_carries_ack),
+    .unit_nak(u_txfmt.u_gearbox.ack_nak)
 );

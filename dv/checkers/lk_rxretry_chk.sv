@@ -17,6 +17,7 @@ module lk_rxretry_chk #(
     input logic                    tx_ack_done,
     input logic [             7:0] tx_ack_done_num,
     input logic                    tx_ack_done_nak,
+    input logic                    tx_nak_sampled,
     input logic                    r3_valid,
     input logic [   4*MODULES-1:0] r3_lane_deliver,
     input logic [   4*MODULES-1:0] r3_slot_valid,
@@ -35,6 +36,7 @@ module lk_rxretry_chk #(
     input logic                    episode_start,
     input logic                    head_end,
     input logic                    nak_pending,
+    input logic                    nak_sampled,
     input logic                    ack_force,
     input logic [             7:0] last_done,
     input logic                    marker_valid,
@@ -206,7 +208,7 @@ module lk_rxretry_chk #(
   a_ack_req :
   assert property (ack_req == ((ack_num != last_done) || nak_pending || ack_force));
   a_ack_nak :
-  assert property (ack_nak == nak_pending);
+  assert property (ack_nak == (nak_pending && !nak_sampled));
 
   // Expected number moves by one per accepted unit
   a_expected_step :
@@ -228,12 +230,38 @@ module lk_rxretry_chk #(
   assert property (nak_pending && !nak_pending_prev |-> episode_start_prev);
   a_nak_held :
   assert property (nak_pending_prev && !nak_pending |-> nak_done_prev || raw_reset_prev);
+  // NAK_CNT counts every unit sent with a NAK
   a_nak_sent_pulse :
-  assert property (ev_nak_sent |-> nak_pending_prev && nak_done_prev);
+  assert property (ev_nak_sent == nak_done_prev);
   a_nak_fall_reported :
   assert property (nak_pending_prev && !nak_pending && !raw_reset_prev |-> ev_nak_sent);
   a_nak_header_current :
-  assert property (ev_nak_sent |-> !episode_prev || (done_num_prev == ack_prev));
+  assert property (nak_pending_prev && !nak_pending && !raw_reset_prev
+      |-> !episode_prev || (done_num_prev == ack_prev));
+
+  // A unit that takes the NAK withdraws the offer, and only a new episode or
+  // a retrain renews it
+  a_nak_sampled_offered :
+  assert property (tx_nak_sampled |-> ack_nak);
+  a_nak_offer_withdrawn :
+  assert property (tx_nak_sampled && raw_active && !episode_start |=> !ack_nak);
+
+  // One unit with a NAK per error episode
+  // An episode start allows one, and so does a retrain while the NAK is still
+  // pending. Clearing the pending NAK withdraws the allowance.
+  logic nak_allowed_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst || raw_reset_seen) begin
+      nak_allowed_reg <= 1'b0;
+    end else begin
+      nak_allowed_reg <= episode_start || (!raw_active && nak_pending) ||
+          (nak_allowed_reg && nak_pending && !tx_nak_sampled);
+    end
+  end
+
+  a_one_nak_per_episode :
+  assert property (tx_nak_sampled |-> nak_allowed_reg);
 
   // Deliveries in an episode only end it or release the expected first half
   a_episode_delivery :
@@ -442,6 +470,7 @@ bind lk_rxretry lk_rxretry_chk #(
     .tx_ack_done         (tx_ack_done),
     .tx_ack_done_num     (tx_ack_done_num),
     .tx_ack_done_nak     (tx_ack_done_nak),
+    .tx_nak_sampled      (tx_nak_sampled),
     .r3_valid            (r3_valid),
     .r3_lane_deliver     (r3_lane_deliver),
     .r3_slot_valid       (r3_slot_valid),
@@ -460,6 +489,7 @@ bind lk_rxretry lk_rxretry_chk #(
     .episode_start       (episode_start),
     .head_end            (head_end),
     .nak_pending         (nak_pending_reg),
+    .nak_sampled         (nak_sampled_reg),
     .ack_force           (ack_force_reg),
     .last_done           (last_done_reg),
     .marker_valid        (marker_valid_reg),

@@ -23,8 +23,10 @@ module lk_txfmt_chk #(
     t3_hdr_ack,
     t3_hdr_last,
     t3_hdr_ack_last,
-    nak_field,
-    nak_field_last,
+    ack_nak,
+    unit_carries_ack,
+    tx_nak_sampled,
+    tx_ack_done_nak,
     t2_seq,
     obuf_count,
     obuf_write,
@@ -72,8 +74,10 @@ module lk_txfmt_chk #(
   input logic [`LK_LANES-1:0] t3_hdr_ack;
   input logic [HdrW-1:0] t3_hdr_last;
   input logic [`LK_LANES-1:0] t3_hdr_ack_last;
-  input logic nak_field;
-  input logic nak_field_last;
+  input logic ack_nak;
+  input logic unit_carries_ack;
+  input logic tx_nak_sampled;
+  input logic tx_ack_done_nak;
   input logic [`LK_SEQ_W-1:0] t2_seq;
   input logic [1:0] obuf_count;
   input logic obuf_write;
@@ -233,13 +237,31 @@ module lk_txfmt_chk #(
   a_gap_range :
   assert property (@(posedge clk) disable iff (rst) par_left <= 15'd16384);
 
-  // The modules' stages advance in lockstep and form the same NAK field
+  // Report as sent with a NAK only a unit that took the NAK
+  // The count holds the units that took the NAK and have not been reported sent. A flush
+  // discards them.
+  logic [2:0] nak_units_open;
+
+  always_ff @(posedge clk) begin
+    if (rst || !raw_active) nak_units_open <= '0;
+    else nak_units_open <= nak_units_open + 3'(tx_nak_sampled) - 3'(tx_ack_done && tx_ack_done_nak);
+  end
+
+  a_nak_sampled :
+  assert property (@(posedge clk) disable iff (rst)
+      tx_nak_sampled |-> consume && unit_carries_ack && ack_nak);
+
+  a_nak_done_sampled :
+  assert property (@(posedge clk) disable iff (rst)
+      tx_ack_done && tx_ack_done_nak |-> nak_units_open != '0);
+
+  a_nak_units_bounded :
+  assert property (@(posedge clk) disable iff (rst) nak_units_open < 3'd5);
+
+  // The modules' stages advance in lockstep
   if (MODULES > 1) begin : g_lockstep
     a_module_valid :
     assert property (@(posedge clk) disable iff (rst) t3_valid_last == t3_valid);
-
-    a_module_nak :
-    assert property (@(posedge clk) disable iff (rst) t3_valid |-> nak_field_last == nak_field);
 
     a_module_image_kept :
     assert property (@(posedge clk) disable iff (rst)
@@ -298,8 +320,10 @@ bind lk_txfmt lk_txfmt_chk #(
     .t3_hdr_ack     (g_module[0].u_asm.t3_hdr_ack_reg),
     .t3_hdr_last    (g_module[MODULES-1].u_asm.t3_hdr_reg),
     .t3_hdr_ack_last(g_module[MODULES-1].u_asm.t3_hdr_ack_reg),
-    .nak_field      (g_module[0].u_asm.nak_field),
-    .nak_field_last (g_module[MODULES-1].u_asm.nak_field),
+    .ack_nak        (ack_nak),
+    .unit_carries_ack(unit_carries_ack),
+    .tx_nak_sampled (tx_nak_sampled),
+    .tx_ack_done_nak(tx_ack_done_nak),
     .t2_seq         (t2_seq),
     .obuf_count     (u_gearbox.u_ctl.obuf_count_reg),
     .obuf_write     (u_gearbox.u_ctl.obuf_write),

@@ -92,6 +92,7 @@ module tb_rxretry;
   logic tx_ack_done = 1'b0;
   logic [7:0] tx_ack_done_num = 8'd0;
   logic tx_ack_done_nak = 1'b0;
+  logic tx_nak_sampled = 1'b0;
 
   // Unit outputs
   logic r3_valid;
@@ -136,6 +137,7 @@ module tb_rxretry;
       .tx_ack_done         (tx_ack_done),
       .tx_ack_done_num     (tx_ack_done_num),
       .tx_ack_done_nak     (tx_ack_done_nak),
+      .tx_nak_sampled      (tx_nak_sampled),
       .r3_valid            (r3_valid),
       .r3_data             (r3_data),
       .r3_lane_deliver     (r3_lane_deliver),
@@ -245,6 +247,8 @@ module tb_rxretry;
   bit directed = 1'b0;
   int dir_taken = 0;
   bit dir_hdr_req = 1'b0;
+  bit dir_take_req = 1'b0;
+  bit dir_hdr_takes = 1'b1;
   logic [7:0] dir_hdr_num;
   bit dir_hdr_nak;
   logic [7:0] dir_e;
@@ -286,6 +290,9 @@ module tb_rxretry;
   bit rf_episode;
   bit rf_marker_valid;
   bit rf_nak;
+  bit rf_sampled;
+  bit rf_started_q;
+  logic [7:0] rf_nak_num;
   bit rf_force;
   bit rf_open;
   int rf_open_act;
@@ -317,6 +324,9 @@ module tb_rxretry;
   int n_delivered;
   int n_episodes;
   int n_naks_sent;
+  int n_naks_sampled;
+  int n_shared_naks;
+  int n_renewed_naks;
   int n_dups;
   int n_gaps;
   int n_refused;
@@ -838,6 +848,8 @@ module tb_rxretry;
     rf_episode = 1'b0;
     rf_marker_valid = 1'b0;
     rf_nak = 1'b0;
+    rf_sampled = 1'b0;
+    rf_started_q = 1'b0;
     rf_force = 1'b0;
     rf_open = 1'b0;
     rf_open_act = ActDrop;
@@ -1016,7 +1028,9 @@ module tb_rxretry;
   // Work out what the unit must do one cycle from now
   task automatic ref_step();
     bit nak_clear;
+    bit nak_renew;
     bit unit;
+    logic [7:0] expected_was;
     ex_deliver = 4'b0000;
     ex_lane_stack = 4'b0000;
     ex_slot_valid = 4'b0000;
@@ -1038,6 +1052,7 @@ module tb_rxretry;
     nak_clear = tx_ack_done && tx_ack_done_nak && rf_nak &&
         (!rf_episode || tx_ack_done_num == rf_expected - 8'd1);
     unit = r2_valid && !raw_reset_seen;
+    expected_was = rf_expected;
     ex_valid = unit;
     ex_data = r2_data;
 
@@ -1083,9 +1098,19 @@ module tb_rxretry;
     end
 
     if (rf_started) n_episodes++;
+
+    // A unit takes the NAK once. A retrain offers it again, and so does an
+    // episode that started after the ack moved past the NAK taken, one cycle
+    // after the start.
+    nak_renew = rf_started_q && rf_sampled && (expected_was - 8'd1 != rf_nak_num);
+    if (nak_renew) n_renewed_naks++;
+    if (rf_started_q && rf_sampled && !nak_renew) n_shared_naks++;
+    if (tx_nak_sampled) rf_nak_num = expected_was - 8'd1;
     rf_nak = rf_started || (rf_nak && !nak_clear);
-    ex_nak_sent = nak_clear;
-    if (nak_clear) n_naks_sent++;
+    rf_sampled = raw_active && !nak_clear && !nak_renew && (rf_sampled || tx_nak_sampled);
+    rf_started_q = rf_started;
+    ex_nak_sent = tx_ack_done && tx_ack_done_nak;
+    if (ex_nak_sent) n_naks_sent++;
     rf_force = rf_dup || (rf_force && !tx_ack_done);
     if (tx_ack_done) rf_done = tx_ack_done_num;
     if (!raw_active || !fmt_is_lat()) rf_open = 1'b0;
@@ -1123,7 +1148,8 @@ module tb_rxretry;
              ));
     end
     if (ack_num !== exp_ack) fail($sformatf("ack_num %0d, expected %0d", ack_num, exp_ack));
-    if (ack_nak !== rf_nak) fail($sformatf("ack_nak %0b, expected %0b", ack_nak, rf_nak));
+    if (ack_nak !== (rf_nak && !rf_sampled))
+      fail($sformatf("ack_nak %0b, expected %0b", ack_nak, rf_nak && !rf_sampled));
     if (ack_req !== ((exp_ack != rf_done) || rf_nak || rf_force))
       fail($sformatf(
            "ack_req %0b, expected ack %0d done %0d nak %0b dup %0b",
@@ -1226,12 +1252,16 @@ module tb_rxretry;
     tx_ack_done = 1'b0;
     tx_ack_done_num = 8'(urand(256));
     tx_ack_done_nak = 1'(urand(2));
+    tx_nak_sampled = 1'b0;
     if (!raw_active) return;
     if (directed) begin
       tx_ack_done = dir_hdr_req;
       tx_ack_done_num = dir_hdr_num;
       tx_ack_done_nak = dir_hdr_nak;
+      tx_nak_sampled = ((dir_hdr_req && dir_hdr_takes) || dir_take_req) && ack_nak;
       dir_hdr_req = 1'b0;
+      dir_hdr_takes = 1'b1;
+      dir_take_req = 1'b0;
       return;
     end
     if (done_q.size() > 0 && done_q[0].due <= cycle) begin
@@ -1249,6 +1279,8 @@ module tb_rxretry;
       h.nak = ack_nak;
       h.due = cycle + done_latency;
       done_q.push_back(h);
+      tx_nak_sampled = ack_nak;
+      if (ack_nak) n_naks_sampled++;
     end
     while (rev_q.size() > 0 && rev_q[0].due <= cycle) begin
       partner_take_ack(rev_q.pop_front());
@@ -1293,6 +1325,7 @@ module tb_rxretry;
     rst = 1'b1;
     r2_valid = 1'b0;
     tx_ack_done = 1'b0;
+    tx_nak_sampled = 1'b0;
     raw_active = 1'b0;
     raw_reset_seen = 1'b0;
     ref_clear();
@@ -1551,6 +1584,24 @@ module tb_rxretry;
       fail("first-half rule: still owes an ack after a header");
   endtask
 
+  // Let a unit take the offered NAK without sending it yet
+  task automatic dir_take();
+    dir_take_req = 1'b1;
+    wait_cycles(2);
+    if (ack_nak !== 1'b0) fail("first-half rule: the NAK is still offered after a unit took it");
+  endtask
+
+  // Send the unit that took the NAK, numbered num, and check what is still owed
+  task automatic dir_send_taken(logic [7:0] num, bit owed);
+    dir_hdr_num = num;
+    dir_hdr_nak = 1'b1;
+    dir_hdr_takes = 1'b0;
+    dir_hdr_req = 1'b1;
+    wait_cycles(3);
+    if (ack_req !== owed)
+      fail($sformatf("first-half rule: ack owed %0b after the NAK left, expected %0b", ack_req, owed));
+  endtask
+
   // End an open episode with a clean whole flit at the expected number
   task automatic dir_close(string row);
     int unsigned id;
@@ -1634,6 +1685,59 @@ module tb_rxretry;
     dir_e = dir_e + 8'd1;
     dir_check("B ok", 4'b1100, 1'b0, 8'd0, 1'b0, 1'b0, 1'b0);
     dir_settle();
+
+    // Row 1 opens an episode and a unit takes its NAK. Row 5 ends the episode,
+    // and the failing second half opens another at the same ack point, which
+    // shares the NAK taken, so no second NAK is offered.
+    x = next_id++;
+    dir_send(2'b01, dir_hdr(1'b1, dir_e), 2'b00, x, x);
+    dir_check("1 closed", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b1, 1'b0);
+    dir_take();
+    dir_send(2'b10, dir_hdr(1'b1, dir_e), 2'b11, x, x);
+    dir_check("1 NAK taken", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b0, 1'b0);
+    c = next_id++;
+    dir_item(c, 4'b0011);
+    dir_send(2'b01, dir_hdr(1'b1, dir_e), 2'b01, c, c);
+    dir_check("5 NAK taken", 4'b0011, 1'b1, dir_e, 1'b0, 1'b0, 1'b0);
+    dir_send(2'b10, dir_hdr(1'b1, dir_e), 2'b01, c, c);
+    dir_check("B fail, NAK shared", 4'b0000, 1'b1, dir_e, 1'b1, 1'b0, 1'b0);
+    wait_cycles(2);
+    dir_check("B fail, NAK shared", 4'b0000, 1'b1, dir_e, 1'b1, 1'b0, 1'b0);
+    dir_send_taken(dir_e - 8'd1, 1'b0);
+    dir_item(c, 4'b1100);
+    dir_send(2'b01, dir_hdr(1'b1, dir_e), 2'b01, c, c);
+    dir_check("7", 4'b0000, 1'b1, dir_e, 1'b0, 1'b0, 1'b0);
+    dir_send(2'b10, dir_hdr(1'b1, dir_e), 2'b11, c, c);
+    dir_e = dir_e + 8'd1;
+    dir_check("B ok", 4'b1100, 1'b0, 8'd0, 1'b0, 1'b0, 1'b0);
+    dir_settle();
+
+    // A unit takes the NAK of an episode that a whole flit then ends. The next
+    // episode starts at the moved ack point and is offered a NAK of its own a
+    // cycle after its start. The NAK taken first does not clear it.
+    x = next_id++;
+    dir_send(2'b01, dir_hdr(1'b1, dir_e), 2'b00, x, x);
+    dir_check("1 closed", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b1, 1'b0);
+    dir_take();
+    dir_send(2'b10, dir_hdr(1'b1, dir_e), 2'b11, x, x);
+    dir_check("1 NAK taken", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b0, 1'b0);
+    c = next_id++;
+    dir_item(c, 4'b0011);
+    dir_item(c, 4'b1100);
+    dir_send(2'b11, dir_hdr(1'b1, dir_e), 2'b11, c, c);
+    dir_e = dir_e + 8'd1;
+    dir_check("5 whole, NAK taken", 4'b1111, 1'b0, 8'd0, 1'b0, 1'b0, 1'b0);
+    dir_send(2'b01, dir_hdr(1'b1, dir_e), 2'b00, x, x);
+    dir_check("1 after a NAK taken", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b0, 1'b0);
+    @(posedge clk);
+    #0.5;
+    dir_check("1 NAK offered again", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b1, 1'b0);
+    dir_send(2'b10, dir_hdr(1'b1, dir_e), 2'b11, x, x);
+    dir_check("1 NAK offered again", 4'b0000, 1'b0, 8'd0, 1'b1, 1'b1, 1'b0);
+    dir_send_taken(dir_e - 8'd2, 1'b1);
+    if (ack_nak !== 1'b1) fail("first-half rule: an older NAK cleared the NAK of a later episode");
+    dir_settle();
+    dir_close("5 whole");
 
     // Rows 9, 3, 8, 1 and 2 inside an episode change nothing but the ack
     x = next_id++;
@@ -1773,7 +1877,13 @@ module tb_rxretry;
           "9 closed",
           "9 open",
           "B ok",
-          "B fail"
+          "B fail",
+          "1 NAK taken",
+          "5 NAK taken",
+          "B fail, NAK shared",
+          "5 whole, NAK taken",
+          "1 after a NAK taken",
+          "1 NAK offered again"
       };
       foreach (rows[k])
       if (!dir_rows.exists(rows[k])) fail($sformatf("first-half rule row %s not run", rows[k]));
@@ -1829,6 +1939,7 @@ module tb_rxretry;
     tx_ack_done = raw_active && m2_hdr_req;
     tx_ack_done_num = m2_hdr_req ? m2_hdr_num : 8'(urand(256));
     tx_ack_done_nak = m2_hdr_req ? m2_hdr_nak : 1'(urand(2));
+    tx_nak_sampled = raw_active && m2_hdr_req && m2_hdr_nak;
     m2_hdr_req = 1'b0;
     r2_valid = 1'b0;
     r2_data = {(AllDataW / 32) {$urandom}};
@@ -2883,6 +2994,9 @@ module tb_rxretry;
     require("flits, halves and lanes delivered", n_delivered);
     require("error episodes", n_episodes);
     require("NAKs reported sent", n_naks_sent);
+    require("NAKs taken by a unit", n_naks_sampled);
+    require("episodes sharing a NAK already taken", n_shared_naks);
+    require("NAKs offered again for a later episode", n_renewed_naks);
     require("CRC failures injected", n_crc_errors);
     require("reserved types injected", n_reserved);
     require("slots dropped", n_drops);

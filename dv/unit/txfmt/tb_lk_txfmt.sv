@@ -76,10 +76,9 @@ module tb_lk_txfmt;
   logic [7:0] ack_num = 8'd0;
   logic ack_nak = 1'b0;
 
-  // NAK sent in one header per ack point, as the formatter promises
-  bit m_nak_formed = 1'b0;
-  logic [7:0] m_nak_num = '0;
+  // NAK bit of the unit placed in this cycle
   bit cur_nak;
+  bit exp_nak_sampled;
   int p_payload = 0;
   int p_acknop = 0;
   // Percent of cycles in which the ack number and NAK bit move
@@ -109,6 +108,7 @@ module tb_lk_txfmt;
   logic tx_ack_done;
   logic [7:0] tx_ack_done_num;
   logic tx_ack_done_nak;
+  logic tx_nak_sampled;
 
   // Scoreboard state
   word_t t3_q[$];
@@ -140,6 +140,7 @@ module tb_lk_txfmt;
   int stat_bringups = 0;
   int stat_acknop_groups = 0;
   int stat_nak_headers = 0;
+  int stat_nak_sampled = 0;
   int stat_churn_units = 0;
   // Two-module 256B units: module 0 NOP in a numbered unit, module 1 NOP in
   // one, and units of NOPs
@@ -217,7 +218,8 @@ module tb_lk_txfmt;
       .gb_need_fill   (gb_need_fill),
       .tx_ack_done    (tx_ack_done),
       .tx_ack_done_num(tx_ack_done_num),
-      .tx_ack_done_nak(tx_ack_done_nak)
+      .tx_ack_done_nak(tx_ack_done_nak),
+      .tx_nak_sampled (tx_nak_sampled)
   );
 
   // Report an error
@@ -580,7 +582,6 @@ module tb_lk_txfmt;
     if (rst) begin
       clear_stream();
       expect_done = 1'b0;
-      m_nak_formed = 1'b0;
     end else begin
       // Check the done pulse promised last cycle
       if (tx_ack_done !== expect_done) begin
@@ -693,8 +694,8 @@ module tb_lk_txfmt;
       end
 
       // Units placed by the gearbox
-      cur_nak = ack_nak && !(m_nak_formed && m_nak_num == ack_num);
-      if (rst || !raw_active || !ack_nak) m_nak_formed = 1'b0;
+      cur_nak = ack_nak;
+      exp_nak_sampled = 1'b0;
       if (raw_active && t3_valid && !hold) begin
         if (t3_q.size() == 0) begin
           fail("T3 holds a word the testbench never sent");
@@ -737,8 +738,7 @@ module tb_lk_txfmt;
             ack_q.push_back('{unit_end, ack_num, cur_nak});
             if (cur_nak) begin
               stat_nak_headers++;
-              m_nak_formed = 1'b1;
-              m_nak_num = ack_num;
+              exp_nak_sampled = 1'b1;
             end
           end
           if (cfg_fmt != `LK_FMT_RAW && word_must(word)) begin
@@ -756,6 +756,11 @@ module tb_lk_txfmt;
           end
         end
       end
+
+      // Only the unit that carries the NAK reports taking it
+      if (tx_nak_sampled !== exp_nak_sampled)
+        fail($sformatf("tx_nak_sampled %0b, expected %0b", tx_nak_sampled, exp_nak_sampled));
+      if (tx_nak_sampled) stat_nak_sampled++;
 
       if (int'(dut.u_gearbox.u_ctl.res_chunks_reg) > max_residue)
         max_residue = int'(dut.u_gearbox.u_ctl.res_chunks_reg);
@@ -1112,8 +1117,8 @@ module tb_lk_txfmt;
 
     $display("beats %0d, units %0d, 68B groups %0d, payload flits %0d, acks done %0d", stat_beats,
              stat_units, stat_groups, stat_payload_flits, stat_dones);
-    $display("bring-ups %0d, ack NOP groups %0d, NAK headers %0d, units under ack churn %0d",
-             stat_bringups, stat_acknop_groups, stat_nak_headers, stat_churn_units);
+    $display("bring-ups %0d, ack NOP groups %0d, NAK headers %0d (%0d reported taken), units under ack churn %0d",
+             stat_bringups, stat_acknop_groups, stat_nak_headers, stat_nak_sampled, stat_churn_units);
     foreach (seen_group_phase[i]) begin
       if (!seen_group_phase[i]) fail($sformatf("no 68B group placed at phase %0d", i * 16));
     end
