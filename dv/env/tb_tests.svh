@@ -1111,7 +1111,7 @@ class test_case extends test_traffic;
         expect_true(data != 0, "no timer replay, so the case stimulus was not reached");
       end
       default: begin
-        // One corrupted flit gives exactly one replay, whatever the number of NAK headers
+        // One corrupted flit gives exactly one NAK and one replay
         bit [31:0] data;
         start_reset();
         bring_up();
@@ -1127,7 +1127,7 @@ class test_case extends test_traffic;
         env.apb[0].read(REG_REPLAY_CNT, data);
         expect_true(data == 1, $sformatf("A started %0d replays for one episode, case expects 1", data));
         env.apb[1].read(REG_NAK_CNT, data);
-        expect_true(data == 1 || data == 2, $sformatf("B NAK_CNT %0d, case allows 1 or 2", data));
+        expect_true(data == 1, $sformatf("B NAK_CNT %0d for one episode, case expects 1", data));
       end
     endcase
   endtask
