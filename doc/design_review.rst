@@ -422,3 +422,26 @@ a second reader with no part in it.
      - When the last slot of a unit carries such a stack and, in the next cycle in which the transmitter advances, neither stack has a flit waiting, the transmitter sends one NOP unit behind it. The reading of the proposal found four faults in its first wording, now part of it: the trigger must not count held or stalled cycles, or the 98% and 7.40 targets fail; the NOP that completes a unit not ending on a beat boundary is a fill NOP paid from the credit reserve; a lone flit is placed in module 0's slot only on an idle link; the rule is needed in the 256B formats only. It also found that the idle-link definition should require credit for two units beyond the reserve and room in the window. The rule is built at one module only, because at two modules the NOP slot in front of such a flit is module 0's slot of its own unit and leaves in the same beat. The idle-link definition has both conditions.
      - ``latency_parity_static`` and ``latency_parity_limit50`` in both builds, the arbiter checker's ``a_owed_nop`` and ``c_owed_nop``, and the issue model of the arbiter unit testbench.
      - Built. The latency tests pass in both builds with a transmit latency of at most 5 cycles
+
+Later findings
+--------------
+
+These faults were found in the released design after the reviews above. Each fix is in the
+specification and the RTL, and the test named with it fails on the design before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 9 26 21 10
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+     - State
+   * - L-2
+     - One module, 68B, both directions loaded. A unit of NOPs or a duplicate fails its CRC and the next unit ends the episode while the NAK is still on its way through the transmitter. The transmitter marked the NAK it had formed by its ack number, so as the ack moved every unit formed before the first one was reported sent carried the NAK again, with the numbers P, P+1 and P+2. Each restarted the partner's replay, and NAK_CNT rose once. At two modules every format sent two NAK units for such an episode.
+     - rule violation, throughput
+     - The receive side offers the NAK to one unit from a flop, and the unit that takes it reports so. The NAK is offered again only after the raw interface leaves ACTIVE before that unit is sent, or when an episode starts after the ack has moved past it. NAK_CNT counts units sent with a NAK. The specification states the rule under Receiving units.
+     - ``nak_episode_end_std``, ``nak_episode_end_lat`` and ``nak_episode_end_68b`` in both builds (on the old design the 68B test fails at one module and all three at two), ``a_one_nak_per_episode`` in the adapter and receive retry checkers, the one-NAK property of the ``lk_rxretry`` proof, and the shared and renewed NAK rows of the receive retry unit testbench.
+     - Passed in ``make test`` of both sizes for the retry, NAK, replay, CRC, retrain and goodput tests, in ``make test UNITS="rxretry rxretry2 txfmt txfmt2"`` and in the six ``lk_rxretry`` formal tasks
