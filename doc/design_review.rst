@@ -460,3 +460,9 @@ commit that added the row.
      - One request and its answer take both sides into the power state. The answering side drains before it decides LM_RSP and enters as the answer is taken, the requester as it arrives. The reading of the proposal found seven faults, now part of it: when a request is committed and an answer decided, that a request stays outstanding after entry, that a retrain keeps a taken request or a decided grant, that a woken stack sends its own ACTIVE request, that reset ends every request and a stray answer is dropped, that a refusal ends when the stack leaves ACTIVE, and that a lost message costs a handshake timeout. The model found an eighth: a stack with a request of its own for another state refuses the partner's.
      - The power entry model ``pm.m`` with its switches ``OLD_RULE`` (cases A and B as deadlocks), ``OTHER_STATE_NAK`` and ``RETRAIN_KEEPS_ENTRY``. The scripted-partner cases of the lsm unit testbench (case A, case B, grant after the drain, grant withdrawn, crossing, other state, stale answers, retrain), which fail on the old RTL. The checker's ``a_pm_entry0``, ``a_pm_entry1``, ``a_pm_grant_enters0``, ``a_pm_grant_enters1`` and ``a_pm_request_empty``, and the entry assertions of the ``lk_lsm`` proof. ``l1_one_stack``, ``l1_streaming_share``, ``l1_both_stacks``, ``l2_entry_exit``, ``pm_nak_unacked``, ``pm_nak_crossing`` and ``parity_l1_wake`` in both builds.
      - Built. ``make model``, ``make test UNITS=lsm``, the ``lk_lsm`` proof and cover tasks and the seven tests in both builds pass
+   * - L-3
+     - One module, 68B, both directions loaded. A unit of NOPs or a duplicate fails its CRC and the next unit ends the episode while the NAK is still on its way through the transmitter. The transmitter marked the NAK it had formed by its ack number, so as the ack moved every unit formed before the first one was reported sent carried the NAK again, with the numbers P, P+1 and P+2. Each restarted the partner's replay, and NAK_CNT rose once. At two modules every format sent two NAK units for such an episode.
+     - rule violation, throughput
+     - The receive side offers the NAK to one unit from a flop, and the unit that takes it reports so. The NAK is offered again only after the raw interface leaves ACTIVE before that unit is sent, or when an episode starts after the ack has moved past it. NAK_CNT counts units sent with a NAK. The specification states the rule under Receiving units.
+     - ``nak_episode_end_std``, ``nak_episode_end_lat`` and ``nak_episode_end_68b`` in both builds (on the old design the 68B test fails at one module and all three at two), ``a_one_nak_per_episode`` in the adapter and receive retry checkers, the one-NAK property of the ``lk_rxretry`` proof, and the shared and renewed NAK rows of the receive retry unit testbench.
+     - Passed in ``make test`` of both sizes for the retry, NAK, replay, CRC, retrain and goodput tests, in ``make test UNITS="rxretry rxretry2 txfmt txfmt2"`` and in the six ``lk_rxretry`` formal tasks
