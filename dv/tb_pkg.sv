@@ -14,6 +14,7 @@ package tb_pkg;
   `include "tb_apb.svh"
   `include "tb_proto.svh"
   `include "tb_monitor.svh"
+  `include "tb_naks.svh"
   `include "tb_partner.svh"
   `include "tb_env.svh"
   `include "tb_tests.svh"

@@ -78,6 +78,7 @@ module tb_top;
       running = 1'b1;
       @(posedge clk);
       test.body();
+      env.end_checks();
       finish_test("");
     end
   end

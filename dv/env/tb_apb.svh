@@ -24,6 +24,7 @@ class tb_apb;
   bit                start_in_reset;
   int                reset_wait_cycles;
   int                ready_in_reset;
+  int                write_edge[bit [11:0]];   // last completed write of each offset
 
   function new(string name, virtual tb_side_if vif);
     this.name = name;
@@ -82,6 +83,7 @@ class tb_apb;
       cur.slverr = (vif.pslverr === 1'b1);
       cur.done = 1'b1;
       cur.done_edge = tb_log::cyc;
+      if (cur.write) write_edge[cur.addr] = tb_log::cyc;
       ops++;
     end
   endtask

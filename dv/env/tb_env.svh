@@ -47,6 +47,8 @@ class tb_env;
   tb_sbchan          sbc[2];
   tb_sbmon           sbmon;
   tb_monitor         mon[2];
+  tb_nak_check       naks[2];
+  bit                nak_check = 1'b1;  // one NAK per error episode, and NAK_CNT at the end
   tb_apb             apb[2];
   tb_proto           proto[2][2];
   tb_scoreboard      sb[2][2];      // [offering side][stack]
@@ -83,6 +85,11 @@ class tb_env;
     mon[1] = new("mon B>A", 1);
     mon[0].rev = mon[1];
     mon[1].rev = mon[0];
+    for (int s = 0; s < 2; s++) begin
+      naks[s] = new($sformatf("naks %s", side_name(s)), s, vif[s]);
+      naks[s].src = mon[1 - s];
+      mon[s].naks_out = naks[s];
+    end
     cfg = new();
     for (int s = 0; s < 2; s++) begin
       scfg[s] = new();
@@ -227,6 +234,8 @@ class tb_env;
       apb[s].sample();
       for (int k = 0; k < 2; k++) proto[s][k].sample();
       if (use_partner[s]) partner[s].sample();
+      naks[s].enabled = nak_check && !use_partner[s];
+      if (!use_partner[s]) naks[s].step();
     end
     take_prediction();
     check_reset_outputs();
@@ -458,6 +467,30 @@ class tb_env;
       end
   endfunction
 
+  // NAK_CNT of each adapter against the NAK units it sent since its reset or the last write
+  task automatic check_nak_counts();
+    bit [31:0] value;
+    int        from_edge;
+    if (!nak_check) return;
+    for (int s = 0; s < 2; s++) begin
+      if (use_partner[s]) continue;
+      if (vif[s].rst === 1'b1) begin
+        tb_log::error(naks[s].name, "NAK_CNT not compared, the adapter is in reset at the end of the test");
+        continue;
+      end
+      from_edge = naks[s].reset_edge;
+      if (apb[s].write_edge.exists(REG_NAK_CNT) && apb[s].write_edge[REG_NAK_CNT] > from_edge)
+        from_edge = apb[s].write_edge[REG_NAK_CNT];
+      apb[s].read(REG_NAK_CNT, value);
+      naks[s].compare_count(value, from_edge);
+    end
+  endtask
+
+  // Checks that read registers once the test body is done
+  task automatic end_checks();
+    check_nak_counts();
+  endtask
+
   // Final checks common to every test
   function void final_checks();
     tb_log::note("summary", $sformatf("link properties: %0d retrain exits checked, %0d exit or pairing errors, sideband order errors %0d and %0d, %0d and %0d messages passed while held",
@@ -474,6 +507,7 @@ class tb_env;
                                         mon[d].nop_slots, mon[d].naks, mon[d].max_outstanding, mon[d].parity_blocks,
                                         chan[d].corrupted, chan[d].lost));
     end
+    for (int s = 0; s < 2; s++) naks[s].report();
     for (int s = 0; s < 2; s++)
       if (!use_partner[s] && !$isunknown({vif[s].hits_nak_in_replay, vif[s].hits_trail_restart,
                                           vif[s].hits_trail_restart_credit}))

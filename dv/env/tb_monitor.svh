@@ -11,6 +11,20 @@ localparam int READY_LEAD_GROUPS = 7;
 // and the status are registered separately
 localparam int QUEUE_SETTLE = 4;
 
+typedef class tb_nak_check;
+
+// A unit completed on the wire, for tests that aim at the unit before another
+class tb_unit_end;
+  int       edge_last;      // beat of the last byte
+  int       edge_first;     // beat of the first byte
+  int       first_pos;      // byte of the first beat where the unit starts
+  int       last_pos;       // byte of the last beat where it ends
+  bit       payload;
+  bit       explicit_num;
+  bit       is_new;
+  bit [7:0] num;
+endclass
+
 class tb_monitor;
   string        name;
   int           src_side;
@@ -134,6 +148,9 @@ class tb_monitor;
   int           new_lanes;
   int           crc_bad;
   int           naks;
+  tb_nak_check  naks_out;        // NAK check of the side that sends this stream
+  tb_unit_end   unit_ends[$];    // the last units completed, newest last
+  tb_unit_end   unit_note;       // filled by the unit parsers
   int           max_outstanding;
   int           parity_blocks;
   int           blocks_in_units;   // blocks placed inside a 68B group
@@ -602,6 +619,19 @@ class tb_monitor;
     end
   endfunction
 
+  // NAK carried by a unit of this stream
+  function void nak_unit(bit [7:0] num);
+    if (naks_out != null) naks_out.nak_sent(num);
+  endfunction
+
+  function void note_payload(bit explicit_num, bit is_new, bit [7:0] num);
+    if (unit_note == null) return;
+    unit_note.payload = 1'b1;
+    unit_note.explicit_num = explicit_num;
+    unit_note.is_new = is_new;
+    unit_note.num = num;
+  endfunction
+
   // Header checks common to every format
   function void check_header(hdr_t hdr, string where);
     if (hdr.typ != `LK_TYPE_NOP && hdr.typ != `LK_TYPE_PAYLOAD)
@@ -655,6 +685,7 @@ class tb_monitor;
     end
     check_header(hdr, "flit");
     if (hdr.numkind == `LK_NUMKIND_ACK && rev != null) rev.ack_in(hdr.num, hdr.nak, tb_log::cyc);
+    if (hdr.numkind == `LK_NUMKIND_ACK && hdr.nak) nak_unit(hdr.num);
     body = flit & owned_mask(cfg.fmt);
     if (hdr.typ == `LK_TYPE_NOP) begin
       if (hdr.numkind != `LK_NUMKIND_ACK) tb_log::error(name, "NOP without ack");
@@ -668,6 +699,7 @@ class tb_monitor;
       return;
     end
     is_new = number_unit(hdr.numkind == `LK_NUMKIND_SEQ, hdr.num, body, 8'h02, {3'b000, hdr.stack_id}, n);
+    note_payload(hdr.numkind == `LK_NUMKIND_SEQ, is_new, n);
     slot(hdr.stack_id);
     if (is_new && measure) m_new_slots++;
     if (unit_phase != 0) split_flits++;
@@ -721,6 +753,7 @@ class tb_monitor;
       rev.ack_in(hdr[1].num, hdr[1].nak, tb_log::cyc);
       rev.ack_in(hdr[3].num, hdr[3].nak, tb_log::cyc);
     end
+    if (hdr[1].nak || hdr[3].nak) nak_unit(hdr[3].nak ? hdr[3].num : hdr[1].num);
     if (parity_on && unit_left < `LK_68B_GROUP_BYTES) near_block_groups++;
     if (npay == 0) begin
       // The first NOP group after Active entry carries the next unused number, so every unit below
@@ -743,6 +776,7 @@ class tb_monitor;
     // A group always carries its number, so alternation does not apply
     expect_ack_kind = 1'b0;
     is_new = number_unit(1'b1, hdr[0].num, lanes, kinds, stacks, n);
+    note_payload(1'b1, is_new, n);
 
     // A new payload group never contains a parity block; replays may
     if (is_new && parity_on && unit_left < `LK_68B_GROUP_BYTES)
@@ -826,6 +860,7 @@ class tb_monitor;
       tb_log::error(name, $sformatf("NOP unit headers carry acks %0d/%0d and %0d/%0d", hdr[0].num, hdr[0].nak,
                                     hdr[1].num, hdr[1].nak));
     if (rev != null && hdr[1].numkind == `LK_NUMKIND_ACK) rev.ack_in(hdr[1].num, hdr[1].nak, tb_log::cyc);
+    if ((hdr[1].numkind == `LK_NUMKIND_ACK && hdr[1].nak) || (npay == 0 && hdr[0].nak)) nak_unit(hdr[1].num);
     if (npay == 0) begin
       if (trace) tb_log::note(name, $sformatf("NOP unit ack %0d nak %0d", hdr[1].num, hdr[1].nak));
       nop_seen();
@@ -835,6 +870,7 @@ class tb_monitor;
     end
     expect_ack_kind = 1'b0;
     is_new = number_unit(1'b1, hdr[0].num, image, kinds, stacks, n);
+    note_payload(1'b1, is_new, n);
     for (int m = 0; m < 2; m++) begin
       if (hdr[m].typ != `LK_TYPE_PAYLOAD) begin
         slot(-1);
@@ -899,6 +935,7 @@ class tb_monitor;
         tb_log::error(name, $sformatf("68B unit: flit %0d of module %0d acks %0d/%0d, flit 1 of module 0 acks %0d/%0d",
                                       f % 4, f / 4, hdr[f].num, hdr[f].nak, hdr[1].num, hdr[1].nak));
     if (rev != null) rev.ack_in(hdr[7].num, hdr[7].nak, tb_log::cyc);
+    if (hdr[1].nak || hdr[3].nak || hdr[5].nak || hdr[7].nak) nak_unit(hdr[7].num);
     if (parity_on && unit_left < `LK_68B_GROUP_BYTES) near_block_groups++;
     if (npay == 0) begin
       if (entry_phase && !entry_bound_valid) begin
@@ -914,6 +951,7 @@ class tb_monitor;
     end
     expect_ack_kind = 1'b0;
     is_new = number_unit(1'b1, hdr[0].num, lanes, kinds, stacks, n);
+    note_payload(1'b1, is_new, n);
     if (is_new && parity_on && unit_left < `LK_68B_GROUP_BYTES)
       tb_log::error(name, $sformatf("new payload unit %0d placed %0d data bytes before a parity block (data byte %0d)",
                                     n, unit_left, data_count - `LK_68B_GROUP_BYTES));
@@ -1116,11 +1154,18 @@ class tb_monitor;
       if (ub_len == 128) half_edge = tb_log::cyc;
       if (unit_len == 272 && ub_len % 68 == 0) flit_edge[ub_len / 68 - 1] = tb_log::cyc;
       if (ub_len == unit_len) begin
+        unit_note = new();
+        unit_note.edge_last = tb_log::cyc;
+        unit_note.edge_first = first_edge[0];
+        unit_note.first_pos = unit_phase;
+        unit_note.last_pos = i;
         if (MODULES > 1) begin
           if (unit_len == 272) unit_pair_68b();
           else unit_pair_256();
         end else if (unit_len == 272) unit_68b();
         else unit_256();
+        unit_ends.push_back(unit_note);
+        if (unit_ends.size() > 8) void'(unit_ends.pop_front());
         ub_len = 0;
       end
     end
