@@ -25,5 +25,6 @@ package tb_pkg;
   `include "tb_tests_aggregate.svh"
   `include "tb_tests_modules.svh"
   `include "tb_tests_ack.svh"
+  `include "tb_tests_nak.svh"
   `include "tb_test_factory.svh"
 endpackage
