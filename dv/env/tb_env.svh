@@ -46,6 +46,7 @@ class tb_env;
   tb_channel         chan[2];
   tb_sbchan          sbc[2];
   tb_sbmon           sbmon;
+  tb_sb_order        sb_order[2];
   tb_monitor         mon[2];
   tb_nak_check       naks[2];
   bit                nak_check = 1'b1;  // one NAK per error episode, and NAK_CNT at the end
@@ -81,6 +82,8 @@ class tb_env;
     sbc[0] = new("sb A>B", 0, a, b);
     sbc[1] = new("sb B>A", 1, b, a);
     sbmon = new();
+    sb_order[0] = new("sb order A", a, sbc[0]);
+    sb_order[1] = new("sb order B", b, sbc[1]);
     mon[0] = new("mon A>B", 0);
     mon[1] = new("mon B>A", 1);
     mon[0].rev = mon[1];
@@ -236,6 +239,8 @@ class tb_env;
       if (use_partner[s]) partner[s].sample();
       naks[s].enabled = nak_check && !use_partner[s];
       if (!use_partner[s]) naks[s].step();
+      sb_order[s].enabled = !use_partner[s];
+      sb_order[s].step();
     end
     take_prediction();
     check_reset_outputs();
@@ -508,6 +513,10 @@ class tb_env;
                                         chan[d].corrupted, chan[d].lost));
     end
     for (int s = 0; s < 2; s++) naks[s].report();
+    for (int s = 0; s < 2; s++)
+      if (!use_partner[s])
+        tb_log::note("summary", $sformatf("%s: %0d parity messages checked against lower classes placed while they waited, %0d order errors",
+                                          sb_order[s].name, sb_order[s].checked, sb_order[s].errors));
     for (int s = 0; s < 2; s++)
       if (!use_partner[s] && !$isunknown({vif[s].hits_nak_in_replay, vif[s].hits_trail_restart,
                                           vif[s].hits_trail_restart_credit}))

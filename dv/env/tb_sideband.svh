@@ -22,6 +22,7 @@ class tb_sbchan;
   bit [5:0]          corrupt_opc;
   bit                corrupt_opc_en;
   bit [1:0]          lm_hold;              // keep link management messages of a stack back
+  bit                hold_ready;           // hold the sender's m_sb_ready low
   sbmsg_t            inject_msg[int];      // message driven at an edge in place of the line
 
   // State
@@ -48,7 +49,7 @@ class tb_sbchan;
 
   task automatic drive();
     if (cooldown > 0) cooldown--;
-    ready_now = (cooldown == 0) && ($urandom_range(99) < ready_pct);
+    ready_now = (cooldown == 0) && ($urandom_range(99) < ready_pct) && !hold_ready;
     src.m_sb_ready = ready_now;
     dst.s_sb_valid = 1'b0;
     dst.s_sb_data = '0;
@@ -148,6 +149,142 @@ class tb_sbchan;
     sent_q.push_back(rec);
     cooldown = gap;
   endtask
+endclass
+
+// Class order of the messages that one adapter sends. Link management and parity messages go
+// before stall messages, and stall messages before ADV_CAP, FIN_CAP and CAP_RESTART. A message of
+// a higher class that was waiting when the adapter placed one of a lower class on m_sb_data fails
+// the run. The check knows when a message starts waiting for the first PAR_REQ of a retrain (the
+// retrain entry at the port) and for PAR_ACK and PAR_NAK (the PAR_REQ that they answer, or the
+// retrain entry for a request held from before it). Link management and stall messages are
+// checked only as the lower class.
+localparam int SB_WAIT_MARGIN = 8;
+
+class tb_sb_placed;
+  int       edge_placed;
+  int       msg_class;
+  bit [5:0] opc;
+endclass
+
+class tb_sb_request;
+  int       edge_seen;
+  bit [7:0] num;
+  bit       in_retrain;
+  bit       optional;     // an answer to another request was still owed when it arrived
+  bit       answered;
+endclass
+
+class tb_sb_order;
+  string             name;
+  virtual tb_side_if vif;
+  tb_sbchan          chan;        // channel that takes this side's messages
+  bit                enabled;
+
+  tb_sb_placed       placed[$];
+  tb_sb_request      requests[$];
+  bit                prev_valid;
+  bit                prev_taken;
+  int                retrain_edge = -1;
+  bit                request_placed;
+  int                checked;
+  int                errors;
+
+  function new(string name, virtual tb_side_if vif, tb_sbchan chan);
+    this.name = name;
+    this.vif = vif;
+    this.chan = chan;
+  endfunction
+
+  function int class_of(bit [5:0] opc);
+    if (opc inside {`LK_OPC_LM_REQ, `LK_OPC_LM_RSP, `LK_OPC_LM_PMNAK, `LK_OPC_PAR_REQ, `LK_OPC_PAR_ACK, `LK_OPC_PAR_NAK})
+      return 0;
+    if (opc inside {`LK_OPC_ADV_STALL, `LK_OPC_FIN_STALL}) return 1;
+    return 2;
+  endfunction
+
+  function void clear();
+    placed.delete();
+    requests.delete();
+    prev_valid = 1'b0;
+    prev_taken = 1'b0;
+    retrain_edge = -1;
+  endfunction
+
+  // One cycle at the ports of the adapter, after the handshakes of this edge
+  function void step();
+    bit     valid;
+    sbmsg_t rx;
+    if (!enabled || vif.rst === 1'b1) begin
+      clear();
+      return;
+    end
+
+    // Retrain periods, and requests held from outside them
+    if (vif.raw_state_sts == `LK_ST_RETRAIN && retrain_edge < 0) begin
+      retrain_edge = tb_log::cyc;
+      request_placed = 1'b0;
+      foreach (requests[i]) if (requests[i].in_retrain) requests[i].answered = 1'b1;
+    end
+    if (vif.raw_state_sts != `LK_ST_RETRAIN) retrain_edge = -1;
+    if (vif.raw_state_sts == `LK_ST_RESET) requests.delete();
+
+    // Requests of the partner that oblige an answer
+    rx = vif.s_sb_data;
+    if (vif.s_sb_valid === 1'b1 && ^rx == 1'b0 && rx[`LK_SB_OPC] == `LK_OPC_PAR_REQ) begin
+      tb_sb_request req;
+      req = new();
+      req.edge_seen = tb_log::cyc;
+      req.num = rx[16:9];
+      req.in_retrain = (vif.raw_state_sts == `LK_ST_RETRAIN);
+      foreach (requests[i]) if (!requests[i].answered && requests[i].num != req.num) req.optional = 1'b1;
+      requests.push_back(req);
+    end
+
+    // A message is placed when valid rises or follows a handshake
+    valid = (vif.m_sb_valid === 1'b1);
+    if (valid && (!prev_valid || prev_taken)) place(vif.m_sb_data);
+    prev_valid = valid;
+    prev_taken = valid && chan.ready_now;
+  endfunction
+
+  // Cycle from which an answer with this request number was owed, or -1
+  function int answer_cause(bit [7:0] num);
+    int cause;
+    cause = -1;
+    foreach (requests[i]) begin
+      if (requests[i].answered || requests[i].num != num) continue;
+      if (cause < 0 && !requests[i].optional) cause = (requests[i].edge_seen > retrain_edge) ? requests[i].edge_seen : retrain_edge;
+      requests[i].answered = 1'b1;
+    end
+    return cause;
+  endfunction
+
+  function void place(sbmsg_t msg);
+    tb_sb_placed p;
+    int          cause;
+    p = new();
+    p.edge_placed = tb_log::cyc;
+    p.opc = msg[`LK_SB_OPC];
+    p.msg_class = class_of(p.opc);
+    cause = -1;
+    if (p.opc == `LK_OPC_PAR_REQ && retrain_edge >= 0 && !request_placed) begin
+      cause = retrain_edge;
+      request_placed = 1'b1;
+    end
+    if (p.opc inside {`LK_OPC_PAR_ACK, `LK_OPC_PAR_NAK} && retrain_edge >= 0) cause = answer_cause(msg[16:9]);
+    if (cause >= 0) begin
+      checked++;
+      foreach (placed[i]) begin
+        if (placed[i].edge_placed < cause + SB_WAIT_MARGIN || placed[i].msg_class <= p.msg_class) continue;
+        errors++;
+        tb_log::error(name, $sformatf("%s placed on m_sb_data at edge %0d while %s, owed since edge %0d, waited until edge %0d",
+                                      opc_name(placed[i].opc), placed[i].edge_placed, opc_name(p.opc), cause,
+                                      p.edge_placed));
+      end
+    end
+    placed.push_back(p);
+    while (placed.size() > 256) void'(placed.pop_front());
+  endfunction
 endclass
 
 // Message decoder for both directions, with the capability prediction
