@@ -26,5 +26,6 @@ package tb_pkg;
   `include "tb_tests_modules.svh"
   `include "tb_tests_ack.svh"
   `include "tb_tests_nak.svh"
+  `include "tb_tests_sideband.svh"
   `include "tb_test_factory.svh"
 endpackage

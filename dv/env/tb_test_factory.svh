@@ -292,6 +292,7 @@ function automatic tb_test make_test(tb_env env, string name);
       if (q == null) q = make_modules_test(env, name);
       if (q == null) q = make_ack_test(env, name);
       if (q == null) q = make_nak_test(env, name);
+      if (q == null) q = make_sideband_test(env, name);
       return q;
     end
   endcase
