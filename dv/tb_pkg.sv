@@ -14,6 +14,7 @@ package tb_pkg;
   `include "tb_apb.svh"
   `include "tb_proto.svh"
   `include "tb_monitor.svh"
+  `include "tb_naks.svh"
   `include "tb_partner.svh"
   `include "tb_env.svh"
   `include "tb_tests.svh"
@@ -26,5 +27,7 @@ package tb_pkg;
   `include "tb_tests_ack.svh"
   `include "tb_tests_power.svh"
   `include "tb_tests_linkerror.svh"
+  `include "tb_tests_nak.svh"
+  `include "tb_tests_sideband.svh"
   `include "tb_test_factory.svh"
 endpackage
