@@ -1378,12 +1378,11 @@ class test_active_selftest extends test_traffic;
     tb_log::note(name, $sformatf("partner status kept Active in the retrain reported %0d times", tb_log::expected_hits));
     expect_true(tb_log::expected_hits > 0, "the Active invariant did not report a stack Active in raw RETRAIN");
 
-    // The faulty partner never finishes its handshake, so the traffic is dropped
-    for (int s = 0; s < 2; s++)
-      for (int k = 0; k < 2; k++) begin
-        env.sb[s][k].drop_outstanding("self-test end");
-        env.proto[s][k].withdraw();
-      end
+    // Stop offering, let the flits in flight arrive, then drop what the faulty partner never
+    // finishes, so that the end-of-test register reads see no delivery after the drop
+    for (int s = 0; s < 2; s++) for (int k = 0; k < 2; k++) env.proto[s][k].withdraw();
+    env.cycles(200);
+    for (int s = 0; s < 2; s++) for (int k = 0; k < 2; k++) env.sb[s][k].drop_outstanding("self-test end");
   endtask
 endclass
 
