@@ -845,11 +845,11 @@ LINKERROR request
 
 Handshake rules
    The adapter registers ``raw_state_sts`` and ``raw_phy_ue`` once, so every reaction to a PHY
-   status change or error starts one cycle after it. It registers ``flitN_state_req`` the same way,
-   so every reaction to a state request also starts one cycle later. ``raw_state_req`` is a
-   registered level and is NOP when no transition is wanted. ``raw_linkerror_req`` stays high until
-   the raw interface reports LINKERROR and a stack requests ACTIVE again, or until the raw
-   interface is in RESET.
+   status change or error starts one cycle after it. It registers ``flitN_state_req`` and
+   ``flitN_rx_active_ack`` the same way, so every reaction to them also starts one cycle later.
+   ``raw_state_req`` is a registered level and is NOP when no transition is wanted.
+   ``raw_linkerror_req`` stays high until the raw interface reports LINKERROR and a stack
+   requests ACTIVE again, or until the raw interface is in RESET.
 
    Received beats follow the status of their own cycle instead. A beat is taken when
    ``s_raw_valid`` is high in a cycle in which ``raw_state_sts`` is ACTIVE, and a beat in any other

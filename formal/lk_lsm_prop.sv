@@ -264,14 +264,17 @@ module lk_lsm_prop (
 
   // Check that one request and its answer take a stack into a power state
   // The answering stack enters one cycle after its LM_RSP is loaded for the sideband, the
-  // requesting stack one cycle after the LM_RSP for it arrives. A request is loaded only from an empty lane queue with
-  // every unit acknowledged. A grant is decided on that condition some cycles before it is
-  // loaded, and the free inputs here can raise the unit count behind a closed port, which the
-  // transmitter cannot, so the bound checker checks grants in simulation instead.
-  logic lm_valid_q;
-  logic lm_ready_q;
+  // requesting stack one cycle after the LM_RSP for it arrives. A request is loaded only from an
+  // empty lane queue with every unit acknowledged, as the unit registered those flags two cycles
+  // before the load. A grant is decided on that condition some cycles before it is loaded, and
+  // the free inputs here can raise the unit count behind a closed port, which the transmitter
+  // cannot, so the bound checker checks grants in simulation instead.
+  logic entry_valid_q;
+  logic entry_ready_q;
   logic [1:0] queue_empty_q;
   logic [1:0] unacked_q;
+  logic [1:0] queue_empty_qq;
+  logic [1:0] unacked_qq;
   logic [1:0] rx_rsp_q;
   logic [3:0] rx_state_q;
   logic [3:0] sts_q[2];
@@ -293,10 +296,12 @@ module lk_lsm_prop (
   endfunction
 
   always_ff @(posedge clk) begin
-    lm_valid_q    <= lm_tx_valid;
-    lm_ready_q    <= lm_tx_ready;
+    entry_valid_q    <= lm_tx_valid;
+    entry_ready_q    <= lm_tx_ready;
     queue_empty_q <= stack_queue_empty;
     unacked_q     <= stack_unacked;
+    queue_empty_qq <= queue_empty_q;
+    unacked_qq    <= unacked_q;
     rx_rsp_q      <= {rx_lm_rsp && rx_lm_stack, rx_lm_rsp && !rx_lm_stack};
     rx_state_q    <= rx_lm_state;
     sts_q[0]      <= flit0_state_sts;
@@ -307,7 +312,7 @@ module lk_lsm_prop (
 
   assign sts[0] = flit0_state_sts;
   assign sts[1] = flit1_state_sts;
-  assign lm_load = lm_tx_valid && (!lm_valid_q || lm_ready_q);
+  assign lm_load = lm_tx_valid && (!entry_valid_q || entry_ready_q);
   assign load_pm_req = {2{lm_load && (lm_tx_opc == OPC_LM_REQ) && power(lm_tx_state)}} &
       {lm_tx_stack, !lm_tx_stack};
   assign load_pm_rsp = {2{lm_load && (lm_tx_opc == OPC_LM_RSP) && power(lm_tx_state)}} &
@@ -321,7 +326,7 @@ module lk_lsm_prop (
           assert ((load_pm_rsp_q[n] && (lm_state_q == sts[n])) ||
                   (rx_rsp_q[n] && (rx_state_q == sts[n])));
         if (load_pm_rsp_q[n]) assert ((sts[n] == lm_state_q) || down_or_reset(sts[n]));
-        if (load_pm_req[n]) assert (queue_empty_q[n] && !unacked_q[n]);
+        if (load_pm_req[n]) assert (queue_empty_qq[n] && !unacked_qq[n]);
       end
     end
   end

@@ -122,6 +122,10 @@ module lk_lsm (
   reg lm_rr_reg;
   reg [`LK_STATE_W-1:0] flit0_state_req_reg;
   reg [`LK_STATE_W-1:0] flit1_state_req_reg;
+  reg flit0_rx_active_ack_reg;
+  reg flit1_rx_active_ack_reg;
+  reg [1:0] unacked_reg;
+  reg [1:0] queue_empty_reg;
   reg phy_ue_reg;
 
   wire [1:0] enabled = {cfg_valid & cfg_stack_en[1], cfg_valid & cfg_stack_en[0]};
@@ -244,17 +248,27 @@ module lk_lsm (
     end
   end
 
-  // Register the state requests and the PHY error
-  // They arrive late in the cycle from the flit port and the PHY, and both
-  // state machines decode them deeply through the LinkError entry and exit.
+  // Register the state requests, the receiver acks, the drain flags and the PHY error
+  // They arrive late in the cycle from the flit port, the transmit pipeline and the PHY. Both
+  // state machines decode them deeply through the LinkError entry and exit, and the drain
+  // flags depend on the other stack's transmit permission through the arbiter. A closed stack
+  // issues no new unit, so a flag one cycle old never shows it drained too early.
   always @(posedge clk) begin
     if (rst) begin
+      unacked_reg <= 2'b00;
+      queue_empty_reg <= 2'b11;
       flit0_state_req_reg <= `LK_REQ_NOP;
       flit1_state_req_reg <= `LK_REQ_NOP;
+      flit0_rx_active_ack_reg <= 1'b0;
+      flit1_rx_active_ack_reg <= 1'b0;
       phy_ue_reg <= 1'b0;
     end else begin
+      unacked_reg <= stack_unacked;
+      queue_empty_reg <= stack_queue_empty;
       flit0_state_req_reg <= flit0_state_req;
       flit1_state_req_reg <= flit1_state_req;
+      flit0_rx_active_ack_reg <= flit0_rx_active_ack;
+      flit1_rx_active_ack_reg <= flit1_rx_active_ack;
       phy_ue_reg <= raw_phy_ue;
     end
   end
@@ -270,9 +284,9 @@ module lk_lsm (
       .linkerror_req(le_active_reg),
       .enabled(enabled[0]),
       .state_req(flit0_state_req_reg),
-      .rx_active_ack(flit0_rx_active_ack),
-      .unacked(stack_unacked[0]),
-      .queue_empty(stack_queue_empty[0]),
+      .rx_active_ack(flit0_rx_active_ack_reg),
+      .unacked(unacked_reg[0]),
+      .queue_empty(queue_empty_reg[0]),
       .rx_req(rx_lm_req && !rx_lm_stack),
       .rx_rsp(rx_lm_rsp && !rx_lm_stack),
       .rx_pmnak(rx_lm_pmnak && !rx_lm_stack),
@@ -309,9 +323,9 @@ module lk_lsm (
       .linkerror_req(le_active_reg),
       .enabled(enabled[1]),
       .state_req(flit1_state_req_reg),
-      .rx_active_ack(flit1_rx_active_ack),
-      .unacked(stack_unacked[1]),
-      .queue_empty(stack_queue_empty[1]),
+      .rx_active_ack(flit1_rx_active_ack_reg),
+      .unacked(unacked_reg[1]),
+      .queue_empty(queue_empty_reg[1]),
       .rx_req(rx_lm_req && rx_lm_stack),
       .rx_rsp(rx_lm_rsp && rx_lm_stack),
       .rx_pmnak(rx_lm_pmnak && rx_lm_stack),
@@ -339,16 +353,21 @@ module lk_lsm (
   );
 
   // Arbitrate link management messages
-  // Stacks alternate when both have a message. Inside a stack, answers go
-  // ahead of the stack's own request so that the partner is never kept waiting.
+  // The stacks take turns cycle by cycle, whether or not the other has a
+  // message, so that no stack's take depends on the other stack's next-state
+  // logic. A message waits at most one cycle more for its turn. Inside a
+  // stack, answers go ahead of the stack's own request so that the partner is
+  // never kept waiting.
   wire [1:0] stack_has = act_rsp_valid | ans_valid | own_valid;
-  wire pick1 = stack_has[1] && (!stack_has[0] || lm_rr_reg);
-  wire lm_load = (!lm_valid_reg || lm_tx_ready) && (|stack_has);
+  wire pick1 = lm_rr_reg;
+  wire lm_free = !lm_valid_reg || lm_tx_ready;
+  wire lm_load = lm_free && stack_has[pick1];
   wire [1:0] pick = {pick1, !pick1};
 
-  assign act_rsp_taken = {2{lm_load}} & pick & act_rsp_valid;
-  assign ans_taken = {2{lm_load}} & pick & ~act_rsp_valid & ans_valid;
-  assign own_taken = {2{lm_load}} & pick & ~act_rsp_valid & ~ans_valid & own_valid;
+  // Take from the stack whose turn it is, from its own valids alone
+  assign act_rsp_taken = {2{lm_free}} & pick & act_rsp_valid;
+  assign ans_taken = {2{lm_free}} & pick & ~act_rsp_valid & ans_valid;
+  assign own_taken = {2{lm_free}} & pick & ~act_rsp_valid & ~ans_valid & own_valid;
 
   reg [  `LK_OPC_W-1:0] pick_opc;
   reg [`LK_STATE_W-1:0] pick_state;
@@ -373,12 +392,12 @@ module lk_lsm (
       lm_state_reg <= `LK_REQ_NOP;
       lm_rr_reg <= 1'b0;
     end else begin
+      lm_rr_reg <= !lm_rr_reg;
       if (lm_load) begin
         lm_valid_reg <= 1'b1;
-        lm_opc_reg <= pick_opc;
+        lm_opc_reg   <= pick_opc;
         lm_stack_reg <= pick1;
         lm_state_reg <= pick_state;
-        lm_rr_reg <= !pick1;
       end else if (lm_tx_ready) begin
         lm_valid_reg <= 1'b0;
       end

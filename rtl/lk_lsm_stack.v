@@ -508,12 +508,13 @@ module lk_lsm_stack (
     if ((state_next != state_reg) && taken_down) rearmed_next = state_req != `LK_ST_ACTIVE;
 
     // Drop power entry progress outside Active
-    // The drain count is left as it is. It is read only while a power entry is under way, and
-    // every entry loads it, so a clear here would only put the whole next-state decision in
-    // front of its flops.
-    if (state_next != `LK_ST_ACTIVE) begin
-      pm_nak_next = 1'b0;
-      pm_state_next = `LK_REQ_NOP;
+    // The entry state and the refusal are cleared in the first cycle out of Active, one cycle
+    // after the exit, because both are read only in Active and a clear on the next state would
+    // put the whole next-state decision in front of their flops. The drain count is left as it
+    // is, because every entry loads it.
+    if (state_next != `LK_ST_ACTIVE) pm_nak_next = 1'b0;
+    if (state_reg != `LK_ST_ACTIVE) begin
+      pm_state_next   = `LK_REQ_NOP;
       pm_refused_next = 1'b0;
     end
   end
