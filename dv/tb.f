@@ -5,6 +5,7 @@ dv/models/fakeram7_64x256.v
 dv/checkers/lk_adapter_chk.sv
 dv/checkers/lk_capx_chk.sv
 dv/checkers/lk_lsm_chk.sv
+dv/checkers/lk_lsm_stack_chk.sv
 dv/checkers/lk_parity_chk.sv
 dv/checkers/lk_ram_1p_chk.sv
 dv/checkers/lk_regs_chk.sv
