@@ -128,10 +128,6 @@ module lk_txfmt #(
     end
   endgenerate
 
-  // Report the unit that takes the NAK
-  // The receive side offers the NAK to this unit alone.
-  assign tx_nak_sampled = raw_active && unit_valid && !hold && unit_carries_ack && ack_nak;
-
   // Pack into raw beats (T4)
   lk_txgearbox #(
       .MODULES(MODULES)
@@ -158,7 +154,8 @@ module lk_txfmt #(
       .gb_need_fill    (gb_need_fill),
       .tx_ack_done     (tx_ack_done),
       .tx_ack_done_num (tx_ack_done_num),
-      .tx_ack_done_nak (tx_ack_done_nak)
+      .tx_ack_done_nak (tx_ack_done_nak),
+      .tx_nak_sampled  (tx_nak_sampled)
   );
 
 endmodule

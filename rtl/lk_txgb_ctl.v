@@ -18,6 +18,7 @@ module lk_txgb_ctl (
     tx_ack_done,
     tx_ack_done_num,
     tx_ack_done_nak,
+    tx_nak_sampled,
     consume,
     drain,
     geo_load,
@@ -80,6 +81,7 @@ module lk_txgb_ctl (
   output wire tx_ack_done;
   output wire [`LK_SEQ_W-1:0] tx_ack_done_num;
   output wire tx_ack_done_nak;
+  output wire tx_nak_sampled;
   output wire consume;
   output wire drain;
   output wire geo_load;
@@ -140,7 +142,11 @@ module lk_txgb_ctl (
 
   wire flush = rst || !raw_active;
   assign consume = raw_active && unit_valid && !hold;
-  assign drain   = raw_active && (res_chunks_reg >= RES_BEAT) && (obuf_count_reg != OBUF_FULL);
+
+  // Report the unit that takes the NAK
+  // The receive side offers the NAK to this unit alone.
+  assign tx_nak_sampled = raw_active && unit_valid && !hold && unit_carries_ack && ack_nak;
+  assign drain = raw_active && (res_chunks_reg >= RES_BEAT) && (obuf_count_reg != OBUF_FULL);
   wire obuf_write = consume || drain;
 
   // Size the step

@@ -24,7 +24,8 @@ module lk_txgearbox #(
     gb_need_fill,
     tx_ack_done,
     tx_ack_done_num,
-    tx_ack_done_nak
+    tx_ack_done_nak,
+    tx_nak_sampled
 );
   `include "lk_defs.vh"
 
@@ -66,6 +67,7 @@ module lk_txgearbox #(
   output wire tx_ack_done;
   output wire [`LK_SEQ_W-1:0] tx_ack_done_num;
   output wire tx_ack_done_nak;
+  output wire tx_nak_sampled;
 
   // Steps and geometry from the control unit
   wire consume;
@@ -100,6 +102,7 @@ module lk_txgearbox #(
       .tx_ack_done     (tx_ack_done),
       .tx_ack_done_num (tx_ack_done_num),
       .tx_ack_done_nak (tx_ack_done_nak),
+      .tx_nak_sampled  (tx_nak_sampled),
       .consume         (consume),
       .drain           (drain),
       .geo_load        (geo_load),
