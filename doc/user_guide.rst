@@ -434,42 +434,43 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The rows below were printed by one call of ``make pnr PNR_JOBS=2 PNR_CORES=2 PNR_MEMORY=12`` on
-the release commit and the committed settings, which took 31 minutes on an 8-core machine while
-the release pass's ``.ci/run`` ran beside it. Every unit passed, and lk_adapter, lk_txarb,
-lk_txfmt, lk_txgearbox and lk_rxdefmt were found to hold only instances and wiring. Slack and
-latency are in ps. Its gate-level test, ``std_random`` seed 1 on the synthesized whole netlist
-from unknown register values, passed, and every control output of both adapters was known 1,884
-cycles out of reset. The lk_txretry row is the unit before its split into control and slices.
+commit c927add, whose RTL this commit keeps, with the committed settings. It took 30 minutes on an
+8-core machine while a trial of ``.ci/run`` ran beside it. Every unit passed, and lk_adapter,
+lk_txarb, lk_txfmt, lk_txgearbox and lk_rxdefmt were found to hold only instances and wiring.
+Slack and latency are in ps. Its gate-level test, ``std_random`` seed 1 on the netlist of ``make
+synth`` from unknown register values, passed, and every control output of both adapters was known
+1,882 cycles out of reset. The synthesis that it ran gave 308,004 cells and +60.2 ps on the
+netlist (+28 ps in the layout estimate). Every unit was laid out at one module, and none at two.
 
 ============== ===== ======== ======== ======= ======= ============== ============= === ====== ==========
 Unit           Cells Setup WC Setup BC Hold WC Hold BC Latency WC     Latency BC    DRC Routed Equivalent
 ============== ===== ======== ======== ======= ======= ============== ============= === ====== ==========
 lk_sync        6     1181.3   1250.5   56.1    33.7    16.1 to 19.2   8.6 to 9.9    0   yes    yes
 lk_linkin      19    436.7    504.1    72.4    43.1    24.5 to 26.9   12.9 to 13.9  0   yes    yes
-lk_parity      7504  588.1    869.1    56.9    28.5    81.5 to 103.2  49.0 to 64.6  0   yes    yes
-lk_txqueue     27361 532.9    644.0    47.0    38.2    121.6 to 148.7 74.3 to 93.5  0   yes    yes
-lk_txarb_ctl   1233  280.9    524.3    44.8    39.4    29.0 to 38.4   17.3 to 22.8  0   yes    yes
-lk_txarb_slice 1528  786.0    1052.5   69.2    39.8    64.5 to 75.7   35.9 to 42.9  0   yes    yes
+lk_parity      7504  586.5    868.5    57.0    35.0    81.7 to 101.9  49.8 to 63.8  0   yes    yes
+lk_txqueue     28162 515.7    634.4    52.3    38.1    129.2 to 155.0 79.6 to 99.0  0   yes    yes
+lk_txarb_ctl   1216  312.2    540.2    46.3    40.0    31.0 to 40.6   19.4 to 26.3  0   yes    yes
+lk_txarb_slice 1497  548.8    949.1    65.8    44.1    65.4 to 74.8   35.1 to 41.3  0   yes    yes
 lk_txcredit    294   618.4    1009.2   35.5    36.1    59.7 to 68.1   30.8 to 34.9  0   yes    yes
-lk_txretry     35012 457.1    876.0    42.5    30.2    130.5 to 379.4 84.2 to 228.0 0   yes    yes
-lk_txasm       11859 246.2    501.6    45.7    36.1    103.7 to 129.9 64.3 to 82.8  0   yes    yes
-lk_txgb_ctl    577   361.8    466.4    57.2    33.4    27.4 to 38.0   16.0 to 23.1  0   yes    yes
+lk_txretry     35340 412.4    828.5    16.1    21.6    141.7 to 414.6 86.8 to 244.0 0   yes    yes
+lk_txasm       11786 236.4    502.4    48.8    38.3    104.6 to 130.3 65.2 to 83.8  0   yes    yes
+lk_txgb_ctl    572   363.5    467.3    57.7    34.1    26.8 to 38.8   15.6 to 23.7  0   yes    yes
 lk_txgb_slice  22116 543.0    953.7    41.6    33.9    126.6 to 152.2 78.5 to 95.5  0   yes    yes
 lk_rxalign     8329  472.5    612.1    54.4    39.2    89.1 to 113.0  54.7 to 71.8  0   yes    yes
 lk_rxgearbox   30153 367.9    565.4    84.6    51.2    130.6 to 154.2 80.8 to 98.5  0   yes    yes
 lk_rxcheck     34667 576.4    976.4    52.3    27.7    138.1 to 168.1 85.0 to 108.2 0   yes    yes
-lk_rxretry     6810  547.0    959.9    49.6    35.8    92.1 to 116.0  58.7 to 76.4  0   yes    yes
+lk_rxretry     6851  519.0    948.7    49.1    37.4    93.6 to 117.5  55.2 to 72.9  0   yes    yes
 lk_rxdemux     8303  493.4    528.8    45.7    34.6    93.3 to 119.6  59.1 to 78.3  0   yes    yes
-lk_sb          782   683.9    717.9    55.7    41.4    68.3 to 77.9   35.9 to 42.0  0   yes    yes
-lk_capx        664   768.7    1064.9   57.3    36.2    63.4 to 71.5   33.3 to 37.6  0   yes    yes
-lk_lsm         874   240.7    694.1    60.7    41.3    32.4 to 43.6   19.8 to 27.2  0   yes    yes
-lk_regs        819   178.4    279.1    61.7    36.9    66.0 to 73.9   35.0 to 39.6  0   yes    yes
+lk_sb          796   683.5    717.8    58.8    42.3    58.8 to 67.9   31.6 to 36.6  0   yes    yes
+lk_capx        667   871.2    1072.7   56.3    34.8    62.2 to 72.3   33.1 to 38.5  0   yes    yes
+lk_lsm         959   310.2    694.2    59.5    40.4    33.7 to 45.9   19.8 to 27.9  0   yes    yes
+lk_regs        818   144.8    263.5    61.8    38.3    65.8 to 74.3   35.0 to 40.0  0   yes    yes
 ============== ===== ======== ======== ======= ======= ============== ============= === ====== ==========
 
 The clock latency of lk_txretry includes the clock pins of its replay RAM macros, which its clock
 tree reaches about 230 ps (WC) before its flops. The minimum input delays of a unit are counted
-from its earliest flop, never from a macro. The spread of clock latency across units is 363.3 ps
-at WC and 219.4 ps at BC, from lk_sync to lk_txretry.
+from its earliest flop, never from a macro. The spread of clock latency across units is 398.5 ps
+at WC and 235.3 ps at BC, from lk_sync to lk_txretry.
 
 Known issues
 ------------
@@ -505,8 +506,9 @@ Two-module build
   own head one-hot, and the picks are written as one OR over a vector); the next ones would be
   arbiter slices of 32 bits or a 68B lane decode that relies on packed lanes. ``make synth`` of the
   one-module build passes with +187.3 ps.
-* ``make pnr`` has not been run at two modules, nor at one module since ``lk_txretry`` was split,
-  so the layout results are those of release 1.0. At two modules ``lk_txretry`` (78,805 cells)
+* ``make pnr`` has not been run at two modules. At that size ``lk_txfmt`` also keeps two OR
+  gates of its own (the unit's ack and completion flags across modules), so its check that it
+  holds only instances and wiring would fail. At two modules ``lk_txretry`` (78,805 cells)
   is over the 40,000-cell limit and is laid out as its units, and so is ``lk_txqueue``, laid out as its
   control and eight slices.
 * The two-module arbiter proof is a bounded search of 12 steps (``lk_txarb_bmc_m2``), not an
@@ -561,6 +563,21 @@ Limits of the design
   fails one exchange. The rule also needs a CAP_RESTART to arrive before the retrained link shows
   ACTIVE. In the partner reset tests the testbench sideband takes 16 cycles and training 60, so
   none of them delays a CAP_RESTART past training.
+* Power entry relies on the PHY entering L1 or L2 only when both adapters request it, and on a
+  sideband that loses no link management message. A lost request or answer is recovered only by
+  the 8192-tick handshake timeout, which requests LINKERROR. The power entry model
+  (``model/pm.m``) leaves out LINKRESET, DISABLED, LINKERROR, RESET, a retrain during an ACTIVE
+  handshake, the other stack, the raw L1 and L2 states and sideband loss. The proof of the link
+  state machine checks the drain before a request but not before a grant, because its free inputs
+  can raise the unit count behind a closed port, so grants are checked by the bound checker in
+  simulation only.
+* While ``raw_linkerror_req`` waits for the raw interface to report LINKERROR, no stack sends a
+  request and no new unit leaves, but a replay that a NAK started before the request can still
+  send its units. A stack's own request that is set up in that time is never sent, so a PHY that
+  took over 8192 ticks to report LINKERROR would see UE bit 2 set again.
+* A NAK that is still pending when the raw interface leaves ACTIVE is sent after the retrain, and
+  can restart the partner's post-retrain replay, so some units are replayed twice. This was found
+  by reading the design and is not tested.
 * The negotiation relies on three properties of the link that the specification states (the
   sideband keeps each direction in order, the PHY leaves RETRAIN only after both adapters request
   ACTIVE, and neither side enters RETRAIN again before both have left it). The testbench PHY and
@@ -670,12 +687,14 @@ Formal proofs and models
 Mutants
 ~~~~~~~
 
-* The mutation table holds 42 rows: 38 are caught by their tests, rows 18 and 28 are proved
+* The mutation table holds 47 rows: 43 are caught by their tests, rows 18 and 28 are proved
   equivalent, and rows 5 and 21 are waived with their reasons. Rows 33 to 44 were drawn from the
-  lines that the two-module build changed, rows 35, 39 and 40 run at two modules, and row 6 moved
-  with its line to ``lk_txretry_ctl``. Rows 1 to 32 were decided by ``make mutants
-  MUTANT_UNITS=listed`` and rows 33 to 44 by ``make mutants MUTANT_IDS=...`` (25.5 minutes with
-  two jobs). The listed run of all 42 rows has not been timed. Row 21 was caught by the arbiter's
+  lines that the two-module build changed, rows 45 to 50 from the lines that the power entry,
+  LINKERROR order, NAK and sideband order repairs changed, rows 35, 39 and 40 run at two modules,
+  and row 6 moved with its line to ``lk_txretry_ctl``. Rows 1 to 32 were decided by ``make
+  mutants MUTANT_UNITS=listed``, rows 33 to 44 by ``make mutants MUTANT_IDS=...`` (25.5 minutes
+  with two jobs) and rows 45 to 50 the same way. Row 15 left the table when the power entry was
+  rewritten, and row 50 moved with its line to ``lk_txgb_ctl``. The listed run of all 42 rows has not been timed. Row 21 was caught by the arbiter's
   unit testbench until the lane queue drain was added, so that testbench no longer checks the slot
   adjacency kept across a retrain. Row 30 left the table when its line was rewritten, and row 31
   was drawn in its place. Row 23 left it when the arbiter's control moved to ``lk_txarb_ctl`` and
@@ -689,6 +708,12 @@ Mutants
 Synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~
 
+* ``make synth`` of the one-module build gives +60.2 ps of worst setup slack on the netlist and
+  +28 ps in the layout estimate (308,004 cells), against +187.3 ps before the power entry was
+  rewritten. Every path under +100 ps ends in a stack state machine of ``lk_lsm``: from the
+  negotiated stack enables into the Active request rearm (+60.2 ps) and the flush pulse
+  (+99.1 ps). The slack is positive, as the one-module build requires, but below the +100 ps that
+  the release 1.1 closure aims at.
 * ``make synth UNIT=lk_ram_1p`` fails because the RAM wrapper holds only the macro, so synthesis
   prints no layout estimate for it, and the target fails on the missing note. The wrapper is
   synthesized and laid out inside the retry slices. In release 1.0 ``make synth UNIT=name``
@@ -698,5 +723,5 @@ Synthesis and layout
   the adapter's top-level clock tree balances insertion delay across units. A unit with a short
   tree that drives one with a long tree could pass both unit checks and still fail hold in the
   adapter. The top-level tree and the wiring between units are not laid out. The layout table
-  gives each unit's clock latency, and the units' trees differ by up to 363.3 ps at WC, most of it
+  gives each unit's clock latency, and the units' trees differ by up to 398.5 ps at WC, most of it
   in lk_txretry, whose tree the router builds around its RAM macros.
