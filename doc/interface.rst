@@ -305,11 +305,30 @@ Retimer credits
    The transmitter sends a flit or group only when its credits also cover one fill NOP behind it,
    the credit reserve. The exception is the fill NOP that completes the last beat of a unit (see
    `Stream, phase and idle`_), which the reserve pays for. A flit or group that will end on a beat
-   boundary, with no other flit or group in the transmit pipeline, needs no reserve. A retimer
-   partner must therefore advertise at least 3 credits in 68B format and 1 in the 256B formats,
-   because with fewer the adapter never sends a unit. With parity at N of 1 or 2 the flits after a
-   block end off the beat boundary, so the 256B formats then need 2 credits, and with 1 the
-   transmitter stalls at the first block.
+   boundary, with no other flit or group in the transmit pipeline, needs no reserve.
+
+   A retimer partner must advertise at least the counts below, because the tail of a fill NOP
+   that waits in the transmitter holds credit too. The tail is charged, but the partner frees a
+   credit only for 256 data bytes that it has taken, and the next unit still needs its own cost
+   and the reserve. With a lower count the transmitter can stop at some stream position with
+   that tail waiting. It then sends nothing until the partner's replay timer expires and the
+   partner retrains the link, and if the partner has no unacknowledged unit of its own, the link
+   stays stopped.
+
+   ============== ========================= ============= ===================================
+   Format         Without parity, or N = 4  N of 1 or 2   Most credit held before a unit that
+                                                          needs the reserve
+   ============== ========================= ============= ===================================
+   256B formats   1                         3             1 at N of 1 or 2
+   68B            3                         4             14/16, or 26/16 at N of 1 or 2
+   ============== ========================= ============= ===================================
+
+   In the 256B formats without parity or at N = 4 every flit ends on a beat boundary, so no fill
+   NOP and no reserve is needed. At N of 1 or 2 the blocks move the flits off the boundary.
+   In 68B format a group and the reserve cost 34/16. Without parity or at N = 4 a tail of 15/16
+   is followed by a group that ends on the boundary and needs no reserve. At N of 1 or 2 the
+   parity bytes leave up to 12/16 of the data bytes sent short of a whole credit, in addition
+   to the tail.
 
    A retrain empties the retimer's buffer, and beats in flight are lost. When the raw interface
    enters ACTIVE, the transmitter therefore restarts from the advertised credits, and a retimer
@@ -1130,8 +1149,24 @@ Retimer credits
    that module. The transmitter adds the two counts. A retimer partner must send a NOP with its
    full count on a module at least once for every four credits that it returns on that module.
    Both counts restart at zero when the raw interface enters ACTIVE. The reserve is one NOP unit,
-   so a retimer partner must advertise at least 5 credits in 68B format and 2 in the 256B
-   formats, or 4 there with parity at N of 1 or 2.
+   and the partner frees a credit for every 256 data bytes taken from the two modules together.
+   Both modules' fill NOP tails can wait, so a retimer partner must advertise at least the
+   counts below, for the same reason as in the one-module build.
+
+   ============== ========================= ========= =========
+   Format         Without parity, or N = 4  N = 2     N = 1
+   ============== ========================= ========= =========
+   256B formats   2                         5         6
+   68B            6                         7         7
+   ============== ========================= ========= =========
+
+   A unit and the reserve cost 4 credits in the 256B formats and 68/16 in 68B format. In the
+   256B formats the waiting tails hold 1 credit at N = 2, and 2 credits at N = 1 once three
+   blocks have moved the flits 192 bytes off the boundary. In 68B format without parity or at
+   N = 4 the two tails hold up to 28/16 before a unit that needs the reserve. At N = 2 a pair
+   of 15/16 tails can be followed by a NOP unit that carries a block and so ends off the
+   boundary, and at N = 1 the blocks leave up to 8/16 more of the data bytes sent short of a
+   whole credit.
 
 Parity
    Each module's stream gets its own parity blocks, at the same positions on both modules. The
