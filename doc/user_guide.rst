@@ -244,10 +244,10 @@ Every step but ``make formal`` runs at ``nice -n 10``, which leaves the four pro
 quarters of the cores beside the twelve jobs of the other chains. Each proof has a wall-clock
 limit of 450 s. The two parity receive tasks (``lk_parity_receive`` and
 ``lk_parity_receive_cover``) each need about 160 s on an idle machine, and ``lk_txretry_cover``
-needed 287 s in two runs beside a trial of ``.ci/run``, which is why the limit was raised from
-300 s. On a machine that other jobs load, these tasks can still run past the limit and fail
-``make formal``, because the lower priority of the other steps does not hold back processes
-outside the run. You must read such a failure as a time-out and not as a counterexample.
+needed 287 s in two runs beside a trial of ``.ci/run``. On a machine that other jobs load, these
+tasks can still run past the limit and fail ``make formal``, because the lower priority of the
+other steps does not hold back processes outside the run. You must read such a failure as a
+time-out and not as a counterexample.
 
 The time of the four chains, from a trial, is given in the README and under the known issues. The
 run of release 1.0, with three chains (coverage of one module only, and the
@@ -280,74 +280,45 @@ the goodput counts each payload flit once, in the slot of its first transmission
 "Latency and throughput" of the specification). At two modules the targets are those of the
 architecture's budget for the aggregated build.
 
-The figures since the release were printed by runs on the branches that were then merged into
-this commit, and no target has been run whole on this commit:
-
-* ``latency_parity_static`` and ``latency_parity_limit50`` at one module, and the throughput and
-  latency tests of both lists, ran with ``make test TESTS=...`` in the default simulator and in
-  Verilator after the owed NOP of row DR-17 of the design review was built: 42 of 42 at one
-  module and 33 of 33 at two modules in each simulator. The transmit latency is at most 5 cycles
-  and the receive latency at most 5 in both builds. Goodput is the worse of the two simulators.
-* ``goodput_std_dynamic`` at one module was printed by ``make test TESTS=goodput_std_dynamic``
-  before that change, and again (94.14% from A to B) after it.
-* The two-module list was run with ``make test MODULES=2 SIM=sim TEST_JOBS=2 TESTS=...`` in three
-  parts, with every test named and ``UNITS`` empty: 176 of its 176 rows passed, with no known
-  failure. ``m2_ack_flit0_68b``, added to the list afterwards, passed in its own run. The rows that
-  were added or changed then (the scaled one-module tests, the ``m2_parity_module_*`` tests and
-  ``m2_ack_flit0_68b``) have not been run in Verilator as top-level tests.
-* The whole one-module list was not run on the merged tests. Its changed rows (22) passed in the
-  default simulator.
+The figures of the current design come from three kinds of run. One trial of ``.ci/run`` in a
+clean clone of commit 38baa3f, with an empty HOME, ran lint, the tests of both lists, elab, the
+coverage of both sizes, the proofs and the listed mutants, and passed in 2,509 s on 8 cores. In
+that commit the same statement reports the unit that takes a NAK from ``lk_txfmt`` instead of
+``lk_txgb_ctl``, and the NAK tests and the formatter unit testbenches passed on this commit's
+RTL. ``make synth`` of both sizes ran on commit cd94e19, and ``make pnr`` at one module on commit
+c927add, both with this commit's RTL. The throughput, goodput and latency values in the README
+were printed by runs of those tests on commit c0b7de0. Each of those tests checks its target,
+and the trial passed them.
 
 Coverage
 ~~~~~~~~
 
-``make coverage`` counted 2,125 of 2,125 lines and 997 of 997 branches of ``rtl/`` after 13
-exclusions, which remove 169 lines and 37 branches: eleven constant functions that run only
-during elaboration (``place_word`` of ``lk_txarb_place`` among them) and two arms of the raw
-request decode of ``lk_lsm``, each with its reason in ``dv/coverage/exclusions.txt``. It merged
-the data of 195 passing runs (170 top-level runs and 25 unit testbench runs), and the data of the
-known failure ``retrain_slow_stack`` was left out. Every one of the 89 cover points of the test
-plan was hit. These are the figures of release 1.0.
-
-At two modules, ``make coverage MODULES=2 COVERAGE_JOBS=2`` ran 165 runs in Verilator (143
-top-level tests and 22 unit testbench seeds), and all passed. It counted 2,178 of 2,190 lines
-(99.45%) and 1,013 of 1,020 branches (99.31%) after 13 exclusions (174 lines and 33 branches), and
-105 of the 105 cover points that the test plan gives for two modules were hit, among them every
-two-module point. This ran on a development tree before the last changes to the two-module test
-list and to the judging script, and the merged data was judged again with the final script and
-plan, so the figures are to be replaced by a run on this commit. It took 71 minutes of wall time
-(20 building, 19 testing, 32 in the unit testbenches) and 95 minutes of processor time on a loaded
-machine.
-
-``make coverage MODULES=1`` has not finished since release 1.0. In its unfinished run every one of
-the 200 rows of ``dv/tests/list.txt`` ran: 197 passed, and the three failures were the known
-failures of that tree (``retrain_slow_stack`` and the two latency rows of DR-17, which pass now).
+In the trial, ``make coverage`` counted 99.42% of the lines and 99.43% of the branches of
+``rtl/`` at one module, and 99.30% and 99.24% at two modules, after the exclusions of
+``dv/coverage/exclusions.txt``. Each exclusion gives its reason: eleven constant functions run
+only during elaboration (``place_word`` of ``lk_txarb_place`` among them), and two arms of the
+raw request decode of ``lk_lsm`` cannot be taken. Every cover point that the test plan gives for
+the size was hit, 93 at one module and 106 at two. Only passing runs are merged, so the data of
+the known failure ``retrain_slow_stack`` is left out.
 
 Synthesis
 ~~~~~~~~~
 
-``make synth`` of the whole one-module design gives 302,768 cells (41,826 registers, 55,794 um2)
-and meets 533 MHz at the ASAP7 slow corner, with a worst setup slack of +123.8 ps on the netlist
-and +21 ps in the layout estimate, and no latch. The worst netlist paths run from the ack number
-of ``lk_rxretry`` into the output buffer of the transmit gearbox slices (+123.8 ps), and every
-other group of paths is above +190 ps. The layout estimate is set by the reset input's path to
-``m_sb_valid``, which is low while ``rst`` is high (+21.5 ps), and after it by the phase select of
-the T2 word in ``lk_txretry``. Across runs of nearly the same RTL the worst netlist slack has
-moved between +119.9 ps and +191.6 ps, so every change needs a new run.
+``make synth`` of the whole one-module design gives 308,004 cells (42,270 registers,
+56,408.7 um2) and meets 533 MHz at the ASAP7 slow corner, with a worst setup slack of +60.2 ps on
+the netlist and +28 ps in the layout estimate, and no latch. Every path under +100 ps ends in the
+state machine of stack 0 in ``lk_lsm``, which is listed under the known issues. At two modules it
+gives 639,854 cells (81,924 registers, 115,694.5 um2) and misses 533 MHz by 119.1 ps, a known
+issue of the two-module build. Small RTL changes far from the worst path have moved the worst
+netlist slack by more than 100 ps, so every change needs a new run.
 
-``make synth UNIT=name`` passed for each of the 31 modules other than ``lk_ram_1p`` (see the known
-issues). These are the figures of release 1.0.
+``make synth UNIT=name`` passed for each of the 31 modules other than ``lk_ram_1p`` on the
+release 1.0 commit (see the known issues). On this RTL it was run only for the modules that the
+tables under `Layout`_ give.
 
-Since then, ``make synth SYNTH_THREADS=2`` of the whole one-module design gave 306,298 cells and
-+150.7 ps on the netlist (+29 ps in the layout estimate), with the transmit retry unit split into
-its control and slices but before the owed NOP of DR-17 was built into ``lk_txarb_ctl``. That unit
-alone passes at one module with it (+251.2 ps, +189 ps in the estimate). ``make synth MODULES=2
-SYNTH_THREADS=4`` gave 635,018 cells and -87.7 ps, which is a known issue.
-
-``make model`` of release 1.0 found no error in its four models: capability exchange 4,603,244
-states, parity 4,099,122, retry 3,550,079 and transmit pipeline 1,872,752. Since then the two-module
-retry model was added (2,587,761 states) and the capability model gained the module count
-(5,958,128 states), and one run of ``make model`` passed all five models.
+``make model MODEL_THREADS=4`` on commit cd94e19 found no error in its six models, in 288 s:
+capability exchange 5,958,128 states, parity 4,099,122, power entry 67,908, retry 3,550,079,
+two-module retry 2,587,761 and transmit pipeline 1,872,752.
 
 Layout
 ------
@@ -495,17 +466,18 @@ Failing tests
 Two-module build
 ~~~~~~~~~~~~~~~~
 
-* ``make synth MODULES=2`` misses 533 MHz: -64.1 ps of worst setup slack on the netlist (+1 ps
-  in the layout estimate), 639,634 cells, on the design of this commit. Every path group under
-  +100 ps ends in ``lk_txarb``: the lane valids of both flit ports into the T1 data registers of
-  the arbiter slices (-64.1 ps, 2,061 endpoints, and -61.8 ps, 1,732 endpoints), the credit
-  unit's return count from its full count (-24.6 ps), the end room of ``lk_txarb_ctl`` from the
-  lane valids (-1.6 ps), and single registers of ``lk_txarb_ctl``, ``lk_txcredit`` and the second
-  lane queue from the lane valids (+60.8 to +79.1 ps). The replay RAM addresses of ``lk_txretry``
-  are no longer among them. Two cuts were tried on the T1 data path (each arbiter slice builds its
-  own head one-hot, and the picks are written as one OR over a vector); the next ones would be
-  arbiter slices of 32 bits or a 68B lane decode that relies on packed lanes. ``make synth`` of the
-  one-module build passes with +187.3 ps.
+* ``make synth MODULES=2`` misses 533 MHz. On commit cd94e19, whose RTL this commit keeps, it
+  gives -119.1 ps of worst setup slack on the netlist (0 ps in the layout estimate, total -11,571
+  ps) with 639,854 cells. Every one of the 481 failing endpoints is in ``lk_txarb``, and all but
+  one are reached from the lane valids of a flit port. The worst end in ``lk_txarb_ctl``: the
+  first-slot decisions made ahead for each kind of head counts (-119.1 ps and -76.1 ps), the end
+  room (-115.3 ps), the T1 unit stack, kind and stack (-112.9 ps, -69.9 ps and -56.6 ps) and the
+  end phase (-63.9 ps). The T1 data registers of the arbiter slices fail at 430 endpoints (down to
+  -88.4 ps), and the credit unit's ``credit_ok`` (-50.7 ps) and the lane queues' read pointers and
+  counts (down to -43.6 ps) fail too. The longest path runs through the head-count one-hot of
+  ``lk_txarb_place`` and its pair pick. Possible cuts, none built, are arbiter slices of 32 bits
+  or a 68B lane decode that relies on packed lanes. ``make synth`` of the one-module build on the
+  same commit passes with +60.2 ps (+28 ps in the layout estimate, 308,004 cells).
 * ``make pnr`` has not been run at two modules. At that size ``lk_txfmt`` also keeps two OR
   gates of its own (the unit's ack and completion flags across modules), so its check that it
   holds only instances and wiring would fail. At two modules ``lk_txretry`` (78,805 cells)
@@ -536,11 +508,8 @@ Two-module build
   an idle link can send one NOP more than needed after a replay, and a lone flit that follows the
   NOP slots of a replay can still wait for a separator. This was found by reading the RTL and is
   not tested. Neither case breaks a slot rule or loses a flit.
-* The trial of ``.ci/run`` took 5,039 s (84 minutes) on 8 cores, with other runs beside it for part
-  of that time, past the half hour that CI aims at. Its steps used about 31,000 s of processor
-  time together (``make lint test elab`` 13,881 s, the coverage builds and runs of both sizes
-  10,895 s, ``make mutants`` 5,690 s), so 8 cores cannot end them in much under 65 minutes
-  however the chains are arranged.
+* A trial of ``.ci/run`` took 2,509 s (42 minutes) on 8 cores, with ``make pnr`` beside it,
+  past the half hour that CI aims at.
 
 Limits of the design
 ~~~~~~~~~~~~~~~~~~~~
@@ -687,19 +656,13 @@ Formal proofs and models
 Mutants
 ~~~~~~~
 
-* The mutation table holds 47 rows: 43 are caught by their tests, rows 18 and 28 are proved
-  equivalent, and rows 5 and 21 are waived with their reasons. Rows 33 to 44 were drawn from the
-  lines that the two-module build changed, rows 45 to 50 from the lines that the power entry,
-  LINKERROR order, NAK and sideband order repairs changed, rows 35, 39 and 40 run at two modules,
-  and row 6 moved with its line to ``lk_txretry_ctl``. Rows 1 to 32 were decided by ``make
-  mutants MUTANT_UNITS=listed``, rows 33 to 44 by ``make mutants MUTANT_IDS=...`` (25.5 minutes
-  with two jobs) and rows 45 to 50 the same way. Row 15 left the table when the power entry was
-  rewritten, and row 50 moved with its line to ``lk_txgb_ctl``. The listed run of all 42 rows has not been timed. Row 21 was caught by the arbiter's
-  unit testbench until the lane queue drain was added, so that testbench no longer checks the slot
-  adjacency kept across a retrain. Row 30 left the table when its line was rewritten, and row 31
-  was drawn in its place. Row 23 left it when the arbiter's control moved to ``lk_txarb_ctl`` and
-  its line changed, and row 32 was drawn in its place. Rows 14, 19, 21 and 27 moved with their
-  lines to ``lk_txarb_ctl``, rows 16, 25 and 32 to ``lk_txasm`` and row 24 to ``lk_txretry_step``.
+* The mutation table holds 47 rows, each a deliberate test bug: 43 are caught by their tests,
+  rows 18 and 28 are proved equivalent, and rows 5 and 21 are waived with their reasons. Rows 33
+  to 44 were drawn from the lines of the two-module build, and rows 45 to 50 from the lines of the
+  power entry, the LINKERROR order, the NAK per episode and the sideband class order. Rows 35, 39
+  and 40 run at two modules. In the trial of ``.ci/run``, ``make mutants MUTANT_UNITS=listed``
+  decided every row in 2,028 s. The arbiter's unit testbench does not check the slot adjacency
+  kept across a retrain, so no test catches row 21.
 * A mutation row's context reaches only the step that follows it. When a statement is deleted and
   the same text follows later in that step, the row takes that line without notice. Rows 3
   (``out_valid_reg <= 1'b0;`` in ``lk_sb.v``) and 20 (``slverr_reg <= !mapped;`` in
@@ -709,11 +672,10 @@ Synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~
 
 * ``make synth`` of the one-module build gives +60.2 ps of worst setup slack on the netlist and
-  +28 ps in the layout estimate (308,004 cells), against +187.3 ps before the power entry was
-  rewritten. Every path under +100 ps ends in a stack state machine of ``lk_lsm``: from the
-  negotiated stack enables into the Active request rearm (+60.2 ps) and the flush pulse
-  (+99.1 ps). The slack is positive, as the one-module build requires, but below the +100 ps that
-  the release 1.1 closure aims at.
+  +28 ps in the layout estimate (308,004 cells). Every path under +100 ps ends in a stack state
+  machine of ``lk_lsm``: from the negotiated stack enables into the Active request rearm (+60.2
+  ps) and the flush pulse (+99.1 ps). The slack is positive, as the one-module build requires, but
+  below the +100 ps that the release 1.1 closure aims at.
 * ``make synth UNIT=lk_ram_1p`` fails because the RAM wrapper holds only the macro, so synthesis
   prints no layout estimate for it, and the target fails on the missing note. The wrapper is
   synthesized and laid out inside the retry slices. In release 1.0 ``make synth UNIT=name``
