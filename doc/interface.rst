@@ -315,20 +315,20 @@ Retimer credits
    partner retrains the link, and if the partner has no unacknowledged unit of its own, the link
    stays stopped.
 
-   ============== ========================= ============= ===================================
+   ============== ========================= ============= =====================================
    Format         Without parity, or N = 4  N of 1 or 2   Most credit held before a unit that
                                                           needs the reserve
-   ============== ========================= ============= ===================================
+   ============== ========================= ============= =====================================
    256B formats   1                         3             1 at N of 1 or 2
-   68B            3                         4             14/16, or 26/16 at N of 1 or 2
-   ============== ========================= ============= ===================================
+   68B            3                         4             14/16, 22/16 at N = 2, 26/16 at N = 1
+   ============== ========================= ============= =====================================
 
    In the 256B formats without parity or at N = 4 every flit ends on a beat boundary, so no fill
    NOP and no reserve is needed. At N of 1 or 2 the blocks move the flits off the boundary.
    In 68B format a group and the reserve cost 34/16. Without parity or at N = 4 a tail of 15/16
    is followed by a group that ends on the boundary and needs no reserve. At N of 1 or 2 the
-   parity bytes leave up to 12/16 of the data bytes sent short of a whole credit, in addition
-   to the tail.
+   parity bytes leave up to 12/16 (N = 1) or 8/16 (N = 2) of the data bytes sent short of a
+   whole credit, in addition to the tail.
 
    A retrain empties the retimer's buffer, and beats in flight are lost. When the raw interface
    enters ACTIVE, the transmitter therefore restarts from the advertised credits, and a retimer

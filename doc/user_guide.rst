@@ -280,7 +280,7 @@ the goodput counts each payload flit once, in the slot of its first transmission
 "Latency and throughput" of the specification). At two modules the targets are those of the
 architecture's budget for the aggregated build.
 
-The figures of the current design come from three kinds of run. One trial of ``.ci/run`` in a
+The figures of the current design come from these runs. One trial of ``.ci/run`` in a
 clean clone of commit 38baa3f, with an empty HOME, ran lint, the tests of both lists, elab, the
 coverage of both sizes, the proofs and the listed mutants, and passed in 2,509 s on 8 cores. In
 that commit the same statement reports the unit that takes a NAK from ``lk_txfmt`` instead of
@@ -313,8 +313,8 @@ issue of the two-module build. Small RTL changes far from the worst path have mo
 netlist slack by more than 100 ps, so every change needs a new run.
 
 ``make synth UNIT=name`` passed for each of the 31 modules other than ``lk_ram_1p`` on the
-release 1.0 commit (see the known issues). On this RTL it was run only for the modules that the
-tables under `Layout`_ give.
+release 1.0 commit (see the known issues). It has not been run for every module of this RTL, and
+the tables under `Layout`_ give the figures of the modules that it was run for after release 1.0.
 
 ``make model MODEL_THREADS=4`` on commit cd94e19 found no error in its six models, in 288 s:
 capability exchange 5,958,128 states, parity 4,099,122, power entry 67,908, retry 3,550,079,
